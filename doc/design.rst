@@ -201,8 +201,120 @@ retained state close to a clock edge, which an asynchronous reset arriving near
 the edge would otherwise do inside the macro's setup window. The cost is that
 rst_n needs a running clock and takes effect at the fourth clock edge.
 
-9. Later units
-==============
+9. Naming
+=========
+
+Every signal declared inside a module starts with the prefix of its unit,
+listed below. A signal that belongs to a pipeline stage ends in ``_s<n>``,
+where ``n`` counts stages from the unit's input register (the broadcast bus
+leaves the sequencer in stage 0). A register outside a pipeline ends in
+``_q``, and its next value, where it has a wire of its own, in ``_d``.
+Combinational signals outside a pipeline carry no suffix. Module ports are
+named for what they carry, without a prefix, and the parent connects them to
+the signal of the unit that drives them. Generate blocks start with ``g_``,
+instances with ``u_``, and constants are in capitals.
+
+=================================== ==========
+Unit                                Prefix
+=================================== ==========
+APB slave                           ``apb_``
+Access manager                      ``acc_``
+Register file and ROM               ``rf_``
+Register decode                     ``rd_``
+Reset sequencing                    ``rst_``
+Sequencer, address and data gen     ``seq_``
+Session scheduler and token keeper  ``sch_``
+Memory collar and its submodules    ``col_``
+Failure capture and fail queues     ``fc_``
+Redundancy analyzer                 ``bira_``
+Repair registers and fuses          ``rep_``
+Transparent in-field engine         ``te_``
+TAP and its crossing                ``tap_``
+=================================== ==========
+
+10. Unit boundaries
+===================
+
+10.1 Register targets
+---------------------
+
+``sm_access`` passes every register access that is not a backdoor register to
+``sm_reg_decode``, which hands it to one target by address: the repair unit
+for 0x200 to 0x23F and 0x300 to 0x4FF, the in-field engine for 0x240 to
+0x27F, and the register file for every other offset. Each target has the
+protocol of the register file. It takes an access in the cycle ``valid`` is
+high (it is always ready) and answers in the next cycle with ``rvalid``,
+``rdata`` (0 unless a read hits) and ``err``.
+
+10.2 Repair, analyzer and collar
+--------------------------------
+
+The signals between the repair unit, the analyzers and the collars are listed
+below. Per-memory buses have a fixed stride per slot.
+
+============================ ========= ===========================================
+Signal                       From      Meaning
+============================ ========= ===========================================
+``rep_word_valid`` [S*4]     repair    spare-word entry valid
+``rep_word_addr`` [S*4*14]   repair    spare-word entry logical address
+``rep_col_valid`` [S]        repair    spare column in use
+``rep_col_bit`` [S*7]        repair    physical bit the spare column replaces
+``rep_raw``                  repair    REPAIR_MODE.RAW, steering off in the March path
+``rep_loading``              repair    fuse load in progress, functional ports held
+``rep_busy``                 repair    merge or program in progress
+``rep_bira_en``              repair    REPAIR_MODE.BIRA_EN
+``rep_bira_clear``           repair    one-cycle pulse, analyzers cleared
+``col_bira_valid`` [S]       collar    failing compare, one per cycle at most
+``col_bira_addr`` [S*14]     collar    its logical address
+``col_bira_vec`` [S*73]      collar    physical bits that differ under the mask
+``bira_feasible`` [S]        analyzer  some candidate is feasible
+``bira_col_valid`` [S]       analyzer  chosen candidate takes a new column
+``bira_col_bit`` [S*7]       analyzer  its physical bit
+``bira_word_valid`` [S*4]    analyzer  chosen new spare words, packed from 0
+``bira_word_addr`` [S*4*14]  analyzer  their logical addresses
+============================ ========= ===========================================
+
+The analyzer's outputs account for every fail taken at least four cycles
+before. The collar instantiates ``sm_collar_spare``, which holds the four
+spare registers of its slot and serves both macro ports, and
+``sm_col_steer``, which places a logical word on the physical bits around a
+repaired column and gathers it back.
+
+10.3 In-field engine, scheduler and collar
+------------------------------------------
+
+The signals of the in-field engine are listed below.
+
+============================ ========= ===========================================
+Signal                       From      Meaning
+============================ ========= ===========================================
+``te_sess_req``              engine    level, a transparent session is wanted
+``te_sess_slot`` [4]         engine    its memory, stable while requested
+``sch_te_grant``             scheduler level, the session is live (quiesce
+                                       acknowledged, tokens granted)
+``sch_te_qtimed``            scheduler one-cycle pulse, the owner timed out and
+                                       the request is dropped
+``sch_te_hold``              scheduler level, pause after the word in flight
+``te_word_idle``             engine    no word in flight, tokens may be released
+``te_sess_done``             engine    one-cycle pulse, the session ends
+``sch_slot_transparent`` [S] scheduler the memory is in transparent mode
+``te_busy``                  engine    TE_STATUS.BUSY
+``te_done_event``            engine    one-cycle pulse, TE_DONE interrupt
+``te_fail_event``            engine    one-cycle pulse, TE_FAIL interrupt
+``te_alarm``                 engine    OR of TE_FAIL
+``te_rec_valid``             engine    in-field fail record offered
+``te_rec_data`` [46]         engine    the record in FIFO layout
+``fc_te_rec_ready``          capture   the record is taken in this cycle
+============================ ========= ===========================================
+
+The backdoor and the engine share the collars' direct-access port, whose
+operation codes are in ``sm_defs.vh``. They never meet, because the backdoor
+needs test mode and the engine transparent mode, and the top takes the
+engine's request while ``te_busy`` is set. Read data of every direct read
+returns ``SM_DIR_LAT`` cycles after the take, as a logical word.
+
+11. Later units
+===============
 
 The redundancy analyzer, the repair registers and fuse interface, the
 transparent in-field engine and the TAP are specified in the interface

@@ -16,9 +16,10 @@ The geometry of each slot is fixed at build time in ``rtl/include/sm_config.vh``
 and can be read back from the GEOM registers. Widths and register offsets are
 defined in ``rtl/include/sm_defs.vh`` and ``sw/sm_regs.h``.
 
-Units marked *not built* in section 13 are specified here so that their ports
-and registers are stable. In this release their outputs sit at the idle values
-given in section 3.
+Sections 13 to 16 specify the repair and fuse interface, the redundancy
+analyzer, the transparent in-field engine and the TAP. A unit that the README
+lists as not built keeps its outputs at the idle values of section 3 and its
+registers return PSLVERR.
 
 2. Clocks and resets
 ====================
@@ -45,13 +46,15 @@ Reset     Domain   Effect
 ========= ======== ==========================================================
 por_n     clk      Power-on reset. Asserts asynchronously, is released two
                    clk cycles after it rises, and clears every flop including
-                   the state kept across a core reset (power-token keeper, and
-                   later the repair registers, spare-word data, fuse-load state
-                   and transparent word in flight).
+                   the state kept across a core reset (power-token keeper,
+                   repair registers, spare-word data, fuse-load state and the
+                   transparent word in flight). Its release starts the fuse
+                   load (section 13.3).
 rst_n     clk      Core reset. Clears every register and all test state. It is
                    sampled by clk, so clk must run while it is low, and it must
                    be low across at least two clk edges to be caught surely.
-trst_n    tck      TAP reset (TAP not built in this release).
+trst_n    tck      TAP reset. Returns the TAP to Test-Logic-Reset with IDCODE
+                   selected (section 16).
 ========= ======== ==========================================================
 
 The core reset is applied in two steps so that a reset edge close to a clock
@@ -73,8 +76,9 @@ A core reset alone has these effects:
   it is granted, after which the grant is released in the next cycle.
 
 No port accepts a transfer while the logic behind it is in reset. During
-por_n or core reset ``pready``, ``func_ready`` and ``func_rd_ready`` are low. An
+por_n or core reset ``pready``, ``func_ready`` and ``func_b_ready`` are low. An
 APB transfer started during reset waits and completes after the reset ends.
+The functional ports also stay low until the fuse load has finished.
 
 3. Ports
 ========
@@ -85,7 +89,8 @@ APB transfer started during reset waits and completes after the reset ends.
 Per-slot signals are packed buses with a fixed stride per slot. Slot ``m``
 occupies bits ``[m*W +: W]`` of a bus of stride ``W``. The strides are 14 for
 addresses, 72 for functional data, 9 for byte enables and 73 for macro data and
-masks.
+masks. Port B signals of a single-port slot are outputs at 0 and ignored
+inputs.
 
 ================== ===== ======= ==================================================
 Port               Dir   Width   Description
@@ -107,8 +112,8 @@ pready             out   1       APB ready
 pslverr            out   1       APB error
 tms                in    1       JTAG mode select
 tdi                in    1       JTAG data in
-tdo                out   1       JTAG data out (0 in this release)
-tdo_en             out   1       JTAG output enable (0 in this release)
+tdo                out   1       JTAG data out, changes on the falling tck edge
+tdo_en             out   1       JTAG output enable, high in Shift-IR and Shift-DR
 func_req           in    16      functional request, port A
 func_we            in    16      functional write, port A
 func_addr          in    16x14   functional address, port A
@@ -117,19 +122,26 @@ func_be            in    16x9    functional byte enables, port A
 func_ready         out   16      port A can take a request
 func_rvalid        out   16      port A read data valid
 func_rdata         out   16x72   port A read data
-func_rd_req        in    16      functional read request, port B (two-port slots)
-func_rd_addr       in    16x14   functional read address, port B
-func_rd_ready      out   16      port B can take a request
-func_rd_rvalid     out   16      port B read data valid
-func_rd_rdata      out   16x72   port B read data
+func_b_req         in    16      functional request, port B (two-port slots)
+func_b_we          in    16      functional write, port B
+func_b_addr        in    16x14   functional address, port B
+func_b_wdata       in    16x72   functional write data, port B
+func_b_be          in    16x9    functional byte enables, port B
+func_b_ready       out   16      port B can take a request
+func_b_rvalid      out   16      port B read data valid
+func_b_rdata       out   16x72   port B read data
 mem_en             out   16      macro port A enable
 mem_we             out   16      macro port A write enable
 mem_addr           out   16x14   macro port A address
-mem_wdata          out   16x73   macro write data
-mem_wmask          out   16x73   macro per-bit write mask
-mem_rd_en          out   16      macro read port enable (two-port slots)
-mem_rd_addr        out   16x14   macro read port address (two-port slots)
-mem_rdata          in    16x73   macro read data
+mem_wdata          out   16x73   macro port A write data
+mem_wmask          out   16x73   macro port A per-bit write mask
+mem_rdata          in    16x73   macro port A read data
+mem_b_en           out   16      macro port B enable (two-port slots)
+mem_b_we           out   16      macro port B write enable
+mem_b_addr         out   16x14   macro port B address
+mem_b_wdata        out   16x73   macro port B write data
+mem_b_wmask        out   16x73   macro port B per-bit write mask
+mem_b_rdata        in    16x73   macro port B read data
 quiesce_req        out   16      quiesce request to the mission owner
 quiesce_mode       out   16      0 destructive, 1 transparent
 quiesce_ack        in    16      quiesce acknowledgement from the owner
@@ -138,18 +150,18 @@ pwr_req_count      out   8       tokens requested
 pwr_grant          in    1       grant of the whole request
 pwr_rel            out   1       token release
 pwr_rel_count      out   8       tokens released
-fuse_rd_req        out   1       fuse read request (0 in this release)
+fuse_rd_req        out   1       fuse read request, held until valid
 fuse_rd_addr       out   7       fuse record address
 fuse_rd_data       in    32      fuse record data
-fuse_rd_valid      in    1       fuse read data valid
-fuse_pgm_req       out   1       fuse program request (0 in this release)
+fuse_rd_valid      in    1       fuse read data valid, one cycle
+fuse_pgm_req       out   1       fuse program request, held until done
 fuse_pgm_addr      out   7       fuse program record address
-fuse_pgm_data      out   32      fuse bits to program
-fuse_pgm_done      in    1       fuse program done
+fuse_pgm_data      out   32      fuse bits to program (1 programs a bit)
+fuse_pgm_done      in    1       fuse program done, one cycle
 irq                out   1       interrupt
 run_done           out   1       STATUS.DONE
 run_pass           out   1       STATUS.DONE and STATUS.PASS
-infield_alarm      out   1       in-field fail alarm (0 in this release)
+infield_alarm      out   1       in-field check mismatch or fuse load error
 ================== ===== ======= ==================================================
 
 3.2 APB4 slave
@@ -185,9 +197,10 @@ map is listed below.
 ====== ============== ====== =========== ===========================================
 Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ===========================================
-0x000  ID             RO     0x534D0100  block identifier and version
+0x000  ID             RO     0x534D0200  block identifier and version
 0x004  CTRL           WO     0           [0] START [1] ABORT [2] RESUME [3] FIFO_CLR
 0x008  MODE           RW, L  0           [0] PARALLEL [2:1] ALGO [3] LOG_EN
+                                         [5:4] PORT_MODE, see 6.1
 0x00C  PROG           RW, L  0           [4:0] ELEM_COUNT
 0x010  BGSEL          RW, L  0x01        [4:0] background select
 0x014  LOOPS          RW, L  1           [15:0] passes, 0 counts as 1
@@ -196,7 +209,6 @@ Offset Name           Access Reset       Fields
 0x020  PAUSE          RW, L  0           [23:0] retention pause in cycles
 0x024  STOP_N         RW, L  0           [15:0] stop on the Nth fail, 0 never
 0x028  BUDGET         RW, L  0xFF        [7:0] power budget in tokens
-0x02C  AGE_LIMIT      RW, L  4           [7:0] sessions before a memory is preferred
 0x030  WAIT_LIMIT     RW, L  0xFFFFFF    [23:0] token wait reported after this
 0x034  HOLD_LIMIT     RW, L  0           [23:0] token hold limit, 0 none
 0x038  QTIMEOUT       RW, L  1024        [15:0] quiesce timeout in cycles
@@ -206,8 +218,8 @@ Offset Name           Access Reset       Fields
 0x048  SLOT_DONE      RO     0           [15:0] memory completed in this run
 0x04C  UNSCHED        RO     0           [15:0] memory heavier than BUDGET
 0x050  QTIMED         RO     0           [15:0] memory dropped on quiesce timeout
-0x054  INT_EN         RW     0           [4:0] interrupt enables
-0x058  INT_STATUS     W1C    0           [4:0] interrupt sources, see 4.2
+0x054  INT_EN         RW     0           [7:0] interrupt enables
+0x058  INT_STATUS     W1C    0           [7:0] interrupt sources, see 4.2
 0x05C  SESS_CYC       RO     0           cycles of the running or last session
 0x060  RUN_CYC        RO     0           cycles from START to the end of the run
 0x064  WAIT_CYC       RO     0           quiesce and token wait cycles in this run
@@ -225,11 +237,27 @@ Offset Name           Access Reset       Fields
 0x140  SLOT_CFG[n]    RW, L  0x101       [3:0] WEIGHT [7:4] GROUP [8] ENABLE
 0x180  UCODE[n]       RW, L  0           March element n, see 6.2
 0x1C0  ROM[n]         RO     constant    n = 0..7 MATS+, n = 8..15 March C-
+0x200  REPAIR_CTRL    WO     0           see 13.1
+0x204  REPAIR_MODE    RW, L  0           [0] RAW [1] BIRA_EN
+0x208  REPAIR_STATUS  RO     0           see 13.1
+0x20C  LOAD_ERR       RO     0           [15:0] fuse load error per memory
+0x210  REPAIRABLE     RO     0           [15:0] analyzer verdict, see 14
+0x214  UNREPAIRABLE   RO     0           [15:0] analyzer verdict, see 14
+0x218  FUSE_USED      RO     0           [7:0] records used [8] FULL
+0x240  TE_CTRL        RW     0           [0] START [1] ABORT [5:4] PORT, see 15.1
+0x244  TE_SHARE       RW, T  0x0040_0008 [4:0] N [25:16] W
+0x248  TE_SLOTS       RW, T  0           [15:0] memories to test
+0x24C  TE_STATUS      RO     0           see 15.1
+0x250  TE_FAIL        RO     0           [15:0] check mismatch per memory
+0x254  TE_FAIL_ADDR   RO     0           first mismatch, see 15.1
+0x258  TE_QTIMED      RO     0           [15:0] memory dropped on quiesce timeout
+0x300  REPAIR[m][k]   RO     0           per-memory repair, see 13.1
 ====== ============== ====== =========== ===========================================
 
 Registers with ``[n]`` repeat for n = 0 to 15 at a stride of 4 bytes.
-Offsets from 0x200 up belong to the units of section 13 and return PSLVERR in
-this release.
+REPAIR[m][k] is word k (0 to 7) of memory m at ``0x300 + 0x20*m + 4*k``.
+"T" registers refuse writes with PSLVERR while TE_STATUS.BUSY is set. Every
+other offset is unmapped.
 
 4.1 STATUS
 ----------
@@ -267,6 +295,9 @@ Bit Source      Event
 2   FIFO_FULL   the fail FIFO becomes full
 3   QTIMEOUT    a memory is dropped on quiesce timeout
 4   WAIT_OVER   a token request passes WAIT_LIMIT
+5   REPAIR      a fuse load, merge or fuse program ends
+6   TE_DONE     an in-field run ends
+7   TE_FAIL     an in-field check mismatch is found
 === =========== ===============================================
 
 4.3 GEOM
@@ -301,10 +332,12 @@ may be combined with any of them and acts first.
 START is refused when any of these holds:
 
 * STATUS.BUSY is set, or TESTMODE.EN is 1;
+* TE_STATUS.BUSY is set, or the fuse load, a merge or a fuse program is in
+  progress (REPAIR_STATUS.LOADING or REPAIR_STATUS.BUSY);
 * BGSEL is 0, ADDR_LO is above ADDR_HI, or no memory has ENABLE set;
 * ALGO is 3;
 * ALGO is 2 and ELEM_COUNT is 0 or above 16, or one of the first ELEM_COUNT
-  elements has sweep 3, a reserved bit [31:30] set, or a pause operation in an
+  elements has sweep 3, the reserved bit 31 set, or a pause operation in an
   element of more than one operation.
 
 An accepted START clears DONE, PASS, ABORTED, STOPPED, WAIT_OVER, SLOT_FAIL,
@@ -335,8 +368,27 @@ no memory is pending. A session runs the whole program once per selected
 background, in the order solid, checkerboard, row stripe, column stripe and
 walking. The walking background runs one pass per physical bit index 0 to
 ``W-1``, where ``W`` is the largest physical width (data width plus the spare
-column) among the session's memories. Each element of the program runs in
-order, with one port pass in this release.
+column) among the session's memories. Within each background the program
+runs once per port pass, and within each port pass every element runs in
+order.
+
+MODE.PORT_MODE selects the port of every operation, as listed below. A
+single-port memory runs every operation on port A, whatever the mode. A
+session without a two-port memory runs one port pass.
+
+========= =========== ========================================================
+PORT_MODE Name        Port passes and port of each element
+========= =========== ========================================================
+0         per element one pass, each element on the port of its bit 30
+1         A only      one pass, every element on port A
+2         B only      one pass, every element on port B
+3         A then B    two passes, every element on port A, then every element
+                      on port B
+========= =========== ========================================================
+
+Mode 3 performs every operation twice, once per port, so its sessions take
+about twice the bound of section 6.7 (which counts each port pass as
+elements executed but not its 10 cycles per word).
 
 An element with one operation of kind pause waits PAUSE cycles with no memory
 access. Any other element sweeps its addresses and, at each address step,
@@ -360,7 +412,8 @@ Bits      Field
 [27]      direction, 1 descending
 [29:28]   sweep: 0 fast column, 1 fast row, 2 address complement,
           3 reserved
-[31:30]   reserved, 0
+[30]      port in PORT_MODE 0: 0 port A, 1 port B
+[31]      reserved, 0
 ========= ========================================================
 
 The kinds are 0 write, 1 read and compare, 2 read without compare and 3 pause.
@@ -368,14 +421,20 @@ Polarity 0 uses the background and 1 its complement.
 
 The ROM holds the two algorithms below in Van de Goor notation, with every
 element in fast-column order ("Configurable Architecture for Memory BIST",
-section 2.1).
+section 2.1). The letter after each element is its port.
 
-========= ==============================================================
+========= ===================================================================
 Algorithm Elements
-========= ==============================================================
-MATS+     up(w0); up(r0,w1); down(r1,w0)
-March C-  up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)
-========= ==============================================================
+========= ===================================================================
+MATS+     up(w0) A; up(r0,w1) A; down(r1,w0) A
+March C-  up(w0) A; up(r0,w1) A; up(r1,w0) B; down(r0,w1) B; down(r1,w0) A;
+          up(r0) B
+========= ===================================================================
+
+In the per-element mode March C- therefore gives each port of a two-port
+macro both address orders, reads of both values and writes of both values
+in one pass of 10 operations per word, and the address-decoder conditions
+up(rx,...,w~x) and down(r~x,...,wx) hold on each port.
 
 6.3 Address sweeps
 ------------------
@@ -451,7 +510,7 @@ Word   Bits    Field
 0      [21]    two or more bits failed
 0      [25:22] memory
 0      [29:26] element
-0      [30]    port
+0      [30]    port that carried the operation (0 for a single-port memory)
 0      [31]    1, a record is present
 1      [2:0]   phase (operation index in the element)
 1      [5:3]   background kind (0 solid to 4 walking)
@@ -489,32 +548,32 @@ passes times port passes).
 7.1 Session forming
 -------------------
 
-At START all ages are 0 and the round-robin pointer ``rr`` is 0. A memory
-whose WEIGHT exceeds BUDGET is marked in UNSCHED and skipped.
+At START the round-robin pointer ``rr`` is 0. A memory whose WEIGHT exceeds
+BUDGET is marked in UNSCHED and skipped.
 
-The first member of a session is the pending memory of highest age, with ties
-going to the first at or after ``rr`` in increasing slot order, wrapping. In
-sequential mode the session ends there. In parallel mode the other pending
-memories are scanned twice in slot order from the first member plus one,
-wrapping. The first scan considers memories whose age is at least AGE_LIMIT and
-the second the rest. A memory joins when its weight fits the budget left, its
-GROUP is 0 or not yet used in the session, and, when the program holds a
-fast-row element, its fold equals the first member's.
+The first member of a session is the first pending memory at or after ``rr``
+in increasing slot order, wrapping. In sequential mode the session ends there.
+In parallel mode the other pending memories are scanned once in slot order
+from the first member plus one, wrapping. A memory joins when its weight fits
+the budget left, its GROUP is 0 or not yet used in the session, and, when the
+program holds a fast-row element, its fold equals the first member's. After
+forming, ``rr`` moves to the first member plus one.
 
-After forming, the members' ages return to 0, every other pending memory ages
-by one (saturating at 255), and ``rr`` moves to the first member plus one.
-
-Note that in this release every memory becomes pending at the start of a loop
-pass and leaves when it has been tested, so the pending memories of one pass
-always share one age. The first member is then the round-robin choice, and
-no memory waits longer than one pass. The age rules take effect once requests
-arrive at different times, as with the in-field engine of section 13.4.
+Starvation is excluded without ages. A loop pass ends only when no memory is
+pending, and a memory leaves the pending set only when it has been tested,
+dropped on a quiesce timeout or found unschedulable. Every session takes at
+least its first member, so every schedulable memory is tested once in each
+pass, and no memory waits for more than the other memories of its pass. The
+in-field engine tests its memories one at a time in slot order (section 15).
 
 7.2 Quiesce
 -----------
 
 ``quiesce_req`` of every member rises together, with ``quiesce_mode`` valid
-and stable while the request is high (0 destructive). The owner raises
+and stable while the request is high (0 destructive, 1 transparent). March
+sessions and the backdoor test mode are destructive. In-field sessions are
+transparent: the owner acknowledges and keeps issuing, and the slot is in
+transparent mode while the request and the acknowledgement are both high. The owner raises
 ``quiesce_ack`` once its traffic has stopped and keeps it high until the
 request falls, then drops it. A new request for a slot is raised only while
 its acknowledgement is low. While a slot's owner has acknowledged a
@@ -552,6 +611,11 @@ instances on one pool and a power manager that grants ``G`` cycles after a
 request can be served, a HOLD_LIMIT of at most ``T/(K-1) - 16 - G`` keeps every
 instance's wait for a grant within an aging bound of ``T`` cycles.
 
+A transparent session (section 15) obeys HOLD_LIMIT in the same way, except
+that the engine first completes the word in flight through its restore, so the
+release comes at most ``4*W + 16`` cycles after the limit, where ``W`` is the
+share window of TE_SHARE. Its quiesce request stays high across the release.
+
 A token request that has waited more than WAIT_LIMIT cycles without a grant
 sets WAIT_OVER and raises its interrupt, and keeps waiting. After por_n the block holds no tokens and has no
 request, so the power manager must forget the block's grants on por_n.
@@ -571,45 +635,64 @@ or selecting another slot, retries.
 8.1 Functional ports
 --------------------
 
-On a single-port slot port A reads and writes and ``func_rd_ready`` is always
-0. On a two-port slot port A takes writes only, a read request there is
-ignored, and port B (``func_rd_*``) takes reads.
+Port A of every slot and port B of a two-port slot each read and write. A
+request is taken in a cycle where its request and ready are both high.
+``func_ready`` (``func_b_ready``) is 1 when all of the following hold:
 
-``func_ready`` is 1 while the slot is in mission mode and not in reset. A
-request is taken in a cycle where request and ready are both high. The macro
-sees it in the same cycle: ``mem_en`` is 1, ``mem_we`` is ``func_we``,
-``mem_addr`` is ``func_addr``, data bits 0 to ``D_m-1`` are ``func_wdata``
-and mask bit i is ``func_be[i/8]`` for i below ``D_m``. The spare column and
-bits above the width are not written. Port B reads drive ``mem_rd_en`` and
-``mem_rd_addr`` in the same way.
+* neither por_n nor the core reset is applied (section 2.2);
+* the fuse load has finished (section 13.3);
+* the slot is not in test mode (section 7.2);
+* no restore is pending after a core reset (section 15.5);
+* in transparent mode, the in-field engine does not take this port in this
+  cycle (section 15.3).
 
-``func_rvalid`` (``func_rd_rvalid``) is high exactly ``L_m`` cycles after the
-cycle that took the read, with ``func_rdata`` (``func_rd_rdata``) holding
-macro bits 0 to ``D_m-1`` and zeros above.
+The macro sees a taken request in the same cycle on the same port: enable 1,
+write enable from ``func_we``, the address, and the data and bit mask of the
+logical word as placed by the repair steering of section 13.2. Without a
+column repair, data bits 0 to ``D_m-1`` are ``func_wdata`` and mask bit i is
+``func_be[i/8]`` for i below ``D_m``. The spare column and bits above the
+width are then not written. Ready depends only on state, never on the request
+in the same cycle.
+
+``func_rvalid`` (``func_b_rvalid``) is high exactly ``L_m`` cycles after the
+cycle that took the read, with ``func_rdata`` (``func_b_rdata``) holding the
+logical word bits 0 to ``D_m-1`` and zeros above.
 
 8.2 Macro contract
 ------------------
 
-A write stores ``mem_wdata`` under ``mem_wmask`` at the clock edge that ends
-the enabled cycle. A read taken at that edge shows its data on ``mem_rdata`` in
-the next cycle for read latency 1, or one cycle later for read latency 2. On a
-two-port macro a read and a write of one address in the same cycle return the
-old data.
+On each port a write stores the write data under the bit mask at the clock
+edge that ends the enabled cycle. A read taken at that edge shows its data on
+the port's read data in the next cycle for read latency 1, or one cycle later
+for read latency 2. On a two-port macro a read and a write of one address in
+the same cycle from the two ports return the old data. Two writes of one
+address in the same cycle from both ports are a mission-side error, which the
+macro model flags. The block itself never issues one.
 
-In mission mode the macro is driven only by the functional ports. In test mode
-it is driven only by the test pipeline and the backdoor, so no test write ever
-reaches a macro in mission mode.
+In mission mode the macro is driven only by the functional ports. In test
+mode it is driven only by the test pipeline and the backdoor. In transparent
+mode it is driven by the functional ports and the in-field engine, under the
+rules of section 15. No test write ever reaches a macro in mission mode.
+
+8.3 Port of a test operation
+----------------------------
+
+A March operation of a two-port memory runs on the port given by section 6.1.
+The other port is idle during test mode. The backdoor uses port A. The
+in-field engine uses the port selected by TE_CTRL.PORT (section 15.1).
 
 9. Backdoor
 ===========
 
 A write of BD_CMD with GO set performs one access to word BD_ADDR.ADDR of
-memory BD_ADDR.SLOT. It is accepted only while STATUS.BUSY and STATUS.SESSION
-are clear and that slot is in test mode (section 7.4). Otherwise it ends with
-PSLVERR and no access is made. A read places the word (bits 0 to ``D_m-1``,
-zeros above) in BD_DATA0 to BD_DATA2. A write stores BD_DATA bits in the byte
-lanes selected by BE. Bits at or above the width and the spare column are not
-written. The APB write of BD_CMD completes when the access is done.
+memory BD_ADDR.SLOT on port A, through the current repair (section 13.2,
+whatever REPAIR_MODE.RAW). It is accepted only while STATUS.BUSY,
+STATUS.SESSION and TE_STATUS.BUSY are clear and that slot is in test mode
+(section 7.4). Otherwise it ends with PSLVERR and no access is made. A read
+places the logical word (bits 0 to ``D_m-1``, zeros above) in BD_DATA0 to
+BD_DATA2. A write stores BD_DATA bits in the byte lanes selected by BE. Bits
+at or above the width and the spare column are not written by the logical
+write. The APB write of BD_CMD completes when the access is done.
 
 10. Requests that meet
 ======================
@@ -622,12 +705,18 @@ Meeting                                    Outcome
 ========================================== =========================================
 TAP and APB access in one cycle, any       TAP first, APB one cycle later; both
 registers including the same one           take effect in that order
+TAP access posted while the previous TAP   refused with the BUSY status, nothing
+access is unfinished                       runs (section 16)
 Backdoor command while a run is busy       refused with PSLVERR
 Backdoor command on a slot not in test     refused with PSLVERR
 mode
 Configuration write while BUSY             refused with PSLVERR, register unchanged
-START while BUSY                           refused with PSLVERR
-ABORT while idle                           no effect, no error
+START while BUSY or TE_STATUS.BUSY         refused with PSLVERR
+TE START while BUSY, TESTMODE.EN or        refused with PSLVERR
+TE_STATUS.BUSY
+REPAIR_CTRL command while BUSY,            refused with PSLVERR
+TE_STATUS.BUSY, LOADING or REPAIR BUSY
+ABORT or TE ABORT while idle               no effect, no error
 RESUME without a stop                      no effect, no error
 FIFO_CLR during a run                      records queued so far are dropped;
                                            issue goes on
@@ -635,11 +724,25 @@ Reading FIFO_DATA1 while empty             returns 0, nothing popped
 Functional request in test mode            not taken (ready low)
 Functional request in mission mode         served; test operations never reach
                                            the macro in mission mode
+Functional requests of both ports to one   read returns the old data, also at a
+address, one read and one write            spare-word address
+Functional writes of both ports to one     mission-side error; the stored word
+address in one cycle                       is undefined
+Functional access on the engine's port     waits one cycle (ready low)
+in the cycle the engine takes it
+Functional access to the word in flight    served from or merged into the saved
+                                           value (section 15.4)
+Functional write of the other port in the  merged into the restore data, not
+restore cycle of the word in flight        written by that port
 Quiesce acknowledgement after timeout      ignored for this run; the request
                                            has already fallen
 Core reset with tokens held                tokens released within 8 cycles
 Core reset with a token request pending    request kept until granted, then the
                                            grant is released
+Core reset during the fuse load            the load goes on undisturbed
+por_n during the fuse load                 the load restarts from record 0
+Core reset with a word in flight           the collar writes the saved value
+                                           before its ports become ready
 ========================================== =========================================
 
 11. Reset of each domain alone
@@ -651,10 +754,16 @@ domain keeps running.
 ========= ===================================================================
 Reset     Result
 ========= ===================================================================
-por_n     everything at reset values; no tokens held or requested
-rst_n     registers at reset values, run ended without DONE, quiesce dropped,
-          held tokens released; the power-token keeper and por_n state kept
-trst_n    TAP at Test-Logic-Reset (TAP not built in this release)
+por_n     everything at reset values; no tokens held or requested; repair
+          registers and spare words cleared; the fuse load runs
+rst_n     registers at reset values, March and in-field runs ended without
+          DONE, quiesce dropped, held tokens released; the power-token keeper,
+          repair registers, spare-word data, fuse-load state and word in
+          flight kept; a pending restore is written before the ports become
+          ready; the TAP sees the core-reset flag (section 16)
+trst_n    TAP at Test-Logic-Reset with IDCODE selected; an access already
+          posted to the core completes, and its held address and data are
+          kept
 ========= ===================================================================
 
 An access in the first cycle after a reset ends is served normally.
@@ -663,88 +772,377 @@ An access in the first cycle after a reset ends is served normally.
 ================================
 
 ``irq`` is a level. ``run_done`` and ``run_pass`` follow STATUS and fall at the
-next START. ``infield_alarm`` is reserved for the transparent engine.
+next START. ``infield_alarm`` is the OR of the TE_FAIL bits and the LOAD_ERR
+bits. TE_FAIL is cleared by the next accepted TE START and LOAD_ERR only by
+por_n.
 
-13. Units specified for later releases
-======================================
+13. Repair and fuse interface
+=============================
 
-The units below are not built in this release. Their registers return PSLVERR
-and their outputs stay at the idle values of section 3.
+13.1 Repair registers
+---------------------
 
-13.1 Repair and fuse interface
-------------------------------
+Every memory has four spare words and one spare column. Its repair is held in
+registers on por_n: four spare-word entries (logical address, valid, fused)
+and one spare-column entry (physical bit, valid, fused). An entry is fused
+when it came from the fuse array or has been programmed into it. The REPAIR
+registers of memory m read as listed below.
 
-The repair registers hold, for every slot, four spare-word entries (logical
-address and valid) and one spare-column entry (physical bit and valid). They
-are on por_n, so a core reset alone keeps them and the spare-word data,
-including soft repair, and reloads nothing.
+=== ================ ========================================================
+k   Name             Fields
+=== ================ ========================================================
+0-3 SPARE_WORD[k]    [13:0] logical address [16] VALID [17] FUSED
+4   SPARE_COL        [6:0] physical bit [16] VALID [17] FUSED
+5   ALLOC_COL        [6:0] physical bit [16] VALID, the analyzer's new column
+6   ALLOC_WORD01     [13:0] address 0 [15] VALID 0 [29:16] address 1
+                     [31] VALID 1, the analyzer's new words 0 and 1
+7   ALLOC_WORD23     the same for new words 2 and 3
+=== ================ ========================================================
 
-At por_n release the fuse records are read in order and checked, and the
-repair registers are loaded. Every functional port is held not ready until the
-load has finished. A reset during the load restarts it from the first record.
-A record carries a check field and a commit bit that is programmed last. A
-record is free only if all its bits are unprogrammed. A record with some bits
-programmed but no commit bit is ignored at load but counted as used, so it is
-never programmed again. A corrupt record, a duplicate or a record beyond the
-slot's spares is ignored and raises the slot's load error and the alarm. On
-command the analyzers' new allocations are merged into the repair registers
-(soft repair), and on a further command the new records are programmed one
-request at a time. A record is marked used before its first program request,
-and a full fuse array is reported as an error.
+REPAIR_CTRL takes the commands below. A write with more than one command bit
+set, or while STATUS.BUSY, TE_STATUS.BUSY, REPAIR_STATUS.LOADING or
+REPAIR_STATUS.BUSY is set, is refused with PSLVERR.
 
-The planned registers are REPAIR_CTRL (0x200: MERGE, PROGRAM), REPAIR_MODE
-(0x204: RAW test without steering, analyzer enable), REPAIR_STATUS (0x208),
-LOAD_ERR (0x20C), REPAIRABLE and UNREPAIRABLE (0x210, 0x214), FUSE_USED
-(0x218), and per slot the current spare words, the spare column and the
-analyzer's allocation at 0x300 + 0x20 times the slot.
+=== ======= ==================================================================
+Bit Command Action
+=== ======= ==================================================================
+0   MERGE   add every repairable memory's new allocation to its repair
+            (section 13.4)
+1   PROGRAM program every entry that is valid and not fused (section 13.5)
+2   CLEAR   clear the analyzers' allocations and verdicts
+=== ======= ==================================================================
 
-13.2 Collar inputs for repair steering
---------------------------------------
+REPAIR_MODE.RAW turns the repair steering off in the March test path, so that
+every physical bit, the spare column included, is written and compared.
+REPAIR_MODE.BIRA_EN lets the analyzers take the fails of the March runs. An
+accepted START with BIRA_EN set clears the analyzers first.
 
-Each collar will take the slot's repair as static inputs: a repair enable
-(clear in a raw test), four spare-word valid bits and logical addresses, and a
-spare-column valid bit and physical bit index. A logical address that matches
-a valid spare word is served from a spare register in the collar. The spare
-hit and value are sampled when the read is issued and delayed by the read
-latency in both the functional and the test path. A repaired column shifts the
-logical bits at and above the faulty physical bit up by one into the spare
-column.
+The REPAIR_STATUS bits are listed below. Bits 3 to 6 describe the last merge
+or program and are cleared when the next one starts.
 
-13.3 Redundancy analyzer
-------------------------
+=== =========== ==============================================================
+Bit Name        Meaning
+=== =========== ==============================================================
+0   LOADING     the fuse load is in progress
+1   LOADED      the fuse load has finished since por_n
+2   BUSY        a merge or a program is in progress
+3   MERGED      the last merge has finished
+4   PGM_DONE    the last program finished with every entry fused
+5   PGM_FULL    the last program stopped on a full fuse array
+6   PGM_TIMEOUT the last program stopped on an unacknowledged request
+7   LOAD_ERR    some LOAD_ERR bit is set
+=== =========== ==============================================================
 
-Each slot's analyzer receives the fail vector of every failing compare and
-allocates at most four spare words and the spare column, must-repair first,
-taking the prior repair as already used. No fail map is ever called
-repairable when it is not.
+13.2 Repair steering
+--------------------
 
-13.4 Transparent in-field engine
---------------------------------
+The current repair is applied in the functional paths of both ports, in the
+backdoor, in the in-field engine's operations and, unless REPAIR_MODE.RAW is
+set, in the March test path.
 
-The engine tests one memory at a time through the collar's direct-access port,
-sharing the port with mission traffic under a programmable share of N test
-operations in any W cycles (TE_SHARE at 0x244, with TE_CTRL 0x240, TE_SLOTS
-0x248, TE_STATUS 0x24C and TE_FAIL 0x250). Each word is read (value v),
-written with its complement, read to check the complement, and restored. A
-functional access waits at most one extra cycle. The collar keeps the address
-of the word in flight and its saved value. A functional read of that word
-returns the saved value at the macro latency. A functional write to it is
-merged into the saved value under its byte enables and written with a full
-mask, the engine keeps its original complement for the check, and the restore
-writes the latest saved value, so the word is never abandoned and the test
-finishes under any legal traffic. The in-flight record is on por_n, and after a
-core reset alone the collar writes a pending restore before its port becomes
-ready. A check mismatch raises the in-field fail status and ``infield_alarm``.
+A logical address equal to a valid spare-word entry is served by that entry's
+spare register, which holds a whole physical word (``D_m+1`` bits) and is on
+por_n. A write updates the spare register under its bit mask. The macro is
+written as well, but its word is no longer read. A read returns the spare
+register. The hit and the register value are sampled in the cycle the read is
+taken and delayed by ``L_m``, so a write of the same word in a later cycle,
+from either port, does not change the data of an earlier read.
 
-13.5 TAP
+With a valid spare column at physical bit ``c``, logical bit i is stored at
+physical bit i for i below ``c`` and at physical bit i+1 from ``c`` up, so the
+top logical bit lands in the spare column. Masks shift the same way, and
+physical bit ``c`` is neither written by a logical write nor read. Without a
+spare column the spare column is not used by logical accesses.
+
+A March test writes and compares physical words. With the repair applied, a
+test write at a spare-word address updates the spare register, a test read
+there returns it, and the compare ignores physical bit ``c`` of a repaired
+column, or the spare column when no column is repaired. In a raw test nothing
+is steered and all ``D_m+1`` bits are compared.
+
+13.3 Fuse load
+--------------
+
+The fuse array holds 128 records of 32 bits. An unprogrammed bit reads 0 and a
+programmed bit reads 1. A record is laid out as below.
+
+======= ======== =================================================================
+Bits    Field    Meaning
+======= ======== =================================================================
+[31]    COMMIT   programmed last, after every other bit of the record
+[30:26] CHECK    number of bits at 0 in [25:0]
+[25:22] SLOT     memory
+[21]    KIND     0 spare word, 1 spare column
+[20:14] reserved 0
+[13:0]  INDEX    logical word address, or physical bit in [6:0] with [13:7] at 0
+======= ======== =================================================================
+
+The check counts zeros, so a bit that failed to program always shows as a
+mismatch. At por_n release the records are read in order from 0 to 127, one
+at a time. ``fuse_rd_req`` is held with ``fuse_rd_addr`` until
+``fuse_rd_valid`` returns the data. Each record is then treated as below.
+
+========================================= ====================================
+Record                                    Treatment
+========================================= ====================================
+every bit 0                               free, skipped
+COMMIT 0, some bit 1                      cut short; ignored and counted as
+                                          used, no error
+COMMIT 1, CHECK wrong, reserved bits set, corrupt; ignored, LOAD_ERR[SLOT]
+INDEX at or above the word count, or bit
+at or above the data width
+same SLOT, KIND and INDEX as an entry     duplicate; ignored, LOAD_ERR[SLOT]
+loaded before
+a fifth spare word, or a second column    beyond the spares; ignored,
+with another bit                          LOAD_ERR[SLOT]
+otherwise                                 loaded into the next free spare-word
+                                          entry or the column entry, FUSED set
+========================================= ====================================
+
+FUSE_USED is then one more than the index of the highest record that is not
+free. REPAIR_STATUS.LOADING is set from por_n release until the last record
+has been treated. Meanwhile every functional port is not ready, START and
+REPAIR_CTRL are refused, and the REPAIR interrupt is raised at the end. A por_n
+during the load restarts it from record 0. The load state is on por_n, so a
+core reset alone neither disturbs a load in progress nor repeats a finished
+one.
+
+13.4 Merge
+----------
+
+MERGE adds, for every memory whose REPAIRABLE bit is set, the analyzer's new
+spare words to the free spare-word entries in increasing entry order and its
+new column to the column entry, all with FUSED clear. Other memories keep
+their repair. The merge ends within 8 cycles with MERGED set and the REPAIR
+interrupt, and it clears the analyzers' allocations and verdicts, so a second
+MERGE adds nothing. The spare registers of new entries keep their contents
+until written.
+
+13.5 Fuse program
+-----------------
+
+PROGRAM writes one record for every valid entry that is not fused, in memory
+order and, within a memory, spare words 0 to 3 and then the column. For each
+record, FUSE_USED is first raised by one, so the record counts as used before
+any of its bits is programmed. Two program requests follow. The first programs
+every bit of the record except COMMIT, and the second programs COMMIT alone.
+``fuse_pgm_req`` is held with address and data stable until
+``fuse_pgm_done``. The entry is marked FUSED after the second request.
+
+A program stops with PGM_FULL when a record is needed and FUSE_USED is 128,
+and with PGM_TIMEOUT when a request is not acknowledged within 4,096 cycles,
+in which case the request falls. Otherwise it ends with PGM_DONE. Each end
+raises the REPAIR interrupt.
+
+14. Redundancy analysis
+=======================
+
+14.1 Fail input
+---------------
+
+With REPAIR_MODE.BIRA_EN set, each memory's analyzer takes every failing
+compare of the March runs, one per cycle, without holding the test. A fail
+carries the logical address and the physical bits that differ under the
+compare mask. Fails at an address held by a valid spare-word entry are
+ignored, because that word is already replaced.
+
+14.2 Allocation
+---------------
+
+The analyzer finds the cheapest repair of the memory's fails that uses at most
+``k`` new spare words, where ``k`` is 4 less the valid spare-word entries, and
+the spare column if it is free. The cost of a repair is its number of new
+spare words plus one for a new column. The candidate repairs are listed
+below.
+
+=========================== =======================================================
+Candidate                   Words that need a new spare word
+=========================== =======================================================
+existing column at bit c0   every word failing at a physical bit other than c0
+no column (column free)     every word failing at a data bit 0 to ``D_m-1``; a fail
+                            of the spare column alone is ignored, as the spare
+                            column stays unused
+new column at bit c (raw    every word failing at a physical bit other than c, the
+test only)                  spare column included, because it becomes live
+=========================== =======================================================
+
+A candidate is feasible when it needs at most ``k`` words. Among the feasible
+candidates the analyzer takes the one of lowest cost, then no column before a
+new column, then the lowest c. A new column is considered only for fails taken
+while REPAIR_MODE.RAW was set, because a repaired test does not test the spare
+column. A memory is repairable when some candidate is feasible. No fail map is
+ever called repairable when it is not.
+
+14.3 Verdict
+------------
+
+REPAIRABLE[m] is set when memory m was tested (SLOT_DONE) in the last run
+with BIRA_EN and a candidate is feasible. A memory without fails is repairable
+with an empty allocation. UNREPAIRABLE[m] is set when it was tested and no
+candidate is feasible. Both are 0 otherwise. ALLOC_COL and ALLOC_WORD show the
+chosen candidate's new column and new words while REPAIRABLE[m] is set, and 0
+otherwise. The verdicts and allocations are cleared by START with BIRA_EN, by
+CLEAR, by MERGE and by the core reset.
+
+15. Transparent in-field test
+=============================
+
+15.1 Registers
+--------------
+
+TE_CTRL takes START and ABORT (write 1, read 0) and holds PORT, the engine's
+port: 0 port A, 1 port B, 2 alternating (port A for even word addresses, port
+B for odd ones), 3 reserved. A single-port memory is tested on port A. A write
+with START set is refused with PSLVERR, and nothing starts, when any of these
+holds:
+
+* TE_STATUS.BUSY, STATUS.BUSY or TESTMODE.EN is set, or REPAIR_STATUS.LOADING
+  or REPAIR_STATUS.BUSY;
+* TE_SLOTS is 0, or names a memory whose ENABLE is clear or whose WEIGHT
+  exceeds BUDGET;
+* TE_SHARE.N is 0 or above 16, or TE_SHARE.W is below N;
+* PORT is 3.
+
+An accepted START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
+while busy lets the word in flight finish through its restore and then ends
+the session and the run with DONE and ABORTED.
+
+TE_SHARE holds the share: at most N test operations (1 to 16) in any W
+consecutive cycles (W from N to 1,023). Its reset value is 8 in 64.
+
+The TE_STATUS bits are listed below.
+
+======= ========= ===========================================================
+Bits    Name      Meaning
+======= ========= ===========================================================
+0       BUSY      an in-field run is in progress
+1       DONE      the last run has ended
+2       FAIL      a check mismatch was found in the last run
+3       ABORTED   the last run ended on ABORT
+4       SESSION   a transparent session is live
+[11:8]  SLOT      memory under test, or the last one tested
+======= ========= ===========================================================
+
+TE_FAIL_ADDR records the first mismatch of a run: [13:0] address, [20:14]
+lowest failing logical bit, [24:21] memory, [25] port and [31] valid.
+
+15.2 Run
 --------
 
-The TAP implements the IEEE 1149.1 state machine with BYPASS, IDCODE and
-private instructions that select an access register (one register or backdoor
-access, returning the previous result and its status) and a status register.
-Update-DR posts the access to the core through a handshake. A new access before
-the previous one has finished is refused with a busy status. After a core reset
-the TAP refuses new accesses and ends a pending one with a reset status until
-the flag is read, and the core takes a request only after it has seen the
-request level low since its own reset, so an access never runs twice. trst_n
-does not clear the held address and data.
+The memories of TE_SLOTS are tested one at a time in increasing order, each in
+its own transparent session (sections 7.2 and 7.3). A memory whose owner does
+not acknowledge within QTIMEOUT is set in TE_QTIMED and skipped, and the
+others go on. In a session the words 0 to ``N_m-1`` are taken in increasing
+order, and each word gets four operations on the engine's port:
+
+#. ARM reads the current value v and arms the record of the word in flight.
+#. CPL writes the complement of v to the logical word.
+#. CHECK reads the word and compares it with the complement of v.
+#. RESTORE writes the saved value (section 15.4).
+
+A CHECK that differs in a data bit sets the memory's TE_FAIL bit and TE_FAIL
+and TE_FAIL_ADDR in TE_STATUS, raises the TE_FAIL interrupt and
+``infield_alarm``, and with MODE.LOG_EN writes a fail record: word 0 holds the
+address, bit, multi-bit flag, memory, element 15 and the port, and word 1 has
+phase 2 and every other field 0. The word is restored all the same. When the
+last memory is done the session ends, DONE is set and the TE_DONE interrupt is
+raised.
+
+15.3 Share of the port
+----------------------
+
+An operation of the engine takes its port for one macro cycle. In that cycle
+the port's functional ready is low. The engine never takes a port in two
+consecutive cycles, so a functional access waits at most one extra cycle, and
+it issues at most N operations in any W consecutive cycles, counted at the
+macro pins. The other port is never stalled by the engine.
+
+15.4 Word in flight
+-------------------
+
+Each memory keeps one record of the word in flight (pending flag, address,
+saved value and the bytes written while the read is outstanding), on por_n.
+
+* The record is armed in the cycle ARM reaches the macro. For the next
+  ``L_m`` cycles functional accesses to the word from either port go to the
+  array as usual, and the bytes of each functional write are also kept. When
+  v returns, the saved value is v with those writes laid over in order.
+* From then until the RESTORE's macro cycle, inclusive, a functional read of
+  the word from either port returns the saved value as of the read's cycle,
+  at the macro latency. A functional write of the word from either port is
+  merged into the saved value under its byte enables and does not reach the
+  array.
+* In the RESTORE's cycle the restore writes the saved value merged with a
+  same-cycle functional write of the other port, whose own write of the word
+  is suppressed. The record clears after that edge.
+* CHECK expects the complement of the original v, whatever was merged.
+
+Every word therefore ends with its current mission value, under any legal
+mission traffic, and no word is abandoned.
+
+15.5 Core reset during an in-field run
+--------------------------------------
+
+A core reset alone ends the in-field run without DONE. A memory whose complement
+has reached the array but whose restore has not keeps its record. Both of its
+ports stay not ready after the core reset until the collar has written the
+saved value itself, in the first cycle the macro is unblocked, so the restore
+is never a test write in mission mode. A record armed before its CPL reached
+the array is dropped, as the array still holds the mission value. por_n clears
+every record.
+
+16. TAP
+=======
+
+16.1 Instructions
+-----------------
+
+The TAP implements the IEEE 1149.1 state machine on ``tck`` with ``trst_n``,
+a 4-bit instruction register and the instructions below. Unlisted codes select
+BYPASS. Test-Logic-Reset selects IDCODE. ``tdo`` changes on the falling edge of
+``tck`` and ``tdo_en`` is high in Shift-IR and Shift-DR only. Shift-IR
+captures 0b0101.
+
+====== ======== =========================================================
+Code   Name     Data register
+====== ======== =========================================================
+0x1    IDCODE   32 bits, 0x1534D001 (version 1, part 0x534D, bit 0 set)
+0x8    ACCESS   46-bit access register, section 16.2
+0x9    STATUS   8-bit status register, section 16.3
+0xF    BYPASS   1 bit, captures 0
+====== ======== =========================================================
+
+16.2 Access register
+--------------------
+
+ACCESS carries one register or backdoor access to the core. All registers
+shift least significant bit first. Update-DR with GO set posts the access.
+
+======= ======== ===========================================================
+Bits    Update   Capture
+======= ======== ===========================================================
+[0]     GO       DONE, the last posted access has finished
+[1]     WRITE    0
+[13:2]  ADDR     [3:2] STATUS of the last access, 0 elsewhere
+[45:14] WDATA    read data of the last finished access (0 after a write)
+======= ======== ===========================================================
+
+The status codes are 0 OK, 1 ERROR (the core answered with PSLVERR), 2 BUSY
+(the last post was refused because an access was unfinished) and 3 RESET (the
+last post was refused, or a pending access ended, because of a core reset).
+The access reaches the access manager with all byte lanes enabled and
+privileged, and is served as in section 10. A post while an access is
+unfinished is refused with BUSY and does not disturb that access.
+
+16.3 Status register and resets
+-------------------------------
+
+STATUS captures [0] CORE_RESET, a sticky flag set when the core has been reset
+since the flag was last captured, [1] PENDING, an access posted and not
+finished, and zeros above. Capture-DR of STATUS clears CORE_RESET. While
+CORE_RESET is set the TAP refuses every post with RESET, and an access that
+was pending when the core reset came ends with RESET and never runs after it.
+The core side takes a request only after it has seen the request level low
+since its own reset, so an access never runs twice. ``trst_n`` resets the
+state machine and instruction register but not the held address and data of
+an access in flight, which completes.

@@ -28,6 +28,7 @@ localparam SM_OPCODE_W      = 3;    // {kind[1:0], polarity}
 localparam SM_UC_OPCNT_LSB  = 24;   // [26:24] operation count minus one
 localparam SM_UC_DOWN_BIT   = 27;   // [27]    1: descending
 localparam SM_UC_SWEEP_LSB  = 28;   // [29:28] sweep order
+localparam SM_UC_PORT_BIT   = 30;   // [30]    0: port A, 1: port B
 localparam SM_UC_RSVD_MASK  = 32'hC000_0000;
 
 localparam [1:0] SM_OPK_WRITE  = 2'd0;
@@ -47,6 +48,16 @@ localparam [1:0] SM_ALGO_MATS   = 2'd0;
 localparam [1:0] SM_ALGO_MARCHC = 2'd1;
 localparam [1:0] SM_ALGO_UCODE  = 2'd2;
 localparam [1:0] SM_ALGO_RSVD   = 2'd3;
+
+// ----------------------------------------------------------------------------
+// Port level
+// ----------------------------------------------------------------------------
+localparam [1:0] SM_PORTM_ELEM   = 2'd0;  // each element on its own port
+localparam [1:0] SM_PORTM_A      = 2'd1;  // every element on port A
+localparam [1:0] SM_PORTM_B      = 2'd2;  // every element on port B
+localparam [1:0] SM_PORTM_A_B    = 2'd3;  // a port A pass, then a port B pass
+localparam       SM_PORT_A       = 1'b0;
+localparam       SM_PORT_B       = 1'b1;
 
 // ----------------------------------------------------------------------------
 // Data backgrounds
@@ -89,6 +100,15 @@ localparam SM_FQ_LVL_W      = 5;
 localparam SM_FQ_HIWATER    = SM_FQ_DEPTH - SM_INFLIGHT;
 localparam SM_DIR_LAT       = 4;    // direct-access read data, cycles after accept
 
+// Direct-access operations (backdoor and transparent engine)
+localparam SM_DOP_W         = 3;
+localparam [2:0] SM_DOP_READ    = 3'd0;  // backdoor read
+localparam [2:0] SM_DOP_WRITE   = 3'd1;  // backdoor write under byte enables
+localparam [2:0] SM_DOP_ARM     = 3'd2;  // transparent read of v, arms the record
+localparam [2:0] SM_DOP_CPL     = 3'd3;  // transparent write of the complement
+localparam [2:0] SM_DOP_CHECK   = 3'd4;  // transparent read of the complement
+localparam [2:0] SM_DOP_RESTORE = 3'd5;  // transparent write of the saved value
+
 // ----------------------------------------------------------------------------
 // Fail FIFO record (two words in the read window)
 // ----------------------------------------------------------------------------
@@ -109,6 +129,51 @@ localparam SM_GROUP_W       = 4;    // group 0: no exclusion
 localparam SM_AGE_W         = 8;
 
 // ----------------------------------------------------------------------------
+// Repair and fuse records
+// ----------------------------------------------------------------------------
+localparam SM_SPARE_WORDS   = 4;
+localparam SM_SPARE_IDX_W   = 2;
+localparam SM_SPARE_CNT_W   = 3;    // 0 .. 4 spare words
+localparam SM_FUSE_RECORDS  = 128;
+localparam SM_FUSE_ADDR_W   = 7;
+localparam SM_FUSE_CNT_W    = 8;    // 0 .. 128 records used
+localparam SM_FUSE_PGM_TIMEOUT = 4096;
+
+// Fuse record (one 32-bit word, programmed bits read as 1)
+//   [31]    commit, programmed last      [30:26] check, zeros in [25:0]
+//   [25:22] slot                         [21]    kind, 1 spare column
+//   [20:14] reserved, 0                  [13:0]  word address or bit index
+localparam SM_FR_COMMIT     = 31;
+localparam SM_FR_CHECK_LSB  = 26;
+localparam SM_FR_CHECK_W    = 5;
+localparam SM_FR_INFO_W     = 26;
+localparam SM_FR_SLOT_LSB   = 22;
+localparam SM_FR_KIND       = 21;
+localparam SM_FR_RSVD_LSB   = 14;
+localparam SM_FR_RSVD_W     = 7;
+localparam SM_FR_ADDR_LSB   = 0;
+
+// ----------------------------------------------------------------------------
+// Transparent in-field engine
+// ----------------------------------------------------------------------------
+localparam SM_TE_SHARE_MAX  = 16;   // N, test operations per window
+localparam SM_TE_N_W        = 5;
+localparam SM_TE_WIN_W      = 10;   // W, window in cycles, up to 1,023
+localparam [1:0] SM_TE_PORT_A   = 2'd0;
+localparam [1:0] SM_TE_PORT_B   = 2'd1;
+localparam [1:0] SM_TE_PORT_ALT = 2'd2;
+
+// ----------------------------------------------------------------------------
+// TAP
+// ----------------------------------------------------------------------------
+localparam SM_TAP_IR_W      = 4;
+localparam [3:0] SM_IR_IDCODE   = 4'h1;
+localparam [3:0] SM_IR_ACCESS   = 4'h8;
+localparam [3:0] SM_IR_STATUS   = 4'h9;
+localparam [3:0] SM_IR_BYPASS   = 4'hF;
+localparam [31:0] SM_TAP_IDCODE = 32'h1534_D001;
+
+// ----------------------------------------------------------------------------
 // Register map (byte offsets, 4 KiB window)
 // ----------------------------------------------------------------------------
 localparam SM_PADDR_W       = 12;
@@ -123,8 +188,8 @@ localparam [11:0] SM_REG_ADDR_HI     = 12'h01C;
 localparam [11:0] SM_REG_PAUSE       = 12'h020;
 localparam [11:0] SM_REG_STOP_N      = 12'h024;
 localparam [11:0] SM_REG_BUDGET      = 12'h028;
-localparam [11:0] SM_REG_AGE_LIMIT   = 12'h02C;
 localparam [11:0] SM_REG_WAIT_LIMIT  = 12'h030;
+localparam [11:0] SM_REG_AGE_LIMIT   = 12'h02C;
 localparam [11:0] SM_REG_HOLD_LIMIT  = 12'h034;
 localparam [11:0] SM_REG_QTIMEOUT    = 12'h038;
 localparam [11:0] SM_REG_TESTMODE    = 12'h03C;
@@ -153,6 +218,34 @@ localparam [11:0] SM_REG_SLOT_CFG    = 12'h140;   // 16 words
 localparam [11:0] SM_REG_UCODE       = 12'h180;   // 16 words
 localparam [11:0] SM_REG_ROM         = 12'h1C0;   // 16 words, read-only
 
+// repair and fuse interface
+localparam [11:0] SM_REG_REPAIR_CTRL   = 12'h200;
+localparam [11:0] SM_REG_REPAIR_MODE   = 12'h204;
+localparam [11:0] SM_REG_REPAIR_STATUS = 12'h208;
+localparam [11:0] SM_REG_LOAD_ERR      = 12'h20C;
+localparam [11:0] SM_REG_REPAIRABLE    = 12'h210;
+localparam [11:0] SM_REG_UNREPAIRABLE  = 12'h214;
+localparam [11:0] SM_REG_FUSE_USED     = 12'h218;
+localparam [11:0] SM_REG_REPAIR_SLOT   = 12'h300;   // 8 words per slot
+localparam        SM_REPAIR_SLOT_STRIDE = 32;       // bytes
+
+// transparent in-field engine
+localparam [11:0] SM_REG_TE_CTRL       = 12'h240;
+localparam [11:0] SM_REG_TE_SHARE      = 12'h244;
+localparam [11:0] SM_REG_TE_SLOTS      = 12'h248;
+localparam [11:0] SM_REG_TE_STATUS     = 12'h24C;
+localparam [11:0] SM_REG_TE_FAIL       = 12'h250;
+localparam [11:0] SM_REG_TE_FAIL_ADDR  = 12'h254;
+localparam [11:0] SM_REG_TE_QTIMED     = 12'h258;
+
+// register windows of the units outside the register file
+localparam [11:0] SM_WIN_REPAIR_LO   = 12'h200;   // 0x200 .. 0x23F
+localparam [11:0] SM_WIN_REPAIR_HI   = 12'h23F;
+localparam [11:0] SM_WIN_TE_LO       = 12'h240;   // 0x240 .. 0x27F
+localparam [11:0] SM_WIN_TE_HI       = 12'h27F;
+localparam [11:0] SM_WIN_SLOT_LO     = 12'h300;   // 0x300 .. 0x4FF, repair
+localparam [11:0] SM_WIN_SLOT_HI     = 12'h4FF;
+
 localparam [31:0] SM_ID_VALUE        = 32'h534D_0100;
 
 // CTRL command bits (write one, read as zero)
@@ -165,6 +258,7 @@ localparam SM_CMD_FIFO_CLR  = 3;
 localparam SM_MODE_PARALLEL = 0;
 localparam SM_MODE_ALGO_LSB = 1;    // [2:1]
 localparam SM_MODE_LOG_EN   = 3;
+localparam SM_MODE_PORT_LSB = 4;    // [5:4] port mode
 
 // STATUS bits
 localparam SM_ST_BUSY       = 0;
@@ -182,3 +276,6 @@ localparam SM_INT_STOP      = 1;
 localparam SM_INT_FIFO      = 2;
 localparam SM_INT_QTIMEOUT  = 3;
 localparam SM_INT_WAIT_OVER = 4;
+localparam SM_INT_REPAIR    = 5;
+localparam SM_INT_TE_DONE   = 6;
+localparam SM_INT_TE_FAIL   = 7;
