@@ -126,15 +126,15 @@ module sm_seq (
   localparam QUIET_W = $clog2(SM_INFLIGHT + 1);
   localparam [QUIET_W-1:0] QUIET_FULL = SM_INFLIGHT;
 
-  reg [RUN_W-1:0] run_state;
-  reg [15:0] loops_left;
-  reg loop_done_seen;
-  reg abort_seen;
+  reg [RUN_W-1:0] seq_run_state_q;
+  reg [15:0] seq_loops_left_q;
+  reg seq_loop_done_seen_q;
+  reg seq_abort_seen_q;
 
-  wire abort_now = busy && cmd_abort && (run_state != RUN_END);
-  wire sess_take = (run_state == RUN_WAIT) && sess_valid && !cmd_abort;
-  wire issuing = (run_state == RUN_SESS) && !cmd_abort;
-  wire issue_done;
+  wire seq_abort_now = busy && cmd_abort && (seq_run_state_q != RUN_END);
+  wire seq_sess_take = (seq_run_state_q == RUN_WAIT) && sess_valid && !cmd_abort;
+  wire seq_issuing = (seq_run_state_q == RUN_SESS) && !cmd_abort;
+  wire seq_issue_done;
 
   // ==========================================================================
   // Element prefetch: fetch pointer, program read, prepared element
@@ -143,69 +143,69 @@ module sm_seq (
   // from the program into the fetch stage, then decoded and given its start
   // address in the prepared stage. All three stages refill in the cycle the
   // running element takes the prepared one, so elements follow back to back.
-  reg fetch_valid;
-  reg [SM_ELEM_W-1:0] fetch_elem;
+  reg seq_fetch_valid_q;
+  reg [SM_ELEM_W-1:0] seq_fetch_elem_q;
 
-  reg read_valid;
-  reg [31:0] read_word;
-  reg [SM_ELEM_W-1:0] read_elem;
-  reg [SM_BGK_W-1:0] read_bg_kind;
-  reg [SM_BGIDX_W-1:0] read_bg_idx;
+  reg seq_read_valid_q;
+  reg [31:0] seq_read_word_q;
+  reg [SM_ELEM_W-1:0] seq_read_elem_q;
+  reg [SM_BGK_W-1:0] seq_read_bg_kind_q;
+  reg [SM_BGIDX_W-1:0] seq_read_bg_idx_q;
 
-  reg prep_valid;
-  reg [23:0] prep_ops;
-  reg [SM_PHASE_W-1:0] prep_op_last;
-  reg prep_pause;
-  reg prep_cpl;
-  reg [SM_ELEM_W-1:0] prep_elem;
-  reg [SM_BGK_W-1:0] prep_bg_kind;
-  reg [SM_BGIDX_W-1:0] prep_bg_idx;
-  reg [SM_BIT_W-1:0] sess_width_hold;
-  reg pause_zero;
+  reg seq_prep_valid_q;
+  reg [23:0] seq_prep_ops_q;
+  reg [SM_PHASE_W-1:0] seq_prep_op_last_q;
+  reg seq_prep_pause_q;
+  reg seq_prep_cpl_q;
+  reg [SM_ELEM_W-1:0] seq_prep_elem_q;
+  reg [SM_BGK_W-1:0] seq_prep_bg_kind_q;
+  reg [SM_BGIDX_W-1:0] seq_prep_bg_idx_q;
+  reg [SM_BIT_W-1:0] seq_sess_width_q;
+  reg seq_pause_zero_q;
 
-  wire addr_empty;
-  wire [SM_BGK_W-1:0] walk_kind;
-  wire [SM_BGIDX_W-1:0] walk_idx;
-  wire walk_last;
+  wire seq_addr_empty;
+  wire [SM_BGK_W-1:0] seq_walk_kind;
+  wire [SM_BGIDX_W-1:0] seq_walk_idx;
+  wire seq_walk_last;
 
-  wire [SM_ELEM_W:0] fetch_elem_next = {1'b0, fetch_elem} + 1'b1;
-  wire fetch_elem_last = (fetch_elem_next >= prog_count);
-  wire fetch_last = fetch_elem_last && walk_last;
-  wire sess_has_work = (bg_sel != {SM_BG_KINDS{1'b0}}) && (prog_count != {(SM_ELEM_W + 1) {1'b0}});
+  wire [SM_ELEM_W:0] seq_fetch_next = {1'b0, seq_fetch_elem_q} + 1'b1;
+  wire seq_fetch_elem_last = (seq_fetch_next >= prog_count);
+  wire seq_fetch_last = seq_fetch_elem_last && seq_walk_last;
+  wire seq_sess_has_work = (bg_sel != {SM_BG_KINDS{1'b0}}) && (prog_count != {(SM_ELEM_W + 1) {1'b0}});
 
-  wire prep_skip = prep_pause ? pause_zero : addr_empty;
+  wire seq_prep_skip = seq_prep_pause_q ? seq_pause_zero_q : seq_addr_empty;
 
-  wire take;
-  wire prep_load = read_valid && (!prep_valid || take);
-  wire read_load = fetch_valid && (!read_valid || prep_load);
-  wire fetch_step = read_load;
+  wire seq_take;
+  wire seq_prep_load = seq_read_valid_q && (!seq_prep_valid_q || seq_take);
+  wire seq_read_load = seq_fetch_valid_q && (!seq_read_valid_q || seq_prep_load);
+  wire seq_fetch_step = seq_read_load;
 
-  assign prog_idx = fetch_elem;
+  assign prog_idx = seq_fetch_elem_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_valid <= 1'b0;
-      fetch_elem  <= {SM_ELEM_W{1'b0}};
-    end else if (sess_take) begin
-      fetch_valid <= sess_has_work;
-      fetch_elem  <= {SM_ELEM_W{1'b0}};
-    end else if (!issuing) begin
-      fetch_valid <= 1'b0;
-    end else if (fetch_step) begin
-      fetch_valid <= !fetch_last;
-      fetch_elem  <= fetch_elem_last ? {SM_ELEM_W{1'b0}} : fetch_elem_next[SM_ELEM_W-1:0];
+      seq_fetch_valid_q <= 1'b0;
+      seq_fetch_elem_q  <= {SM_ELEM_W{1'b0}};
+    end else if (seq_sess_take) begin
+      seq_fetch_valid_q <= seq_sess_has_work;
+      seq_fetch_elem_q  <= {SM_ELEM_W{1'b0}};
+    end else if (!seq_issuing) begin
+      seq_fetch_valid_q <= 1'b0;
+    end else if (seq_fetch_step) begin
+      seq_fetch_valid_q <= !seq_fetch_last;
+      seq_fetch_elem_q  <= seq_fetch_elem_last ? {SM_ELEM_W{1'b0}} : seq_fetch_next[SM_ELEM_W-1:0];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sess_width_hold <= {SM_BIT_W{1'b0}};
-      pause_zero      <= 1'b0;
+      seq_sess_width_q <= {SM_BIT_W{1'b0}};
+      seq_pause_zero_q <= 1'b0;
     end else begin
-      if (sess_take) begin
-        sess_width_hold <= sess_width;
+      if (seq_sess_take) begin
+        seq_sess_width_q <= sess_width;
       end
-      pause_zero <= (pause_len == 24'd0);
+      seq_pause_zero_q <= (pause_len == 24'd0);
     end
   end
 
@@ -213,130 +213,130 @@ module sm_seq (
       .clk   (clk),
       .rst_n (rst_n),
       .bg_sel(bg_sel),
-      .width (sess_width_hold),
-      .first (sess_take),
-      .next  (issuing && fetch_step && fetch_elem_last),
-      .kind  (walk_kind),
-      .index (walk_idx),
-      .last  (walk_last)
+      .width (seq_sess_width_q),
+      .first (seq_sess_take),
+      .next  (seq_issuing && seq_fetch_step && seq_fetch_elem_last),
+      .kind  (seq_walk_kind),
+      .index (seq_walk_idx),
+      .last  (seq_walk_last)
   );
 
   // program read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_valid   <= 1'b0;
-      read_word    <= 32'd0;
-      read_elem    <= {SM_ELEM_W{1'b0}};
-      read_bg_kind <= SM_BG_SOLID;
-      read_bg_idx  <= {SM_BGIDX_W{1'b0}};
-    end else if (!issuing) begin
-      read_valid <= 1'b0;
+      seq_read_valid_q   <= 1'b0;
+      seq_read_word_q    <= 32'd0;
+      seq_read_elem_q    <= {SM_ELEM_W{1'b0}};
+      seq_read_bg_kind_q <= SM_BG_SOLID;
+      seq_read_bg_idx_q  <= {SM_BGIDX_W{1'b0}};
+    end else if (!seq_issuing) begin
+      seq_read_valid_q <= 1'b0;
     end else begin
-      if (read_load) begin
-        read_word    <= prog_elem;
-        read_elem    <= fetch_elem;
-        read_bg_kind <= walk_kind;
-        read_bg_idx  <= (walk_kind == SM_BG_WALK) ? walk_idx : {SM_BGIDX_W{1'b0}};
+      if (seq_read_load) begin
+        seq_read_word_q    <= prog_elem;
+        seq_read_elem_q    <= seq_fetch_elem_q;
+        seq_read_bg_kind_q <= seq_walk_kind;
+        seq_read_bg_idx_q  <= (seq_walk_kind == SM_BG_WALK) ? seq_walk_idx : {SM_BGIDX_W{1'b0}};
       end
-      read_valid <= read_load || (read_valid && !prep_load);
+      seq_read_valid_q <= seq_read_load || (seq_read_valid_q && !seq_prep_load);
     end
   end
 
   // decode
-  wire [SM_PHASE_W-1:0] read_op_last = read_word[SM_UC_OPCNT_LSB+:SM_PHASE_W];
-  wire [1:0] read_sweep = read_word[SM_UC_SWEEP_LSB+:2];
-  wire read_down = read_word[SM_UC_DOWN_BIT];
-  wire read_pause = (read_op_last == {SM_PHASE_W{1'b0}}) && (read_word[2:1] == SM_OPK_PAUSE);
+  wire [SM_PHASE_W-1:0] seq_read_op_last = seq_read_word_q[SM_UC_OPCNT_LSB+:SM_PHASE_W];
+  wire [1:0] seq_read_sweep = seq_read_word_q[SM_UC_SWEEP_LSB+:2];
+  wire seq_read_down = seq_read_word_q[SM_UC_DOWN_BIT];
+  wire seq_read_pause = (seq_read_op_last == {SM_PHASE_W{1'b0}}) && (seq_read_word_q[2:1] == SM_OPK_PAUSE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prep_valid   <= 1'b0;
-      prep_ops     <= 24'd0;
-      prep_op_last <= {SM_PHASE_W{1'b0}};
-      prep_pause   <= 1'b0;
-      prep_cpl     <= 1'b0;
-      prep_elem    <= {SM_ELEM_W{1'b0}};
-      prep_bg_kind <= SM_BG_SOLID;
-      prep_bg_idx  <= {SM_BGIDX_W{1'b0}};
-    end else if (!issuing) begin
-      prep_valid <= 1'b0;
+      seq_prep_valid_q   <= 1'b0;
+      seq_prep_ops_q     <= 24'd0;
+      seq_prep_op_last_q <= {SM_PHASE_W{1'b0}};
+      seq_prep_pause_q   <= 1'b0;
+      seq_prep_cpl_q     <= 1'b0;
+      seq_prep_elem_q    <= {SM_ELEM_W{1'b0}};
+      seq_prep_bg_kind_q <= SM_BG_SOLID;
+      seq_prep_bg_idx_q  <= {SM_BGIDX_W{1'b0}};
+    end else if (!seq_issuing) begin
+      seq_prep_valid_q <= 1'b0;
     end else begin
-      if (prep_load) begin
-        prep_ops     <= read_word[23:0];
-        prep_op_last <= read_op_last;
-        prep_pause   <= read_pause;
-        prep_cpl     <= (read_sweep == SM_SWEEP_CPL);
-        prep_elem    <= read_elem;
-        prep_bg_kind <= read_bg_kind;
-        prep_bg_idx  <= read_bg_idx;
+      if (seq_prep_load) begin
+        seq_prep_ops_q     <= seq_read_word_q[23:0];
+        seq_prep_op_last_q <= seq_read_op_last;
+        seq_prep_pause_q   <= seq_read_pause;
+        seq_prep_cpl_q     <= (seq_read_sweep == SM_SWEEP_CPL);
+        seq_prep_elem_q    <= seq_read_elem_q;
+        seq_prep_bg_kind_q <= seq_read_bg_kind_q;
+        seq_prep_bg_idx_q  <= seq_read_bg_idx_q;
       end
-      prep_valid <= prep_load || (prep_valid && !take);
+      seq_prep_valid_q <= seq_prep_load || (seq_prep_valid_q && !seq_take);
     end
   end
 
   // ==========================================================================
   // Running element: phase and pause count
   // ==========================================================================
-  reg elem_active;
-  reg elem_pause;
-  reg elem_cpl;
-  reg [23:0] elem_ops;
-  reg [SM_PHASE_W-1:0] elem_op_last;
-  reg [SM_ELEM_W-1:0] elem_idx;
-  reg [SM_BGK_W-1:0] elem_bg_kind;
-  reg [SM_BGIDX_W-1:0] elem_bg_idx;
-  reg [SM_PHASE_W-1:0] phase;
-  reg [23:0] pause_left;
+  reg seq_elem_active_q;
+  reg seq_elem_pause_q;
+  reg seq_elem_cpl_q;
+  reg [23:0] seq_elem_ops_q;
+  reg [SM_PHASE_W-1:0] seq_elem_op_last_q;
+  reg [SM_ELEM_W-1:0] seq_elem_idx_q;
+  reg [SM_BGK_W-1:0] seq_elem_bg_kind_q;
+  reg [SM_BGIDX_W-1:0] seq_elem_bg_idx_q;
+  reg [SM_PHASE_W-1:0] seq_phase_q;
+  reg [23:0] seq_pause_left_q;
 
-  wire [SM_ADDR_W-1:0] step_addr;
-  wire step_mirror;
-  wire step_last;
+  wire [SM_ADDR_W-1:0] seq_step_addr;
+  wire seq_step_mirror;
+  wire seq_step_last;
 
-  wire [SM_OPCODE_W-1:0] op_code = elem_ops[phase*SM_OPCODE_W+:SM_OPCODE_W];
-  wire [1:0] op_kind = op_code[2:1];
-  wire op_last = (phase == elem_op_last);
+  wire [SM_OPCODE_W-1:0] seq_op_code = seq_elem_ops_q[seq_phase_q*SM_OPCODE_W+:SM_OPCODE_W];
+  wire [1:0] seq_op_kind = seq_op_code[2:1];
+  wire seq_op_last = (seq_phase_q == seq_elem_op_last_q);
 
   // hold and issue_ok act in the same cycle
-  wire elem_run = issuing && elem_active && issue_ok && !hold;
-  wire fire = elem_run && !elem_pause && (op_kind != SM_OPK_PAUSE);
-  wire addr_step = elem_run && !elem_pause && op_last;
-  wire elem_end = elem_run && (elem_pause ? (pause_left == 24'd1) : (op_last && step_last));
+  wire seq_elem_run = seq_issuing && seq_elem_active_q && issue_ok && !hold;
+  wire seq_fire = seq_elem_run && !seq_elem_pause_q && (seq_op_kind != SM_OPK_PAUSE);
+  wire seq_addr_step = seq_elem_run && !seq_elem_pause_q && seq_op_last;
+  wire seq_elem_end = seq_elem_run && (seq_elem_pause_q ? (seq_pause_left_q == 24'd1) : (seq_op_last && seq_step_last));
 
-  assign take       = issuing && prep_valid && (!elem_active || elem_end);
-  assign issue_done = !fetch_valid && !read_valid && !prep_valid && !elem_active;
+  assign seq_take = seq_issuing && seq_prep_valid_q && (!seq_elem_active_q || seq_elem_end);
+  assign seq_issue_done = !seq_fetch_valid_q && !seq_read_valid_q && !seq_prep_valid_q && !seq_elem_active_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      elem_active  <= 1'b0;
-      elem_pause   <= 1'b0;
-      elem_cpl     <= 1'b0;
-      elem_ops     <= 24'd0;
-      elem_op_last <= {SM_PHASE_W{1'b0}};
-      elem_idx     <= {SM_ELEM_W{1'b0}};
-      elem_bg_kind <= SM_BG_SOLID;
-      elem_bg_idx  <= {SM_BGIDX_W{1'b0}};
-      phase        <= {SM_PHASE_W{1'b0}};
-      pause_left   <= 24'd0;
-    end else if (!issuing) begin
-      elem_active <= 1'b0;
-    end else if (take) begin
-      elem_active  <= !prep_skip;
-      elem_pause   <= prep_pause;
-      elem_cpl     <= prep_cpl;
-      elem_ops     <= prep_ops;
-      elem_op_last <= prep_op_last;
-      elem_idx     <= prep_elem;
-      elem_bg_kind <= prep_bg_kind;
-      elem_bg_idx  <= prep_bg_idx;
-      phase        <= {SM_PHASE_W{1'b0}};
-      pause_left   <= pause_len;
-    end else if (elem_end) begin
-      elem_active <= 1'b0;
-    end else if (elem_run) begin
+      seq_elem_active_q  <= 1'b0;
+      seq_elem_pause_q   <= 1'b0;
+      seq_elem_cpl_q     <= 1'b0;
+      seq_elem_ops_q     <= 24'd0;
+      seq_elem_op_last_q <= {SM_PHASE_W{1'b0}};
+      seq_elem_idx_q     <= {SM_ELEM_W{1'b0}};
+      seq_elem_bg_kind_q <= SM_BG_SOLID;
+      seq_elem_bg_idx_q  <= {SM_BGIDX_W{1'b0}};
+      seq_phase_q        <= {SM_PHASE_W{1'b0}};
+      seq_pause_left_q   <= 24'd0;
+    end else if (!seq_issuing) begin
+      seq_elem_active_q <= 1'b0;
+    end else if (seq_take) begin
+      seq_elem_active_q  <= !seq_prep_skip;
+      seq_elem_pause_q   <= seq_prep_pause_q;
+      seq_elem_cpl_q     <= seq_prep_cpl_q;
+      seq_elem_ops_q     <= seq_prep_ops_q;
+      seq_elem_op_last_q <= seq_prep_op_last_q;
+      seq_elem_idx_q     <= seq_prep_elem_q;
+      seq_elem_bg_kind_q <= seq_prep_bg_kind_q;
+      seq_elem_bg_idx_q  <= seq_prep_bg_idx_q;
+      seq_phase_q        <= {SM_PHASE_W{1'b0}};
+      seq_pause_left_q   <= pause_len;
+    end else if (seq_elem_end) begin
+      seq_elem_active_q <= 1'b0;
+    end else if (seq_elem_run) begin
       // A pause counts only cycles in which issue is allowed, so a stop or a
       // token pause can lengthen the retention time but never shorten it.
-      phase      <= op_last ? {SM_PHASE_W{1'b0}} : phase + 1'b1;
-      pause_left <= pause_left - 1'b1;
+      seq_phase_q      <= seq_op_last ? {SM_PHASE_W{1'b0}} : seq_phase_q + 1'b1;
+      seq_pause_left_q <= seq_pause_left_q - 1'b1;
     end
   end
 
@@ -345,56 +345,62 @@ module sm_seq (
       .rst_n     (rst_n),
       .addr_lo   (addr_lo),
       .addr_hi   (addr_hi),
-      .sess_load (sess_take),
+      .sess_load (seq_sess_take),
       .sess_words(sess_words),
       .sess_fold (sess_fold),
-      .prep      (prep_load),
-      .prep_sweep(read_sweep),
-      .prep_down (read_down),
-      .prep_empty(addr_empty),
-      .start     (take),
-      .step      (addr_step),
-      .addr      (step_addr),
-      .mirror    (step_mirror),
-      .last      (step_last)
+      .prep      (seq_prep_load),
+      .prep_sweep(seq_read_sweep),
+      .prep_down (seq_read_down),
+      .prep_empty(seq_addr_empty),
+      .start     (seq_take),
+      .step      (seq_addr_step),
+      .addr      (seq_step_addr),
+      .mirror    (seq_step_mirror),
+      .last      (seq_step_last)
   );
 
   // ==========================================================================
   // Broadcast bus and tag ring
   // ==========================================================================
-  reg [SM_TAG_W-1:0] tag;
-  wire [SM_RING_W-1:0] ring_entry = {
-    phase, 1'b0, elem_bg_idx, elem_bg_kind, elem_idx, step_mirror, step_addr
+  reg [SM_TAG_W-1:0] seq_tag_q;
+  wire [SM_RING_W-1:0] seq_ring_entry = {
+    seq_phase_q,
+    1'b0,
+    seq_elem_bg_idx_q,
+    seq_elem_bg_kind_q,
+    seq_elem_idx_q,
+    seq_step_mirror,
+    seq_step_addr
   };
 
-  assign issue_tag = tag;
+  assign issue_tag = seq_tag_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bus_valid   <= 1'b0;
-      bus_op      <= SM_BOP_WRITE;
-      bus_addr    <= {SM_ADDR_W{1'b0}};
-      bus_mirror  <= 1'b0;
+      bus_valid      <= 1'b0;
+      bus_op         <= SM_BOP_WRITE;
+      bus_addr       <= {SM_ADDR_W{1'b0}};
+      bus_mirror     <= 1'b0;
       bus_complement <= 1'b0;
-      bus_bg_kind <= SM_BG_SOLID;
-      bus_bg_idx  <= {SM_BGIDX_W{1'b0}};
-      bus_pol     <= 1'b0;
-      bus_port    <= 1'b0;
-      bus_tag     <= {SM_TAG_W{1'b0}};
-      tag         <= {SM_TAG_W{1'b0}};
+      bus_bg_kind    <= SM_BG_SOLID;
+      bus_bg_idx     <= {SM_BGIDX_W{1'b0}};
+      bus_pol        <= 1'b0;
+      bus_port       <= 1'b0;
+      bus_tag        <= {SM_TAG_W{1'b0}};
+      seq_tag_q      <= {SM_TAG_W{1'b0}};
     end else begin
-      bus_valid <= fire;
-      if (fire) begin
-        bus_op      <= op_kind;
-        bus_addr    <= step_addr;
-        bus_mirror  <= step_mirror;
-        bus_complement <= elem_cpl;
-        bus_bg_kind <= elem_bg_kind;
-        bus_bg_idx  <= elem_bg_idx;
-        bus_pol     <= op_code[0];
-        bus_port    <= 1'b0;
-        bus_tag     <= tag;
-        tag         <= tag + 1'b1;
+      bus_valid <= seq_fire;
+      if (seq_fire) begin
+        bus_op         <= seq_op_kind;
+        bus_addr       <= seq_step_addr;
+        bus_mirror     <= seq_step_mirror;
+        bus_complement <= seq_elem_cpl_q;
+        bus_bg_kind    <= seq_elem_bg_kind_q;
+        bus_bg_idx     <= seq_elem_bg_idx_q;
+        bus_pol        <= seq_op_code[0];
+        bus_port       <= 1'b0;
+        bus_tag        <= seq_tag_q;
+        seq_tag_q      <= seq_tag_q + 1'b1;
       end
     end
   end
@@ -404,45 +410,45 @@ module sm_seq (
       .DEPTH(SM_RING_DEPTH)
   ) u_ring (
       .clk    (clk),
-      .wr_en  (fire),
-      .wr_addr(tag),
-      .wr_data(ring_entry),
+      .wr_en  (seq_fire),
+      .wr_addr(seq_tag_q),
+      .wr_data(seq_ring_entry),
       .rd_en  (1'b1),
       .rd_addr(ring_tag),
       .rd_data(ring_data)
   );
 
   // idle once the last issued operation has left every collar pipeline
-  reg [QUIET_W-1:0] quiet;
+  reg [QUIET_W-1:0] seq_quiet_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      quiet <= QUIET_FULL;
-    end else if (fire) begin
-      quiet <= {QUIET_W{1'b0}};
-    end else if (quiet != QUIET_FULL) begin
-      quiet <= quiet + 1'b1;
+      seq_quiet_q <= QUIET_FULL;
+    end else if (seq_fire) begin
+      seq_quiet_q <= {QUIET_W{1'b0}};
+    end else if (seq_quiet_q != QUIET_FULL) begin
+      seq_quiet_q <= seq_quiet_q + 1'b1;
     end
   end
 
-  assign idle = (quiet == QUIET_FULL);
+  assign idle = (seq_quiet_q == QUIET_FULL);
 
   // ==========================================================================
   // Run, loop and session control
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_state      <= RUN_IDLE;
-      loops_left     <= 16'd0;
-      loop_done_seen <= 1'b0;
-      abort_seen     <= 1'b0;
-      busy           <= 1'b0;
-      aborted        <= 1'b0;
-      loop_begin     <= 1'b0;
-      sess_ack       <= 1'b0;
-      sess_done      <= 1'b0;
-      sess_active    <= 1'b0;
-      run_end        <= 1'b0;
+      seq_run_state_q      <= RUN_IDLE;
+      seq_loops_left_q     <= 16'd0;
+      seq_loop_done_seen_q <= 1'b0;
+      seq_abort_seen_q     <= 1'b0;
+      busy                 <= 1'b0;
+      aborted              <= 1'b0;
+      loop_begin           <= 1'b0;
+      sess_ack             <= 1'b0;
+      sess_done            <= 1'b0;
+      sess_active          <= 1'b0;
+      run_end              <= 1'b0;
     end else begin
       loop_begin <= 1'b0;
       sess_ack   <= 1'b0;
@@ -453,70 +459,70 @@ module sm_seq (
         sess_active <= 1'b0;
       end
 
-      if (abort_now) begin
-        abort_seen <= 1'b1;
+      if (seq_abort_now) begin
+        seq_abort_seen_q <= 1'b1;
         aborted    <= 1'b1;
       end
 
       if (busy && loop_done) begin
-        loop_done_seen <= 1'b1;
+        seq_loop_done_seen_q <= 1'b1;
       end
 
-      case (run_state)
+      case (seq_run_state_q)
         RUN_IDLE: begin
           if (cmd_start) begin
-            run_state      <= RUN_WAIT;
-            busy           <= 1'b1;
-            aborted        <= 1'b0;
-            abort_seen     <= 1'b0;
-            loop_done_seen <= 1'b0;
-            loops_left     <= (loops == 16'd0) ? 16'd1 : loops;
-            loop_begin     <= 1'b1;
+            seq_run_state_q      <= RUN_WAIT;
+            busy                 <= 1'b1;
+            aborted              <= 1'b0;
+            seq_abort_seen_q     <= 1'b0;
+            seq_loop_done_seen_q <= 1'b0;
+            seq_loops_left_q     <= (loops == 16'd0) ? 16'd1 : loops;
+            loop_begin           <= 1'b1;
           end
         end
 
         // A session offered after an abort is still taken and ended at once,
         // so the scheduler's handshake always completes.
         RUN_WAIT: begin
-          if (sess_take) begin
-            run_state   <= abort_seen ? RUN_DRAIN : RUN_SESS;
+          if (seq_sess_take) begin
+            seq_run_state_q   <= seq_abort_seen_q ? RUN_DRAIN : RUN_SESS;
             sess_ack    <= 1'b1;
             sess_active <= 1'b1;
-          end else if (abort_seen) begin
-            run_state <= RUN_END;
-            run_end   <= 1'b1;
-          end else if (loop_done_seen && !cmd_abort) begin
-            loop_done_seen <= 1'b0;
-            if (loops_left == 16'd1) begin
-              run_state <= RUN_END;
-              run_end   <= 1'b1;
+          end else if (seq_abort_seen_q) begin
+            seq_run_state_q <= RUN_END;
+            run_end <= 1'b1;
+          end else if (seq_loop_done_seen_q && !cmd_abort) begin
+            seq_loop_done_seen_q <= 1'b0;
+            if (seq_loops_left_q == 16'd1) begin
+              seq_run_state_q <= RUN_END;
+              run_end <= 1'b1;
             end else begin
-              loops_left <= loops_left - 1'b1;
+              seq_loops_left_q <= seq_loops_left_q - 1'b1;
               loop_begin <= 1'b1;
             end
           end
         end
 
         RUN_SESS: begin
-          if (cmd_abort || issue_done) begin
-            run_state <= RUN_DRAIN;
+          if (cmd_abort || seq_issue_done) begin
+            seq_run_state_q <= RUN_DRAIN;
           end
         end
 
         RUN_DRAIN: begin
           if (idle) begin
-            run_state <= RUN_WAIT;
+            seq_run_state_q <= RUN_WAIT;
             sess_done <= 1'b1;
           end
         end
 
         RUN_END: begin
-          run_state <= RUN_IDLE;
-          busy      <= 1'b0;
+          seq_run_state_q <= RUN_IDLE;
+          busy            <= 1'b0;
         end
 
         default: begin
-          run_state <= RUN_IDLE;
+          seq_run_state_q <= RUN_IDLE;
         end
       endcase
     end
@@ -533,7 +539,7 @@ module sm_seq (
       run_cycles  <= 32'd0;
       sess_count  <= 16'd0;
     end else begin
-      if (run_state == RUN_IDLE && cmd_start) begin
+      if (seq_run_state_q == RUN_IDLE && cmd_start) begin
         sess_cycles <= 32'd0;
         run_cycles  <= 32'd1;
         sess_count  <= 16'd0;
@@ -541,12 +547,12 @@ module sm_seq (
         if (busy && !run_end && (run_cycles != 32'hFFFF_FFFF)) begin
           run_cycles <= run_cycles + 1'b1;
         end
-        if (sess_take) begin
+        if (seq_sess_take) begin
           sess_cycles <= 32'd1;
         end else if (sess_active && !sess_done && (sess_cycles != 32'hFFFF_FFFF)) begin
           sess_cycles <= sess_cycles + 1'b1;
         end
-        if (run_state == RUN_DRAIN && idle && !abort_seen && (sess_count != 16'hFFFF)) begin
+        if (seq_run_state_q == RUN_DRAIN && idle && !seq_abort_seen_q && (sess_count != 16'hFFFF)) begin
           sess_count <= sess_count + 1'b1;
         end
       end
