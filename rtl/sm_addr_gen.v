@@ -46,42 +46,42 @@ module sm_addr_gen (
   // ==========================================================================
   // The word count and fold are taken at session start. Everything derived
   // from them settles one cycle later, before the first element is prepared.
-  reg  [SM_ADDR_W-1:0] last_word;
-  reg  [SM_FOLD_W-1:0] fold;
-  reg  [SM_ADDR_W-1:0] col_high;
-  reg  [SM_ADDR_W-1:0] row_top;
-  reg  [SM_ADDR_W-1:0] row_top_less;
-  reg  [    COL_W-1:0] col_partial;
-  reg  [    COL_W-1:0] col_max;
+  reg  [SM_ADDR_W-1:0] seq_last_word_q;
+  reg  [SM_FOLD_W-1:0] seq_fold_q;
+  reg  [SM_ADDR_W-1:0] seq_col_high_q;
+  reg  [SM_ADDR_W-1:0] seq_row_top_q;
+  reg  [SM_ADDR_W-1:0] seq_row_top_less_q;
+  reg  [    COL_W-1:0] seq_col_partial_q;
+  reg  [    COL_W-1:0] seq_col_max_q;
 
-  wire [    COL_W-1:0] fold_mask = ~({COL_W{1'b1}} << fold);
-  wire [SM_ADDR_W-1:0] row_top_d = last_word >> fold;
-  wire [SM_ADDR_W-1:0] step_mid = last_word >> 1;
-  wire                 words_odd = !last_word[0];
+  wire [    COL_W-1:0] seq_fold_mask = ~({COL_W{1'b1}} << seq_fold_q);
+  wire [SM_ADDR_W-1:0] seq_row_top_d = seq_last_word_q >> seq_fold_q;
+  wire [SM_ADDR_W-1:0] seq_step_mid = seq_last_word_q >> 1;
+  wire                 seq_words_odd = !seq_last_word_q[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_word <= {SM_ADDR_W{1'b0}};
-      fold      <= {SM_FOLD_W{1'b0}};
+      seq_last_word_q <= {SM_ADDR_W{1'b0}};
+      seq_fold_q      <= {SM_FOLD_W{1'b0}};
     end else if (sess_load) begin
-      last_word <= sess_words[SM_ADDR_W] ? {SM_ADDR_W{1'b1}} : sess_words[SM_ADDR_W-1:0] - 1'b1;
-      fold      <= sess_fold;
+      seq_last_word_q <= sess_words[SM_ADDR_W] ? {SM_ADDR_W{1'b1}} : sess_words[SM_ADDR_W-1:0] - 1'b1;
+      seq_fold_q <= sess_fold;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_high     <= {SM_ADDR_W{1'b0}};
-      row_top      <= {SM_ADDR_W{1'b0}};
-      row_top_less <= {SM_ADDR_W{1'b0}};
-      col_partial  <= {COL_W{1'b0}};
-      col_max      <= {COL_W{1'b0}};
+      seq_col_high_q     <= {SM_ADDR_W{1'b0}};
+      seq_row_top_q      <= {SM_ADDR_W{1'b0}};
+      seq_row_top_less_q <= {SM_ADDR_W{1'b0}};
+      seq_col_partial_q  <= {COL_W{1'b0}};
+      seq_col_max_q      <= {COL_W{1'b0}};
     end else begin
-      col_high     <= (addr_hi < last_word) ? addr_hi : last_word;
-      row_top      <= row_top_d;
-      row_top_less <= row_top_d - 1'b1;
-      col_partial  <= last_word[COL_W-1:0] & fold_mask;
-      col_max      <= (row_top_d == {SM_ADDR_W{1'b0}}) ? last_word[COL_W-1:0] : fold_mask;
+      seq_col_high_q <= (addr_hi < seq_last_word_q) ? addr_hi : seq_last_word_q;
+      seq_row_top_q <= seq_row_top_d;
+      seq_row_top_less_q <= seq_row_top_d - 1'b1;
+      seq_col_partial_q <= seq_last_word_q[COL_W-1:0] & seq_fold_mask;
+      seq_col_max_q      <= (seq_row_top_d == {SM_ADDR_W{1'b0}}) ? seq_last_word_q[COL_W-1:0] : seq_fold_mask;
     end
   end
 
@@ -90,55 +90,55 @@ module sm_addr_gen (
   function [SM_ADDR_W-1:0] row_end;
     input [COL_W-1:0] column;
     begin
-      row_end = (column <= col_partial) ? row_top : row_top_less;
+      row_end = (column <= seq_col_partial_q) ? seq_row_top_q : seq_row_top_less_q;
     end
   endfunction
 
   // ==========================================================================
   // Prepared element
   // ==========================================================================
-  reg [          1:0] next_sweep;
-  reg                 next_down;
-  reg [SM_ADDR_W-1:0] next_pos;
-  reg [SM_ADDR_W-1:0] next_pos_end;
-  reg [    COL_W-1:0] next_col;
-  reg [    COL_W-1:0] next_col_end;
+  reg [          1:0] seq_next_sweep_q;
+  reg                 seq_next_down_q;
+  reg [SM_ADDR_W-1:0] seq_next_pos_q;
+  reg [SM_ADDR_W-1:0] seq_next_pos_end_q;
+  reg [    COL_W-1:0] seq_next_col_q;
+  reg [    COL_W-1:0] seq_next_col_end_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_sweep   <= SM_SWEEP_COL;
-      next_down    <= 1'b0;
-      next_pos     <= {SM_ADDR_W{1'b0}};
-      next_pos_end <= {SM_ADDR_W{1'b0}};
-      next_col     <= {COL_W{1'b0}};
-      next_col_end <= {COL_W{1'b0}};
-      prep_empty   <= 1'b0;
+      seq_next_sweep_q   <= SM_SWEEP_COL;
+      seq_next_down_q    <= 1'b0;
+      seq_next_pos_q     <= {SM_ADDR_W{1'b0}};
+      seq_next_pos_end_q <= {SM_ADDR_W{1'b0}};
+      seq_next_col_q     <= {COL_W{1'b0}};
+      seq_next_col_end_q <= {COL_W{1'b0}};
+      prep_empty         <= 1'b0;
     end else if (prep) begin
-      next_sweep   <= prep_sweep;
-      next_down    <= prep_down;
-      next_col     <= {COL_W{1'b0}};
-      next_col_end <= {COL_W{1'b0}};
-      prep_empty   <= 1'b0;
+      seq_next_sweep_q   <= prep_sweep;
+      seq_next_down_q    <= prep_down;
+      seq_next_col_q     <= {COL_W{1'b0}};
+      seq_next_col_end_q <= {COL_W{1'b0}};
+      prep_empty         <= 1'b0;
       case (prep_sweep)
         SM_SWEEP_ROW: begin
           if (prep_down) begin
-            next_pos     <= row_end(col_max);
-            next_pos_end <= {SM_ADDR_W{1'b0}};
-            next_col     <= col_max;
+            seq_next_pos_q     <= row_end(seq_col_max_q);
+            seq_next_pos_end_q <= {SM_ADDR_W{1'b0}};
+            seq_next_col_q     <= seq_col_max_q;
           end else begin
-            next_pos     <= {SM_ADDR_W{1'b0}};
-            next_pos_end <= row_top;
-            next_col_end <= col_max;
+            seq_next_pos_q     <= {SM_ADDR_W{1'b0}};
+            seq_next_pos_end_q <= seq_row_top_q;
+            seq_next_col_end_q <= seq_col_max_q;
           end
         end
         SM_SWEEP_CPL: begin
-          next_pos     <= prep_down ? step_mid : {SM_ADDR_W{1'b0}};
-          next_pos_end <= prep_down ? {SM_ADDR_W{1'b0}} : step_mid;
+          seq_next_pos_q     <= prep_down ? seq_step_mid : {SM_ADDR_W{1'b0}};
+          seq_next_pos_end_q <= prep_down ? {SM_ADDR_W{1'b0}} : seq_step_mid;
         end
         default: begin
-          next_pos     <= prep_down ? col_high : addr_lo;
-          next_pos_end <= prep_down ? addr_lo : col_high;
-          prep_empty   <= (addr_lo > col_high);
+          seq_next_pos_q     <= prep_down ? seq_col_high_q : addr_lo;
+          seq_next_pos_end_q <= prep_down ? addr_lo : seq_col_high_q;
+          prep_empty         <= (addr_lo > seq_col_high_q);
         end
       endcase
     end
@@ -147,61 +147,61 @@ module sm_addr_gen (
   // ==========================================================================
   // Running sweep
   // ==========================================================================
-  reg  [          1:0] sweep;
-  reg                  down;
-  reg  [SM_ADDR_W-1:0] pos;
-  reg  [SM_ADDR_W-1:0] pos_end;
-  reg  [    COL_W-1:0] col;
-  reg  [    COL_W-1:0] col_end;
-  reg                  pair_half;
+  reg  [          1:0] seq_sweep_q;
+  reg                  seq_down_q;
+  reg  [SM_ADDR_W-1:0] seq_pos_q;
+  reg  [SM_ADDR_W-1:0] seq_pos_end_q;
+  reg  [    COL_W-1:0] seq_col_q;
+  reg  [    COL_W-1:0] seq_col_end_q;
+  reg                  seq_pair_half_q;
 
-  wire                 pos_at_end = (pos == pos_end);
-  wire                 no_pair = words_odd && (pos == step_mid);
-  wire [SM_ADDR_W-1:0] pos_next = down ? pos - 1'b1 : pos + 1'b1;
-  wire [    COL_W-1:0] col_next = down ? col - 1'b1 : col + 1'b1;
+  wire                 seq_pos_at_end = (seq_pos_q == seq_pos_end_q);
+  wire                 seq_no_pair = seq_words_odd && (seq_pos_q == seq_step_mid);
+  wire [SM_ADDR_W-1:0] seq_pos_next = seq_down_q ? seq_pos_q - 1'b1 : seq_pos_q + 1'b1;
+  wire [    COL_W-1:0] seq_col_next = seq_down_q ? seq_col_q - 1'b1 : seq_col_q + 1'b1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep     <= SM_SWEEP_COL;
-      down      <= 1'b0;
-      pos       <= {SM_ADDR_W{1'b0}};
-      pos_end   <= {SM_ADDR_W{1'b0}};
-      col       <= {COL_W{1'b0}};
-      col_end   <= {COL_W{1'b0}};
-      pair_half <= 1'b0;
+      seq_sweep_q     <= SM_SWEEP_COL;
+      seq_down_q      <= 1'b0;
+      seq_pos_q       <= {SM_ADDR_W{1'b0}};
+      seq_pos_end_q   <= {SM_ADDR_W{1'b0}};
+      seq_col_q       <= {COL_W{1'b0}};
+      seq_col_end_q   <= {COL_W{1'b0}};
+      seq_pair_half_q <= 1'b0;
     end else if (start) begin
-      sweep     <= next_sweep;
-      down      <= next_down;
-      pos       <= next_pos;
-      pos_end   <= next_pos_end;
-      col       <= next_col;
-      col_end   <= next_col_end;
-      pair_half <= 1'b0;
+      seq_sweep_q     <= seq_next_sweep_q;
+      seq_down_q      <= seq_next_down_q;
+      seq_pos_q       <= seq_next_pos_q;
+      seq_pos_end_q   <= seq_next_pos_end_q;
+      seq_col_q       <= seq_next_col_q;
+      seq_col_end_q   <= seq_next_col_end_q;
+      seq_pair_half_q <= 1'b0;
     end else if (step) begin
-      case (sweep)
+      case (seq_sweep_q)
         SM_SWEEP_ROW: begin
-          if (pos_at_end) begin
-            col <= col_next;
-            if (down) begin
-              pos <= row_end(col_next);
+          if (seq_pos_at_end) begin
+            seq_col_q <= seq_col_next;
+            if (seq_down_q) begin
+              seq_pos_q <= row_end(seq_col_next);
             end else begin
-              pos     <= {SM_ADDR_W{1'b0}};
-              pos_end <= row_end(col_next);
+              seq_pos_q     <= {SM_ADDR_W{1'b0}};
+              seq_pos_end_q <= row_end(seq_col_next);
             end
           end else begin
-            pos <= pos_next;
+            seq_pos_q <= seq_pos_next;
           end
         end
         SM_SWEEP_CPL: begin
-          if (!pair_half && !no_pair) begin
-            pair_half <= 1'b1;
+          if (!seq_pair_half_q && !seq_no_pair) begin
+            seq_pair_half_q <= 1'b1;
           end else begin
-            pair_half <= 1'b0;
-            pos       <= pos_next;
+            seq_pair_half_q <= 1'b0;
+            seq_pos_q       <= seq_pos_next;
           end
         end
         default: begin
-          pos <= pos_next;
+          seq_pos_q <= seq_pos_next;
         end
       endcase
     end
@@ -210,12 +210,12 @@ module sm_addr_gen (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  wire [SM_ADDR_W-1:0] row_addr = (pos << fold) | {{(SM_ADDR_W - COL_W) {1'b0}}, col};
+  wire [SM_ADDR_W-1:0] seq_row_addr = (seq_pos_q << seq_fold_q) | {{(SM_ADDR_W - COL_W) {1'b0}}, seq_col_q};
 
-  assign addr = (sweep == SM_SWEEP_ROW) ? row_addr : pos;
-  assign mirror = pair_half;
-  assign last   = (sweep == SM_SWEEP_ROW) ? (pos_at_end && (col == col_end)) :
-                  (sweep == SM_SWEEP_CPL) ? (pos_at_end && (pair_half || no_pair)) :
-                  pos_at_end;
+  assign addr = (seq_sweep_q == SM_SWEEP_ROW) ? seq_row_addr : seq_pos_q;
+  assign mirror = seq_pair_half_q;
+  assign last   = (seq_sweep_q == SM_SWEEP_ROW) ? (seq_pos_at_end && (seq_col_q == seq_col_end_q)) :
+                  (seq_sweep_q == SM_SWEEP_CPL) ? (seq_pos_at_end && (seq_pair_half_q || seq_no_pair)) :
+                  seq_pos_at_end;
 
 endmodule
