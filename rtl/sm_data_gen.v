@@ -44,24 +44,24 @@ module sm_data_gen (
   // ==========================================================================
   // Next background
   // ==========================================================================
-  reg  [SM_BG_KINDS-1:0] kinds_above;
-  wire [SM_BG_KINDS-1:0] selected_above;
-  wire [ SM_BGIDX_W-1:0] index_next;
-  wire                   walk_more;
+  reg  [SM_BG_KINDS-1:0] seq_kinds_above;
+  wire [SM_BG_KINDS-1:0] seq_selected_above;
+  wire [ SM_BGIDX_W-1:0] seq_index_next;
+  wire                   seq_walk_more;
 
   always @(*) begin : p_above
     integer k;
     for (k = 0; k < SM_BG_KINDS; k = k + 1) begin
-      kinds_above[k] = (k > kind);
+      seq_kinds_above[k] = (k > kind);
     end
   end
 
-  assign selected_above = bg_sel & kinds_above;
-  assign index_next     = index + 1'b1;
+  assign seq_selected_above = bg_sel & seq_kinds_above;
+  assign seq_index_next     = index + 1'b1;
 
   // A walking pass count of 0 or 1 runs a single pass.
-  assign walk_more      = (kind == SM_BG_WALK) && ({1'b0, index_next} < {1'b0, width});
-  assign last           = !walk_more && (selected_above == {SM_BG_KINDS{1'b0}});
+  assign seq_walk_more      = (kind == SM_BG_WALK) && ({1'b0, seq_index_next} < {1'b0, width});
+  assign last               = !seq_walk_more && (seq_selected_above == {SM_BG_KINDS{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,10 +71,10 @@ module sm_data_gen (
       kind  <= lowest_kind(bg_sel);
       index <= {SM_BGIDX_W{1'b0}};
     end else if (next) begin
-      if (walk_more) begin
-        index <= index_next;
+      if (seq_walk_more) begin
+        index <= seq_index_next;
       end else begin
-        kind  <= lowest_kind(selected_above);
+        kind  <= lowest_kind(seq_selected_above);
         index <= {SM_BGIDX_W{1'b0}};
       end
     end
