@@ -40,59 +40,59 @@ module sm_token (
   // ==========================================================================
   // Keeper state
   // ==========================================================================
-  reg                            req_q;
-  reg  [SM_TOK_W-1:0]            req_count_q;
-  reg                            hold_q;
-  reg  [SM_TOK_W-1:0]            hold_count_q;
-  reg                            orphan_q;
-  reg                            rel_q;
-  reg  [SM_TOK_W-1:0]            rel_count_q;
+  reg                            sch_req_q;
+  reg  [SM_TOK_W-1:0]            sch_req_count_q;
+  reg                            sch_hold_q;
+  reg  [SM_TOK_W-1:0]            sch_hold_count_q;
+  reg                            sch_orphan_q;
+  reg                            sch_rel_q;
+  reg  [SM_TOK_W-1:0]            sch_rel_count_q;
 
   // An outstanding request cannot be withdrawn, so a request whose owner
   // stops wanting it (abort, core reset) is marked orphan and its grant is
   // handed back in the next cycle without being held.
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      req_q        <= 1'b0;
-      req_count_q  <= {SM_TOK_W{1'b0}};
-      hold_q       <= 1'b0;
-      hold_count_q <= {SM_TOK_W{1'b0}};
-      orphan_q     <= 1'b0;
-      rel_q        <= 1'b0;
-      rel_count_q  <= {SM_TOK_W{1'b0}};
+      sch_req_q        <= 1'b0;
+      sch_req_count_q  <= {SM_TOK_W{1'b0}};
+      sch_hold_q       <= 1'b0;
+      sch_hold_count_q <= {SM_TOK_W{1'b0}};
+      sch_orphan_q     <= 1'b0;
+      sch_rel_q        <= 1'b0;
+      sch_rel_count_q  <= {SM_TOK_W{1'b0}};
     end else begin
-      rel_q <= 1'b0;
+      sch_rel_q <= 1'b0;
 
-      if (req_q) begin
-        if (pwr_grant && (orphan_q || !want)) begin
-          req_q       <= 1'b0;
-          rel_q       <= 1'b1;
-          rel_count_q <= req_count_q;
-          orphan_q    <= 1'b0;
+      if (sch_req_q) begin
+        if (pwr_grant && (sch_orphan_q || !want)) begin
+          sch_req_q       <= 1'b0;
+          sch_rel_q       <= 1'b1;
+          sch_rel_count_q <= sch_req_count_q;
+          sch_orphan_q    <= 1'b0;
         end else if (pwr_grant) begin
-          req_q        <= 1'b0;
-          hold_q       <= 1'b1;
-          hold_count_q <= req_count_q;
+          sch_req_q        <= 1'b0;
+          sch_hold_q       <= 1'b1;
+          sch_hold_count_q <= sch_req_count_q;
         end else if (!want) begin
-          orphan_q <= 1'b1;
+          sch_orphan_q <= 1'b1;
         end
-      end else if (hold_q) begin
+      end else if (sch_hold_q) begin
         if (!want) begin
-          rel_q        <= (hold_count_q != {SM_TOK_W{1'b0}});
-          rel_count_q  <= hold_count_q;
-          hold_q       <= 1'b0;
-          hold_count_q <= {SM_TOK_W{1'b0}};
+          sch_rel_q        <= (sch_hold_count_q != {SM_TOK_W{1'b0}});
+          sch_rel_count_q  <= sch_hold_count_q;
+          sch_hold_q       <= 1'b0;
+          sch_hold_count_q <= {SM_TOK_W{1'b0}};
         end
       end else if (want) begin
         // a session of weight 0 is granted without a request
         if (want_count == {SM_TOK_W{1'b0}}) begin
-          hold_q       <= 1'b1;
-          hold_count_q <= {SM_TOK_W{1'b0}};
+          sch_hold_q       <= 1'b1;
+          sch_hold_count_q <= {SM_TOK_W{1'b0}};
         end else begin
-          req_q       <= 1'b1;
-          req_count_q <= want_count;
+          sch_req_q       <= 1'b1;
+          sch_req_count_q <= want_count;
         end
-        orphan_q <= 1'b0;
+        sch_orphan_q <= 1'b0;
       end
     end
   end
@@ -100,14 +100,14 @@ module sm_token (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign granted       = hold_q;
-  assign waiting       = req_q && !orphan_q;
-  assign held          = hold_q && (hold_count_q != {SM_TOK_W{1'b0}});
-  assign held_count    = hold_count_q;
+  assign granted       = sch_hold_q;
+  assign waiting       = sch_req_q && !sch_orphan_q;
+  assign held          = sch_hold_q && (sch_hold_count_q != {SM_TOK_W{1'b0}});
+  assign held_count    = sch_hold_count_q;
 
-  assign pwr_req       = req_q;
-  assign pwr_req_count = req_count_q;
-  assign pwr_rel       = rel_q;
-  assign pwr_rel_count = rel_count_q;
+  assign pwr_req       = sch_req_q;
+  assign pwr_req_count = sch_req_count_q;
+  assign pwr_rel       = sch_rel_q;
+  assign pwr_rel_count = sch_rel_count_q;
 
 endmodule

@@ -1,11 +1,11 @@
 # ============================================================================
 # M010.eqy : token keeper orphan flag reset value
 # ============================================================================
-# orphan_q is read only while a request is outstanding, and every request is
-# raised with orphan_q cleared in the same cycle. Every other keeper register
-# drives a port directly, so with all of them unmatched the induction sees
-# each one from the outputs and needs no reset state. One merged partition
-# lets it see every output at once.
+# sch_orphan_q is read only while a request is outstanding, and every
+# request is raised with sch_orphan_q cleared in the same cycle. Every other
+# keeper register drives a port directly, so with all of them unmatched the
+# induction sees each one from the outputs and needs no reset state. One
+# merged partition lets it see every output at once.
 
 [gold]
 read_verilog -sv -I gold/rtl/include gold/rtl/sm_token.v
