@@ -169,5 +169,5 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .pwr_rel       (pwr_rel),
     .pwr_rel_count (pwr_rel_count),
     .tokens_held   (tokens_held),
-    .tok_held_count(tok_held_count)
+    .tok_held_count(sch_tok_held_count)
 );

@@ -1240,7 +1240,7 @@ module tb;
       tick();
       n++;
     end
-    if (sq_state != SQ_WAIT || dut.state != dut.ST_TOKEN) fail("new session not waiting for tokens at the old grant");
+    if (sq_state != SQ_WAIT || dut.sch_state_q != dut.ST_TOKEN) fail("new session not waiting for tokens at the old grant");
     n = 0;
     while (!(pwr_req && !orphan_req) && n < 400) begin
       tick();
