@@ -55,13 +55,13 @@ module sm_sched_form (
   // ==========================================================================
   // Slot folds
   // ==========================================================================
-  wire [S*SM_FOLD_W-1:0]         cfg_fold;
+  wire [S*SM_FOLD_W-1:0]         sch_cfg_fold;
 
   genvar cfg_slot;
   generate
     for (cfg_slot = 0; cfg_slot < S; cfg_slot = cfg_slot + 1) begin : g_cfg
       localparam integer FOLD = sm_cfg_fold_log2(cfg_slot);
-      assign cfg_fold[cfg_slot*SM_FOLD_W+:SM_FOLD_W] = FOLD[SM_FOLD_W-1:0];
+      assign sch_cfg_fold[cfg_slot*SM_FOLD_W+:SM_FOLD_W] = FOLD[SM_FOLD_W-1:0];
     end
   endgenerate
 
@@ -74,17 +74,17 @@ module sm_sched_form (
   localparam [2:0] F_SCAN   = 3'd3;
   localparam [2:0] F_UPDATE = 3'd4;
 
-  reg  [2:0]                     state;
-  reg  [S-1:0]                   pending;
-  reg  [S*SM_AGE_W-1:0]          age;
-  reg  [SM_SLOT_W-1:0]           rr;
+  reg  [2:0]                     sch_state_q;
+  reg  [S-1:0]                   sch_pending_q;
+  reg  [S*SM_AGE_W-1:0]          sch_age_q;
+  reg  [SM_SLOT_W-1:0]           sch_rr_q;
 
-  reg  [4*CAND_W-1:0]            pick_stage;
-  reg  [SM_SLOT_W-1:0]           first;
-  reg  [SM_SLOT_W-1:0]           step;
-  reg                            second_pass;
-  reg  [SM_TOK_W-1:0]            remaining;
-  reg  [S-1:0]                   group_used;
+  reg  [4*CAND_W-1:0]            sch_pick_stage_q;
+  reg  [SM_SLOT_W-1:0]           sch_first_q;
+  reg  [SM_SLOT_W-1:0]           sch_step_q;
+  reg                            sch_second_pass_q;
+  reg  [SM_TOK_W-1:0]            sch_remaining_q;
+  reg  [S-1:0]                   sch_group_used_q;
 
   // ==========================================================================
   // First pick: highest age, then nearest at or after rr
@@ -108,146 +108,146 @@ module sm_sched_form (
     end
   endfunction
 
-  reg  [S*CAND_W-1:0]            cand;
-  reg  [4*CAND_W-1:0]            pick_group;
-  reg  [CAND_W-1:0]              pick_best;
-  reg  [SM_SLOT_W-1:0]           rr_distance;
+  reg  [S*CAND_W-1:0]            sch_cand;
+  reg  [4*CAND_W-1:0]            sch_pick_group;
+  reg  [CAND_W-1:0]              sch_pick_best;
+  reg  [SM_SLOT_W-1:0]           sch_rr_distance;
   integer                        i;
 
   always @* begin
     for (i = 0; i < S; i = i + 1) begin
-      rr_distance = i[SM_SLOT_W-1:0] - rr;
-      cand[i*CAND_W+:CAND_W] = {pending[i], age[i*SM_AGE_W+:SM_AGE_W], ~rr_distance, i[SM_SLOT_W-1:0]};
+      sch_rr_distance = i[SM_SLOT_W-1:0] - sch_rr_q;
+      sch_cand[i*CAND_W+:CAND_W] = {sch_pending_q[i], sch_age_q[i*SM_AGE_W+:SM_AGE_W], ~sch_rr_distance, i[SM_SLOT_W-1:0]};
     end
     for (i = 0; i < 4; i = i + 1) begin
-      pick_group[i*CAND_W+:CAND_W] = best_of_four(cand[i*4*CAND_W+:4*CAND_W]);
+      sch_pick_group[i*CAND_W+:CAND_W] = best_of_four(sch_cand[i*4*CAND_W+:4*CAND_W]);
     end
-    pick_best = best_of_four(pick_stage);
+    sch_pick_best = best_of_four(sch_pick_stage_q);
   end
 
   // ==========================================================================
   // Scan step: one candidate per cycle
   // ==========================================================================
-  wire [SM_SLOT_W-1:0]           cand_slot   = first + step;
-  wire [SM_WEIGHT_W-1:0]         cand_weight = slot_weight[cand_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
-  wire [SM_GROUP_W-1:0]          cand_group  = slot_group[cand_slot*SM_GROUP_W+:SM_GROUP_W];
-  wire [SM_FOLD_W-1:0]           cand_fold   = cfg_fold[cand_slot*SM_FOLD_W+:SM_FOLD_W];
-  wire [SM_AGE_W-1:0]            cand_age    = age[cand_slot*SM_AGE_W+:SM_AGE_W];
-  wire                           first_step  = (step == {SM_SLOT_W{1'b0}}) && !second_pass;
-  wire                           last_step   = !parallel || (second_pass && (&step));
+  wire [SM_SLOT_W-1:0]           sch_cand_slot   = sch_first_q + sch_step_q;
+  wire [SM_WEIGHT_W-1:0]         sch_cand_weight = slot_weight[sch_cand_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
+  wire [SM_GROUP_W-1:0]          sch_cand_group  = slot_group[sch_cand_slot*SM_GROUP_W+:SM_GROUP_W];
+  wire [SM_FOLD_W-1:0]           sch_cand_fold   = sch_cfg_fold[sch_cand_slot*SM_FOLD_W+:SM_FOLD_W];
+  wire [SM_AGE_W-1:0]            sch_cand_age    = sch_age_q[sch_cand_slot*SM_AGE_W+:SM_AGE_W];
+  wire                           sch_first_step  = (sch_step_q == {SM_SLOT_W{1'b0}}) && !sch_second_pass_q;
+  wire                           sch_last_step   = !parallel || (sch_second_pass_q && (&sch_step_q));
 
-  wire                           cand_fits   = {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, cand_weight} <= remaining;
-  wire                           cand_group_ok = (cand_group == {SM_GROUP_W{1'b0}}) ||
-                                                 !group_used[cand_group];
-  wire                           cand_fold_ok = !prog_fast_row || (cand_fold == form_fold);
-  wire                           cand_aged   = second_pass || (cand_age >= age_limit);
-  wire                           cand_take   = first_step ||
-                                               (pending[cand_slot] && !form_mask[cand_slot] &&
-                                                cand_aged && cand_fits && cand_group_ok &&
-                                                cand_fold_ok);
+  wire                           sch_cand_fits   = {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight} <= sch_remaining_q;
+  wire                           sch_cand_group_ok = (sch_cand_group == {SM_GROUP_W{1'b0}}) ||
+                                                 !sch_group_used_q[sch_cand_group];
+  wire                           sch_cand_fold_ok = !prog_fast_row || (sch_cand_fold == form_fold);
+  wire                           sch_cand_aged   = sch_second_pass_q || (sch_cand_age >= age_limit);
+  wire                           sch_cand_take   = sch_first_step ||
+                                               (sch_pending_q[sch_cand_slot] && !form_mask[sch_cand_slot] &&
+                                                sch_cand_aged && sch_cand_fits && sch_cand_group_ok &&
+                                                sch_cand_fold_ok);
 
   // ==========================================================================
   // Sequencing
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= F_IDLE;
-      pending     <= {S{1'b0}};
-      age         <= {S*SM_AGE_W{1'b0}};
-      rr          <= {SM_SLOT_W{1'b0}};
-      pick_stage  <= {4*CAND_W{1'b0}};
-      first       <= {SM_SLOT_W{1'b0}};
-      step        <= {SM_SLOT_W{1'b0}};
-      second_pass <= 1'b0;
-      remaining   <= {SM_TOK_W{1'b0}};
-      group_used  <= {S{1'b0}};
-      form_done   <= 1'b0;
-      form_empty  <= 1'b0;
-      form_mask   <= {S{1'b0}};
-      form_fold   <= {SM_FOLD_W{1'b0}};
+      sch_state_q       <= F_IDLE;
+      sch_pending_q     <= {S{1'b0}};
+      sch_age_q         <= {S*SM_AGE_W{1'b0}};
+      sch_rr_q          <= {SM_SLOT_W{1'b0}};
+      sch_pick_stage_q  <= {4*CAND_W{1'b0}};
+      sch_first_q       <= {SM_SLOT_W{1'b0}};
+      sch_step_q        <= {SM_SLOT_W{1'b0}};
+      sch_second_pass_q <= 1'b0;
+      sch_remaining_q   <= {SM_TOK_W{1'b0}};
+      sch_group_used_q  <= {S{1'b0}};
+      form_done         <= 1'b0;
+      form_empty        <= 1'b0;
+      form_mask         <= {S{1'b0}};
+      form_fold         <= {SM_FOLD_W{1'b0}};
     end else begin
       form_done <= 1'b0;
 
       // run and loop bookkeeping
       if (cmd_start) begin
-        age     <= {S*SM_AGE_W{1'b0}};
-        rr      <= {SM_SLOT_W{1'b0}};
-        pending <= {S{1'b0}};
+        sch_age_q     <= {S*SM_AGE_W{1'b0}};
+        sch_rr_q      <= {SM_SLOT_W{1'b0}};
+        sch_pending_q <= {S{1'b0}};
       end
       if (loop_begin) begin
-        pending <= loop_pending;
+        sch_pending_q <= loop_pending;
       end
 
       if (form_cancel) begin
-        state <= F_IDLE;
+        sch_state_q <= F_IDLE;
       end else begin
-        case (state)
+        case (sch_state_q)
           F_IDLE: begin
             if (form_start) begin
-              state <= F_PICK1;
+              sch_state_q <= F_PICK1;
             end
           end
 
           F_PICK1: begin
-            pick_stage <= pick_group;
-            state      <= F_PICK2;
+            sch_pick_stage_q <= sch_pick_group;
+            sch_state_q      <= F_PICK2;
           end
 
           F_PICK2: begin
-            first       <= pick_best[SM_SLOT_W-1:0];
-            step        <= {SM_SLOT_W{1'b0}};
-            second_pass <= 1'b0;
-            remaining   <= budget;
-            group_used  <= {S{1'b0}};
-            form_mask   <= {S{1'b0}};
-            if (pick_best[CAND_W-1]) begin
-              state <= F_SCAN;
+            sch_first_q       <= sch_pick_best[SM_SLOT_W-1:0];
+            sch_step_q        <= {SM_SLOT_W{1'b0}};
+            sch_second_pass_q <= 1'b0;
+            sch_remaining_q   <= budget;
+            sch_group_used_q  <= {S{1'b0}};
+            form_mask         <= {S{1'b0}};
+            if (sch_pick_best[CAND_W-1]) begin
+              sch_state_q <= F_SCAN;
             end else begin
-              form_empty <= 1'b1;
-              form_done  <= 1'b1;
-              state      <= F_IDLE;
+              form_empty  <= 1'b1;
+              form_done   <= 1'b1;
+              sch_state_q <= F_IDLE;
             end
           end
 
           F_SCAN: begin
-            if (cand_take) begin
-              form_mask[cand_slot] <= 1'b1;
-              remaining            <= remaining - {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, cand_weight};
-              if (cand_group != {SM_GROUP_W{1'b0}}) begin
-                group_used[cand_group] <= 1'b1;
+            if (sch_cand_take) begin
+              form_mask[sch_cand_slot] <= 1'b1;
+              sch_remaining_q          <= sch_remaining_q - {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight};
+              if (sch_cand_group != {SM_GROUP_W{1'b0}}) begin
+                sch_group_used_q[sch_cand_group] <= 1'b1;
               end
             end
-            if (first_step) begin
-              form_fold <= cand_fold;
+            if (sch_first_step) begin
+              form_fold <= sch_cand_fold;
             end
 
             // the second pass starts again right after the first pick
-            if (last_step) begin
-              state <= F_UPDATE;
-            end else if (&step) begin
-              step        <= {{(SM_SLOT_W-1){1'b0}}, 1'b1};
-              second_pass <= 1'b1;
+            if (sch_last_step) begin
+              sch_state_q <= F_UPDATE;
+            end else if (&sch_step_q) begin
+              sch_step_q        <= {{(SM_SLOT_W-1){1'b0}}, 1'b1};
+              sch_second_pass_q <= 1'b1;
             end else begin
-              step <= step + 1'b1;
+              sch_step_q <= sch_step_q + 1'b1;
             end
           end
 
           F_UPDATE: begin
             for (i = 0; i < S; i = i + 1) begin
               if (form_mask[i]) begin
-                age[i*SM_AGE_W+:SM_AGE_W] <= {SM_AGE_W{1'b0}};
-              end else if (pending[i] && !(&age[i*SM_AGE_W+:SM_AGE_W])) begin
-                age[i*SM_AGE_W+:SM_AGE_W] <= age[i*SM_AGE_W+:SM_AGE_W] + 1'b1;
+                sch_age_q[i*SM_AGE_W+:SM_AGE_W] <= {SM_AGE_W{1'b0}};
+              end else if (sch_pending_q[i] && !(&sch_age_q[i*SM_AGE_W+:SM_AGE_W])) begin
+                sch_age_q[i*SM_AGE_W+:SM_AGE_W] <= sch_age_q[i*SM_AGE_W+:SM_AGE_W] + 1'b1;
               end
             end
-            pending    <= pending & ~form_mask;
-            rr         <= first + 1'b1;
-            form_empty <= 1'b0;
-            form_done  <= 1'b1;
-            state      <= F_IDLE;
+            sch_pending_q <= sch_pending_q & ~form_mask;
+            sch_rr_q      <= sch_first_q + 1'b1;
+            form_empty    <= 1'b0;
+            form_done     <= 1'b1;
+            sch_state_q   <= F_IDLE;
           end
 
-          default: state <= F_IDLE;
+          default: sch_state_q <= F_IDLE;
         endcase
       end
     end
