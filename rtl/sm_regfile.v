@@ -192,56 +192,58 @@ module sm_regfile (
   // ==========================================================================
   // Storage
   // ==========================================================================
-  reg [MODE_W-1:0] mode_q;
-  reg [PROG_W-1:0] prog_q;
-  reg [SM_BG_KINDS-1:0] bgsel_q;
-  reg [15:0] loops_q;
-  reg [SM_ADDR_W-1:0] addr_lo_q;
-  reg [SM_ADDR_W-1:0] addr_hi_q;
-  reg [23:0] pause_q;
-  reg [15:0] stop_n_q;
-  reg [SM_TOK_W-1:0] budget_q;
-  reg [SM_AGE_W-1:0] age_limit_q;
-  reg [23:0] wait_limit_q;
-  reg [23:0] hold_limit_q;
-  reg [15:0] qtimeout_q;
-  reg tm_en_q;
-  reg [SM_SLOT_W-1:0] tm_slot_q;
-  reg [INT_W-1:0] int_en_q;
-  reg [INT_W-1:0] int_st_q;
-  reg [S*SM_WEIGHT_W-1:0] weight_q;
-  reg [S*SM_GROUP_W-1:0] group_q;
-  reg [S-1:0] enable_q;
-  reg [S*32-1:0] ucode_q;
+  reg [MODE_W-1:0] rf_mode_q;
+  reg [PROG_W-1:0] rf_prog_q;
+  reg [SM_BG_KINDS-1:0] rf_bgsel_q;
+  reg [15:0] rf_loops_q;
+  reg [SM_ADDR_W-1:0] rf_addr_lo_q;
+  reg [SM_ADDR_W-1:0] rf_addr_hi_q;
+  reg [23:0] rf_pause_q;
+  reg [15:0] rf_stop_n_q;
+  reg [SM_TOK_W-1:0] rf_budget_q;
+  reg [SM_AGE_W-1:0] rf_age_limit_q;
+  reg [23:0] rf_wait_limit_q;
+  reg [23:0] rf_hold_limit_q;
+  reg [15:0] rf_qtimeout_q;
+  reg rf_tm_en_q;
+  reg [SM_SLOT_W-1:0] rf_tm_slot_q;
+  reg [INT_W-1:0] rf_int_en_q;
+  reg [INT_W-1:0] rf_int_st_q;
+  reg [S*SM_WEIGHT_W-1:0] rf_weight_q;
+  reg [S*SM_GROUP_W-1:0] rf_group_q;
+  reg [S-1:0] rf_enable_q;
+  reg [S*32-1:0] rf_ucode_q;
 
   // run state
-  reg run_busy_q;
-  reg done_q;
-  reg aborted_q;
-  reg wait_over_q;
+  reg rf_run_busy_q;
+  reg rf_done_q;
+  reg rf_aborted_q;
+  reg rf_wait_over_q;
 
   // event edges
-  reg stopped_d;
-  reg full_d;
-  reg wait_over_d;
-  reg [S-1:0] qtimed_d;
+  reg rf_stopped_last_q;
+  reg rf_full_last_q;
+  reg rf_wait_over_last_q;
+  reg [S-1:0] rf_qtimed_last_q;
 
   // ==========================================================================
   // Access decode
   // ==========================================================================
-  wire take = reg_valid;
-  wire [SM_PADDR_W-1:0] word = {reg_addr[SM_PADDR_W-1:2], 2'b00};
-  wire [SM_PADDR_W-1:6] block = reg_addr[SM_PADDR_W-1:6];
-  wire [SM_ELEM_W-1:0] entry = reg_addr[5:2];
-  wire wr = take & reg_write & (|reg_strb);
-  wire wr_no_lanes = reg_write & ~(|reg_strb);
-  wire [31:0] lane_mask = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
-  wire [31:0] wr_bits = reg_wdata & lane_mask;
+  wire rf_take = reg_valid;
+  wire [SM_PADDR_W-1:0] rf_word = {reg_addr[SM_PADDR_W-1:2], 2'b00};
+  wire [SM_PADDR_W-1:6] rf_block = reg_addr[SM_PADDR_W-1:6];
+  wire [SM_ELEM_W-1:0] rf_entry = reg_addr[5:2];
+  wire rf_wr = rf_take & reg_write & (|reg_strb);
+  wire rf_wr_no_lanes = reg_write & ~(|reg_strb);
+  wire [31:0] rf_lane_mask = {
+    {8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}
+  };
+  wire [31:0] rf_wr_bits = reg_wdata & rf_lane_mask;
 
-  wire busy = run_busy_q | seq_busy;
-  wire fifo_empty = (fc_fifo_level == {SM_FIFO_LVL_W{1'b0}});
-  wire fifo_full = (fc_fifo_level == FIFO_FULL_LEVEL);
-  wire [1:0] algo = mode_q[SM_MODE_ALGO_LSB+:2];
+  wire rf_busy = rf_run_busy_q | seq_busy;
+  wire rf_fifo_empty = (fc_fifo_level == {SM_FIFO_LVL_W{1'b0}});
+  wire rf_fifo_full = (fc_fifo_level == FIFO_FULL_LEVEL);
+  wire [1:0] rf_algo = rf_mode_q[SM_MODE_ALGO_LSB+:2];
 
   // ==========================================================================
   // Slot geometry
@@ -271,29 +273,29 @@ module sm_regfile (
   // ==========================================================================
   // ROM and microcode checks
   // ==========================================================================
-  wire [S*32-1:0] rom_table;
-  wire [   S-1:0] rom_fast_row;
-  wire [   S-1:0] uc_fast_row;
-  wire [   S-1:0] uc_bad;
-  wire [   S-1:0] uc_used;
-  wire [S*32-1:0] geom_table;
+  wire [S*32-1:0] rf_rom_table;
+  wire [   S-1:0] rf_rom_fast_row;
+  wire [   S-1:0] rf_uc_fast_row;
+  wire [   S-1:0] rf_uc_bad;
+  wire [   S-1:0] rf_uc_used;
+  wire [S*32-1:0] rf_geom_table;
 
   genvar n;
   genvar k;
   generate
     for (n = 0; n < S; n = n + 1) begin : g_entry
-      wire [31:0] uc_elem = ucode_q[n*32+:32];
-      wire [ 2:0] uc_last = uc_elem[SM_UC_OPCNT_LSB+:3];
-      wire [ 1:0] uc_sweep = uc_elem[SM_UC_SWEEP_LSB+:2];
-      wire [ 7:0] uc_pause;
-      wire [31:0] rom_elem;
+      wire [31:0] rf_uc_elem = rf_ucode_q[n*32+:32];
+      wire [ 2:0] rf_uc_last = rf_uc_elem[SM_UC_OPCNT_LSB+:3];
+      wire [ 1:0] rf_uc_sweep = rf_uc_elem[SM_UC_SWEEP_LSB+:2];
+      wire [ 7:0] rf_uc_pause;
+      wire [31:0] rf_rom_elem;
 
       for (k = 0; k < SM_OPS; k = k + 1) begin : g_op
-        wire is_pause = (uc_elem[k*SM_OPCODE_W+1+:2] == SM_OPK_PAUSE);
+        wire rf_is_pause = (rf_uc_elem[k*SM_OPCODE_W+1+:2] == SM_OPK_PAUSE);
         if (k == 0) begin : g_first
-          assign uc_pause[k] = is_pause;
+          assign rf_uc_pause[k] = rf_is_pause;
         end else begin : g_next
-          assign uc_pause[k] = is_pause & (uc_last >= k);
+          assign rf_uc_pause[k] = rf_is_pause & (rf_uc_last >= k);
         end
       end
 
@@ -301,219 +303,219 @@ module sm_regfile (
 
       sm_rom u_rom (
           .index  (INDEX),
-          .element(rom_elem)
+          .element(rf_rom_elem)
       );
 
-      assign rom_table[n*32+:32] = rom_elem;
-      assign rom_fast_row[n] = (rom_elem[SM_UC_SWEEP_LSB+:2] == SM_SWEEP_ROW);
-      assign uc_fast_row[n] = (uc_sweep == SM_SWEEP_ROW);
-      assign uc_bad[n]            = (uc_sweep == SM_SWEEP_RSVD) | (|(uc_elem & SM_UC_RSVD_MASK)) |
-                                    ((uc_last != 3'd0) & (|uc_pause));
-      assign uc_used[n] = (n < prog_q);
-      assign geom_table[n*32+:32] = geom_word(n);
+      assign rf_rom_table[n*32+:32] = rf_rom_elem;
+      assign rf_rom_fast_row[n] = (rf_rom_elem[SM_UC_SWEEP_LSB+:2] == SM_SWEEP_ROW);
+      assign rf_uc_fast_row[n] = (rf_uc_sweep == SM_SWEEP_ROW);
+      assign rf_uc_bad[n]            = (rf_uc_sweep == SM_SWEEP_RSVD) | (|(rf_uc_elem & SM_UC_RSVD_MASK)) |
+                                    ((rf_uc_last != 3'd0) & (|rf_uc_pause));
+      assign rf_uc_used[n] = (n < rf_prog_q);
+      assign rf_geom_table[n*32+:32] = geom_word(n);
     end
   endgenerate
 
   // ==========================================================================
   // START checks
   // ==========================================================================
-  wire ucode_ok = (prog_q != {PROG_W{1'b0}}) & (prog_q <= MAX_ELEMS) & ~(|(uc_bad & uc_used));
-  wire start_ok = ~busy & ~tm_en_q & (|bgsel_q) & (addr_lo_q <= addr_hi_q) & (|enable_q) &
-                  (algo != SM_ALGO_RSVD) & ((algo != SM_ALGO_UCODE) | ucode_ok);
+  wire rf_ucode_ok = (rf_prog_q != {PROG_W{1'b0}}) & (rf_prog_q <= MAX_ELEMS) & ~(|(rf_uc_bad & rf_uc_used));
+  wire rf_start_ok = ~rf_busy & ~rf_tm_en_q & (|rf_bgsel_q) & (rf_addr_lo_q <= rf_addr_hi_q) & (|rf_enable_q) &
+                  (rf_algo != SM_ALGO_RSVD) & ((rf_algo != SM_ALGO_UCODE) | rf_ucode_ok);
 
-  wire ctrl_wr = wr & (word == SM_REG_CTRL);
-  wire cmd_go_start = wr_bits[SM_CMD_START];
-  wire cmd_go_abort = wr_bits[SM_CMD_ABORT];
-  wire cmd_go_resume = wr_bits[SM_CMD_RESUME];
-  wire cmd_go_clear = wr_bits[SM_CMD_FIFO_CLR];
-  wire cmd_multi = (cmd_go_start & cmd_go_abort) | (cmd_go_start & cmd_go_resume) |
-                   (cmd_go_abort & cmd_go_resume);
-  wire cmd_refused = ctrl_wr & (cmd_multi | (cmd_go_start & ~start_ok));
-  wire cmd_taken = ctrl_wr & ~cmd_refused;
-  wire start_fire = cmd_taken & cmd_go_start;
+  wire rf_ctrl_wr = rf_wr & (rf_word == SM_REG_CTRL);
+  wire rf_go_start = rf_wr_bits[SM_CMD_START];
+  wire rf_go_abort = rf_wr_bits[SM_CMD_ABORT];
+  wire rf_go_resume = rf_wr_bits[SM_CMD_RESUME];
+  wire rf_go_clear = rf_wr_bits[SM_CMD_FIFO_CLR];
+  wire rf_cmd_multi = (rf_go_start & rf_go_abort) | (rf_go_start & rf_go_resume) |
+                   (rf_go_abort & rf_go_resume);
+  wire rf_cmd_refused = rf_ctrl_wr & (rf_cmd_multi | (rf_go_start & ~rf_start_ok));
+  wire rf_cmd_taken = rf_ctrl_wr & ~rf_cmd_refused;
+  wire rf_start_fire = rf_cmd_taken & rf_go_start;
 
   // ==========================================================================
   // Read mux and access type
   // ==========================================================================
-  reg hit;
-  reg read_only;
-  reg locked;
-  reg [31:0] rd_val;
+  reg rf_hit;
+  reg rf_read_only;
+  reg rf_locked;
+  reg [31:0] rf_rd_val;
 
-  wire tm_active = sch_slot_test[tm_slot_q] & ~busy & ~seq_sess_active;
-  wire pass_now = done_q & ~aborted_q & ~(|fc_slot_fail) & ~(|sch_unsched) & ~(|sch_qtimed);
+  wire rf_tm_active = sch_slot_test[rf_tm_slot_q] & ~rf_busy & ~seq_sess_active;
+  wire rf_pass_now = rf_done_q & ~rf_aborted_q & ~(|fc_slot_fail) & ~(|sch_unsched) & ~(|sch_qtimed);
 
   always @* begin
-    hit       = 1'b1;
-    read_only = 1'b0;
-    locked    = 1'b0;
-    rd_val    = 32'd0;
-    case (word)
+    rf_hit       = 1'b1;
+    rf_read_only = 1'b0;
+    rf_locked    = 1'b0;
+    rf_rd_val    = 32'd0;
+    case (rf_word)
       SM_REG_ID: begin
-        read_only = 1'b1;
-        rd_val    = SM_ID_VALUE;
+        rf_read_only = 1'b1;
+        rf_rd_val    = SM_ID_VALUE;
       end
-      SM_REG_CTRL: rd_val = 32'd0;
+      SM_REG_CTRL: rf_rd_val = 32'd0;
       SM_REG_MODE: begin
-        locked = 1'b1;
-        rd_val = {{(32 - MODE_W) {1'b0}}, mode_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {{(32 - MODE_W) {1'b0}}, rf_mode_q};
       end
       SM_REG_PROG: begin
-        locked = 1'b1;
-        rd_val = {{(32 - PROG_W) {1'b0}}, prog_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {{(32 - PROG_W) {1'b0}}, rf_prog_q};
       end
       SM_REG_BGSEL: begin
-        locked = 1'b1;
-        rd_val = {{(32 - SM_BG_KINDS) {1'b0}}, bgsel_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {{(32 - SM_BG_KINDS) {1'b0}}, rf_bgsel_q};
       end
       SM_REG_LOOPS: begin
-        locked = 1'b1;
-        rd_val = {16'd0, loops_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {16'd0, rf_loops_q};
       end
       SM_REG_ADDR_LO: begin
-        locked = 1'b1;
-        rd_val = {{(32 - SM_ADDR_W) {1'b0}}, addr_lo_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {{(32 - SM_ADDR_W) {1'b0}}, rf_addr_lo_q};
       end
       SM_REG_ADDR_HI: begin
-        locked = 1'b1;
-        rd_val = {{(32 - SM_ADDR_W) {1'b0}}, addr_hi_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {{(32 - SM_ADDR_W) {1'b0}}, rf_addr_hi_q};
       end
       SM_REG_PAUSE: begin
-        locked = 1'b1;
-        rd_val = {8'd0, pause_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {8'd0, rf_pause_q};
       end
       SM_REG_STOP_N: begin
-        locked = 1'b1;
-        rd_val = {16'd0, stop_n_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {16'd0, rf_stop_n_q};
       end
       SM_REG_BUDGET: begin
-        locked = 1'b1;
-        rd_val = {{(32 - SM_TOK_W) {1'b0}}, budget_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {{(32 - SM_TOK_W) {1'b0}}, rf_budget_q};
       end
       SM_REG_AGE_LIMIT: begin
-        locked = 1'b1;
-        rd_val = {{(32 - SM_AGE_W) {1'b0}}, age_limit_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {{(32 - SM_AGE_W) {1'b0}}, rf_age_limit_q};
       end
       SM_REG_WAIT_LIMIT: begin
-        locked = 1'b1;
-        rd_val = {8'd0, wait_limit_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {8'd0, rf_wait_limit_q};
       end
       SM_REG_HOLD_LIMIT: begin
-        locked = 1'b1;
-        rd_val = {8'd0, hold_limit_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {8'd0, rf_hold_limit_q};
       end
       SM_REG_QTIMEOUT: begin
-        locked = 1'b1;
-        rd_val = {16'd0, qtimeout_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {16'd0, rf_qtimeout_q};
       end
       SM_REG_TESTMODE: begin
-        locked = 1'b1;
-        rd_val = {23'd0, tm_en_q, {(TESTMODE_EN_BIT - SM_SLOT_W) {1'b0}}, tm_slot_q};
+        rf_locked = 1'b1;
+        rf_rd_val = {23'd0, rf_tm_en_q, {(TESTMODE_EN_BIT - SM_SLOT_W) {1'b0}}, rf_tm_slot_q};
       end
       SM_REG_STATUS: begin
-        read_only = 1'b1;
-        rd_val = {
+        rf_read_only = 1'b1;
+        rf_rd_val = {
           23'd0,
-          tm_active,
+          rf_tm_active,
           seq_sess_active,
           sch_tokens_held,
-          wait_over_q,
-          aborted_q,
+          rf_wait_over_q,
+          rf_aborted_q,
           fc_stopped,
-          pass_now,
-          done_q,
-          busy
+          rf_pass_now,
+          rf_done_q,
+          rf_busy
         };
       end
       SM_REG_SLOT_FAIL: begin
-        read_only = 1'b1;
-        rd_val    = {{(32 - S) {1'b0}}, fc_slot_fail};
+        rf_read_only = 1'b1;
+        rf_rd_val    = {{(32 - S) {1'b0}}, fc_slot_fail};
       end
       SM_REG_SLOT_DONE: begin
-        read_only = 1'b1;
-        rd_val    = {{(32 - S) {1'b0}}, sch_slot_done};
+        rf_read_only = 1'b1;
+        rf_rd_val    = {{(32 - S) {1'b0}}, sch_slot_done};
       end
       SM_REG_UNSCHED: begin
-        read_only = 1'b1;
-        rd_val    = {{(32 - S) {1'b0}}, sch_unsched};
+        rf_read_only = 1'b1;
+        rf_rd_val    = {{(32 - S) {1'b0}}, sch_unsched};
       end
       SM_REG_QTIMED: begin
-        read_only = 1'b1;
-        rd_val    = {{(32 - S) {1'b0}}, sch_qtimed};
+        rf_read_only = 1'b1;
+        rf_rd_val    = {{(32 - S) {1'b0}}, sch_qtimed};
       end
-      SM_REG_INT_EN: rd_val = {{(32 - INT_W) {1'b0}}, int_en_q};
-      SM_REG_INT_STATUS: rd_val = {{(32 - INT_W) {1'b0}}, int_st_q};
+      SM_REG_INT_EN: rf_rd_val = {{(32 - INT_W) {1'b0}}, rf_int_en_q};
+      SM_REG_INT_STATUS: rf_rd_val = {{(32 - INT_W) {1'b0}}, rf_int_st_q};
       SM_REG_SESS_CYC: begin
-        read_only = 1'b1;
-        rd_val    = seq_sess_cycles;
+        rf_read_only = 1'b1;
+        rf_rd_val    = seq_sess_cycles;
       end
       SM_REG_RUN_CYC: begin
-        read_only = 1'b1;
-        rd_val    = seq_run_cycles;
+        rf_read_only = 1'b1;
+        rf_rd_val    = seq_run_cycles;
       end
       SM_REG_WAIT_CYC: begin
-        read_only = 1'b1;
-        rd_val    = sch_wait_cycles;
+        rf_read_only = 1'b1;
+        rf_rd_val    = sch_wait_cycles;
       end
       SM_REG_SESS_COUNT: begin
-        read_only = 1'b1;
-        rd_val    = {16'd0, seq_sess_count};
+        rf_read_only = 1'b1;
+        rf_rd_val    = {16'd0, seq_sess_count};
       end
       SM_REG_FIFO_STAT: begin
-        read_only = 1'b1;
-        rd_val = {
+        rf_read_only = 1'b1;
+        rf_rd_val = {
           {(32 - FIFO_ST_OVERFLOW - 1) {1'b0}},
           fc_fifo_overflow,
-          fifo_full,
-          fifo_empty,
+          rf_fifo_full,
+          rf_fifo_empty,
           {(FIFO_ST_EMPTY - SM_FIFO_LVL_W) {1'b0}},
           fc_fifo_level
         };
       end
       SM_REG_FIFO_DATA0: begin
-        read_only = 1'b1;
-        rd_val    = fifo_empty ? 32'd0 : {1'b1, fc_fifo_rdata[REC0_W-1:0]};
+        rf_read_only = 1'b1;
+        rf_rd_val    = rf_fifo_empty ? 32'd0 : {1'b1, fc_fifo_rdata[REC0_W-1:0]};
       end
       SM_REG_FIFO_DATA1: begin
-        read_only = 1'b1;
-        rd_val    = fifo_empty ? 32'd0 : {{(32 - REC1_W) {1'b0}}, fc_fifo_rdata[SM_REC_W-1:32]};
+        rf_read_only = 1'b1;
+        rf_rd_val = rf_fifo_empty ? 32'd0 : {{(32 - REC1_W) {1'b0}}, fc_fifo_rdata[SM_REC_W-1:32]};
       end
       default: begin
-        case (block)
+        case (rf_block)
           BLK_FAIL_CNT: begin
-            read_only = 1'b1;
-            rd_val    = {16'd0, fc_fail_count[entry*16+:16]};
+            rf_read_only = 1'b1;
+            rf_rd_val    = {16'd0, fc_fail_count[rf_entry*16+:16]};
           end
           BLK_GEOM: begin
-            read_only = 1'b1;
-            rd_val    = geom_table[entry*32+:32];
+            rf_read_only = 1'b1;
+            rf_rd_val    = rf_geom_table[rf_entry*32+:32];
           end
           BLK_SLOT_CFG: begin
-            locked = 1'b1;
-            rd_val = {
+            rf_locked = 1'b1;
+            rf_rd_val = {
               {(32 - SLOT_CFG_ENABLE - 1) {1'b0}},
-              enable_q[entry],
-              group_q[entry*SM_GROUP_W+:SM_GROUP_W],
-              weight_q[entry*SM_WEIGHT_W+:SM_WEIGHT_W]
+              rf_enable_q[rf_entry],
+              rf_group_q[rf_entry*SM_GROUP_W+:SM_GROUP_W],
+              rf_weight_q[rf_entry*SM_WEIGHT_W+:SM_WEIGHT_W]
             };
           end
           BLK_UCODE: begin
-            locked = 1'b1;
-            rd_val = ucode_q[entry*32+:32];
+            rf_locked = 1'b1;
+            rf_rd_val = rf_ucode_q[rf_entry*32+:32];
           end
           BLK_ROM: begin
-            read_only = 1'b1;
-            rd_val    = rom_table[entry*32+:32];
+            rf_read_only = 1'b1;
+            rf_rd_val    = rf_rom_table[rf_entry*32+:32];
           end
-          default: hit = 1'b0;
+          default: rf_hit = 1'b0;
         endcase
       end
     endcase
   end
 
   // A write without byte lanes completes without error wherever it points.
-  wire access_err = (~hit & ~wr_no_lanes) | (wr & (read_only | (locked & busy) | cmd_refused));
-  wire wr_ok = wr & ~access_err;
+  wire rf_access_err = (~rf_hit & ~rf_wr_no_lanes) | (rf_wr & (rf_read_only | (rf_locked & rf_busy) | rf_cmd_refused));
+  wire rf_wr_ok = rf_wr & ~rf_access_err;
 
   // ==========================================================================
   // Response
@@ -526,9 +528,9 @@ module sm_regfile (
       reg_rdata  <= 32'd0;
       reg_err    <= 1'b0;
     end else begin
-      reg_rvalid <= take;
-      reg_rdata  <= (take & ~reg_write & hit) ? rd_val : 32'd0;
-      reg_err    <= take & access_err;
+      reg_rvalid <= rf_take;
+      reg_rdata  <= (rf_take & ~reg_write & rf_hit) ? rf_rd_val : 32'd0;
+      reg_err    <= rf_take & rf_access_err;
     end
   end
 
@@ -537,76 +539,82 @@ module sm_regfile (
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_q       <= {MODE_W{1'b0}};
-      prog_q       <= {PROG_W{1'b0}};
-      bgsel_q      <= RST_BGSEL;
-      loops_q      <= RST_LOOPS;
-      addr_lo_q    <= {SM_ADDR_W{1'b0}};
-      addr_hi_q    <= RST_ADDR_HI;
-      pause_q      <= 24'd0;
-      stop_n_q     <= 16'd0;
-      budget_q     <= RST_BUDGET;
-      age_limit_q  <= RST_AGE_LIMIT;
-      wait_limit_q <= RST_WAIT_LIMIT;
-      hold_limit_q <= 24'd0;
-      qtimeout_q   <= RST_QTIMEOUT;
-      tm_en_q      <= 1'b0;
-      tm_slot_q    <= {SM_SLOT_W{1'b0}};
-      int_en_q     <= {INT_W{1'b0}};
-    end else if (wr_ok) begin
-      case (word)
-        SM_REG_MODE: mode_q <= (mode_q & ~lane_mask[MODE_W-1:0]) | wr_bits[MODE_W-1:0];
-        SM_REG_PROG: prog_q <= (prog_q & ~lane_mask[PROG_W-1:0]) | wr_bits[PROG_W-1:0];
-        SM_REG_BGSEL: bgsel_q <= (bgsel_q & ~lane_mask[SM_BG_KINDS-1:0]) | wr_bits[SM_BG_KINDS-1:0];
-        SM_REG_LOOPS: loops_q <= (loops_q & ~lane_mask[15:0]) | wr_bits[15:0];
+      rf_mode_q       <= {MODE_W{1'b0}};
+      rf_prog_q       <= {PROG_W{1'b0}};
+      rf_bgsel_q      <= RST_BGSEL;
+      rf_loops_q      <= RST_LOOPS;
+      rf_addr_lo_q    <= {SM_ADDR_W{1'b0}};
+      rf_addr_hi_q    <= RST_ADDR_HI;
+      rf_pause_q      <= 24'd0;
+      rf_stop_n_q     <= 16'd0;
+      rf_budget_q     <= RST_BUDGET;
+      rf_age_limit_q  <= RST_AGE_LIMIT;
+      rf_wait_limit_q <= RST_WAIT_LIMIT;
+      rf_hold_limit_q <= 24'd0;
+      rf_qtimeout_q   <= RST_QTIMEOUT;
+      rf_tm_en_q      <= 1'b0;
+      rf_tm_slot_q    <= {SM_SLOT_W{1'b0}};
+      rf_int_en_q     <= {INT_W{1'b0}};
+    end else if (rf_wr_ok) begin
+      case (rf_word)
+        SM_REG_MODE: rf_mode_q <= (rf_mode_q & ~rf_lane_mask[MODE_W-1:0]) | rf_wr_bits[MODE_W-1:0];
+        SM_REG_PROG: rf_prog_q <= (rf_prog_q & ~rf_lane_mask[PROG_W-1:0]) | rf_wr_bits[PROG_W-1:0];
+        SM_REG_BGSEL:
+        rf_bgsel_q <= (rf_bgsel_q & ~rf_lane_mask[SM_BG_KINDS-1:0]) | rf_wr_bits[SM_BG_KINDS-1:0];
+        SM_REG_LOOPS: rf_loops_q <= (rf_loops_q & ~rf_lane_mask[15:0]) | rf_wr_bits[15:0];
         SM_REG_ADDR_LO:
-        addr_lo_q <= (addr_lo_q & ~lane_mask[SM_ADDR_W-1:0]) | wr_bits[SM_ADDR_W-1:0];
+        rf_addr_lo_q <= (rf_addr_lo_q & ~rf_lane_mask[SM_ADDR_W-1:0]) | rf_wr_bits[SM_ADDR_W-1:0];
         SM_REG_ADDR_HI:
-        addr_hi_q <= (addr_hi_q & ~lane_mask[SM_ADDR_W-1:0]) | wr_bits[SM_ADDR_W-1:0];
-        SM_REG_PAUSE: pause_q <= (pause_q & ~lane_mask[23:0]) | wr_bits[23:0];
-        SM_REG_STOP_N: stop_n_q <= (stop_n_q & ~lane_mask[15:0]) | wr_bits[15:0];
-        SM_REG_BUDGET: budget_q <= (budget_q & ~lane_mask[SM_TOK_W-1:0]) | wr_bits[SM_TOK_W-1:0];
+        rf_addr_hi_q <= (rf_addr_hi_q & ~rf_lane_mask[SM_ADDR_W-1:0]) | rf_wr_bits[SM_ADDR_W-1:0];
+        SM_REG_PAUSE: rf_pause_q <= (rf_pause_q & ~rf_lane_mask[23:0]) | rf_wr_bits[23:0];
+        SM_REG_STOP_N: rf_stop_n_q <= (rf_stop_n_q & ~rf_lane_mask[15:0]) | rf_wr_bits[15:0];
+        SM_REG_BUDGET:
+        rf_budget_q <= (rf_budget_q & ~rf_lane_mask[SM_TOK_W-1:0]) | rf_wr_bits[SM_TOK_W-1:0];
         SM_REG_AGE_LIMIT:
-        age_limit_q <= (age_limit_q & ~lane_mask[SM_AGE_W-1:0]) | wr_bits[SM_AGE_W-1:0];
-        SM_REG_WAIT_LIMIT: wait_limit_q <= (wait_limit_q & ~lane_mask[23:0]) | wr_bits[23:0];
-        SM_REG_HOLD_LIMIT: hold_limit_q <= (hold_limit_q & ~lane_mask[23:0]) | wr_bits[23:0];
-        SM_REG_QTIMEOUT: qtimeout_q <= (qtimeout_q & ~lane_mask[15:0]) | wr_bits[15:0];
+        rf_age_limit_q <= (rf_age_limit_q & ~rf_lane_mask[SM_AGE_W-1:0]) | rf_wr_bits[SM_AGE_W-1:0];
+        SM_REG_WAIT_LIMIT:
+        rf_wait_limit_q <= (rf_wait_limit_q & ~rf_lane_mask[23:0]) | rf_wr_bits[23:0];
+        SM_REG_HOLD_LIMIT:
+        rf_hold_limit_q <= (rf_hold_limit_q & ~rf_lane_mask[23:0]) | rf_wr_bits[23:0];
+        SM_REG_QTIMEOUT: rf_qtimeout_q <= (rf_qtimeout_q & ~rf_lane_mask[15:0]) | rf_wr_bits[15:0];
         SM_REG_TESTMODE: begin
-          tm_en_q   <= (tm_en_q & ~lane_mask[TESTMODE_EN_BIT]) | wr_bits[TESTMODE_EN_BIT];
-          tm_slot_q <= (tm_slot_q & ~lane_mask[SM_SLOT_W-1:0]) | wr_bits[SM_SLOT_W-1:0];
+          rf_tm_en_q <= (rf_tm_en_q & ~rf_lane_mask[TESTMODE_EN_BIT]) | rf_wr_bits[TESTMODE_EN_BIT];
+          rf_tm_slot_q <= (rf_tm_slot_q & ~rf_lane_mask[SM_SLOT_W-1:0]) | rf_wr_bits[SM_SLOT_W-1:0];
         end
-        SM_REG_INT_EN: int_en_q <= (int_en_q & ~lane_mask[INT_W-1:0]) | wr_bits[INT_W-1:0];
+        SM_REG_INT_EN:
+        rf_int_en_q <= (rf_int_en_q & ~rf_lane_mask[INT_W-1:0]) | rf_wr_bits[INT_W-1:0];
         default: ;
       endcase
     end
   end
 
   // per-slot configuration and microcode
-  wire [S-1:0] entry_hot = {{(S - 1) {1'b0}}, 1'b1} << entry;
-  wire [S-1:0] slot_cfg_wr = {S{wr_ok & (block == BLK_SLOT_CFG)}} & entry_hot;
-  wire [S-1:0] ucode_wr = {S{wr_ok & (block == BLK_UCODE)}} & entry_hot;
+  wire [S-1:0] rf_entry_hot = {{(S - 1) {1'b0}}, 1'b1} << rf_entry;
+  wire [S-1:0] rf_slot_cfg_wr = {S{rf_wr_ok & (rf_block == BLK_SLOT_CFG)}} & rf_entry_hot;
+  wire [S-1:0] rf_ucode_wr = {S{rf_wr_ok & (rf_block == BLK_UCODE)}} & rf_entry_hot;
 
   integer i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < S; i = i + 1) begin
-        weight_q[i*SM_WEIGHT_W+:SM_WEIGHT_W] <= RST_WEIGHT;
-        group_q[i*SM_GROUP_W+:SM_GROUP_W]    <= {SM_GROUP_W{1'b0}};
-        enable_q[i]                          <= 1'b1;
-        ucode_q[i*32+:32]                    <= 32'd0;
+        rf_weight_q[i*SM_WEIGHT_W+:SM_WEIGHT_W] <= RST_WEIGHT;
+        rf_group_q[i*SM_GROUP_W+:SM_GROUP_W]    <= {SM_GROUP_W{1'b0}};
+        rf_enable_q[i]                          <= 1'b1;
+        rf_ucode_q[i*32+:32]                    <= 32'd0;
       end
     end else begin
       for (i = 0; i < S; i = i + 1) begin
-        if (slot_cfg_wr[i]) begin
-          weight_q[i*SM_WEIGHT_W+:SM_WEIGHT_W] <=
-              (weight_q[i*SM_WEIGHT_W+:SM_WEIGHT_W] & ~lane_mask[SM_WEIGHT_W-1:0]) |
-              wr_bits[SM_WEIGHT_W-1:0];
-          group_q[i*SM_GROUP_W+:SM_GROUP_W] <=
-              (group_q[i*SM_GROUP_W+:SM_GROUP_W] & ~lane_mask[SLOT_CFG_GROUP_LSB+:SM_GROUP_W]) |
-              wr_bits[SLOT_CFG_GROUP_LSB+:SM_GROUP_W];
-          enable_q[i] <= (enable_q[i] & ~lane_mask[SLOT_CFG_ENABLE]) | wr_bits[SLOT_CFG_ENABLE];
+        if (rf_slot_cfg_wr[i]) begin
+          rf_weight_q[i*SM_WEIGHT_W+:SM_WEIGHT_W] <=
+              (rf_weight_q[i*SM_WEIGHT_W+:SM_WEIGHT_W] & ~rf_lane_mask[SM_WEIGHT_W-1:0]) |
+              rf_wr_bits[SM_WEIGHT_W-1:0];
+          rf_group_q[i*SM_GROUP_W+:SM_GROUP_W] <=
+              (rf_group_q[i*SM_GROUP_W+:SM_GROUP_W] & ~rf_lane_mask[SLOT_CFG_GROUP_LSB+:SM_GROUP_W]) |
+              rf_wr_bits[SLOT_CFG_GROUP_LSB+:SM_GROUP_W];
+          rf_enable_q[i] <= (rf_enable_q[i] & ~rf_lane_mask[SLOT_CFG_ENABLE]) | rf_wr_bits[SLOT_CFG_ENABLE];
         end
-        if (ucode_wr[i]) ucode_q[i*32+:32] <= (ucode_q[i*32+:32] & ~lane_mask) | wr_bits;
+        if (rf_ucode_wr[i])
+          rf_ucode_q[i*32+:32] <= (rf_ucode_q[i*32+:32] & ~rf_lane_mask) | rf_wr_bits;
       end
     end
   end
@@ -621,90 +629,90 @@ module sm_regfile (
       cmd_resume   <= 1'b0;
       cmd_fifo_clr <= 1'b0;
     end else begin
-      cmd_start    <= start_fire;
-      cmd_abort    <= cmd_taken & cmd_go_abort & busy;
-      cmd_resume   <= cmd_taken & cmd_go_resume & fc_stopped;
-      cmd_fifo_clr <= cmd_taken & cmd_go_clear;
+      cmd_start    <= rf_start_fire;
+      cmd_abort    <= rf_cmd_taken & rf_go_abort & rf_busy;
+      cmd_resume   <= rf_cmd_taken & rf_go_resume & fc_stopped;
+      cmd_fifo_clr <= rf_cmd_taken & rf_go_clear;
     end
   end
 
   // The pop is issued in the cycle the read is taken, so an access in the
   // next cycle already sees the following record.
-  assign fifo_pop = take & ~reg_write & (word == SM_REG_FIFO_DATA1) & ~fifo_empty;
+  assign fifo_pop = rf_take & ~reg_write & (rf_word == SM_REG_FIFO_DATA1) & ~rf_fifo_empty;
 
   // ==========================================================================
   // Run status and interrupts
   // ==========================================================================
-  wire wait_over_rise = sch_wait_over & ~wait_over_d;
-  wire [INT_W-1:0] int_set;
-  wire [INT_W-1:0] int_clear = (wr_ok & (word == SM_REG_INT_STATUS)) ? wr_bits[INT_W-1:0] : {INT_W{1'b0}};
+  wire rf_wait_over_rise = sch_wait_over & ~rf_wait_over_last_q;
+  wire [INT_W-1:0] rf_int_set;
+  wire [INT_W-1:0] rf_int_clear = (rf_wr_ok & (rf_word == SM_REG_INT_STATUS)) ? rf_wr_bits[INT_W-1:0] : {INT_W{1'b0}};
 
-  assign int_set[SM_INT_DONE]      = seq_run_end;
-  assign int_set[SM_INT_STOP]      = fc_stopped & ~stopped_d;
-  assign int_set[SM_INT_FIFO]      = fifo_full & ~full_d;
-  assign int_set[SM_INT_QTIMEOUT]  = |(sch_qtimed & ~qtimed_d);
-  assign int_set[SM_INT_WAIT_OVER] = wait_over_rise;
+  assign rf_int_set[SM_INT_DONE]      = seq_run_end;
+  assign rf_int_set[SM_INT_STOP]      = fc_stopped & ~rf_stopped_last_q;
+  assign rf_int_set[SM_INT_FIFO]      = rf_fifo_full & ~rf_full_last_q;
+  assign rf_int_set[SM_INT_QTIMEOUT]  = |(sch_qtimed & ~rf_qtimed_last_q);
+  assign rf_int_set[SM_INT_WAIT_OVER] = rf_wait_over_rise;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_busy_q  <= 1'b0;
-      done_q      <= 1'b0;
-      aborted_q   <= 1'b0;
-      wait_over_q <= 1'b0;
-      stopped_d   <= 1'b0;
-      full_d      <= 1'b0;
-      wait_over_d <= 1'b0;
-      qtimed_d    <= {S{1'b0}};
-      int_st_q    <= {INT_W{1'b0}};
+      rf_run_busy_q       <= 1'b0;
+      rf_done_q           <= 1'b0;
+      rf_aborted_q        <= 1'b0;
+      rf_wait_over_q      <= 1'b0;
+      rf_stopped_last_q   <= 1'b0;
+      rf_full_last_q      <= 1'b0;
+      rf_wait_over_last_q <= 1'b0;
+      rf_qtimed_last_q    <= {S{1'b0}};
+      rf_int_st_q         <= {INT_W{1'b0}};
     end else begin
-      if (start_fire) begin
-        run_busy_q  <= 1'b1;
-        done_q      <= 1'b0;
-        aborted_q   <= 1'b0;
-        wait_over_q <= 1'b0;
+      if (rf_start_fire) begin
+        rf_run_busy_q  <= 1'b1;
+        rf_done_q      <= 1'b0;
+        rf_aborted_q   <= 1'b0;
+        rf_wait_over_q <= 1'b0;
       end else begin
         if (seq_run_end) begin
-          run_busy_q <= 1'b0;
-          done_q     <= 1'b1;
-          aborted_q  <= seq_aborted;
+          rf_run_busy_q <= 1'b0;
+          rf_done_q     <= 1'b1;
+          rf_aborted_q  <= seq_aborted;
         end
-        if (wait_over_rise) wait_over_q <= 1'b1;
+        if (rf_wait_over_rise) rf_wait_over_q <= 1'b1;
       end
-      stopped_d   <= fc_stopped;
-      full_d      <= fifo_full;
-      wait_over_d <= sch_wait_over;
-      qtimed_d    <= sch_qtimed;
-      int_st_q    <= (int_st_q & ~int_clear) | int_set;
+      rf_stopped_last_q   <= fc_stopped;
+      rf_full_last_q      <= rf_fifo_full;
+      rf_wait_over_last_q <= sch_wait_over;
+      rf_qtimed_last_q    <= sch_qtimed;
+      rf_int_st_q         <= (rf_int_st_q & ~rf_int_clear) | rf_int_set;
     end
   end
 
   // ==========================================================================
   // Program read
   // ==========================================================================
-  wire [SM_ELEM_W-1:0] rom_base = (algo == SM_ALGO_MARCHC) ? 4'd8 : 4'd0;
-  wire [SM_ELEM_W-1:0] rom_idx = rom_base | {1'b0, prog_idx[SM_ELEM_W-2:0]};
-  wire                 rom_in_range = ~prog_idx[SM_ELEM_W-1];
+  wire [SM_ELEM_W-1:0] rf_rom_base = (rf_algo == SM_ALGO_MARCHC) ? 4'd8 : 4'd0;
+  wire [SM_ELEM_W-1:0] rf_rom_idx = rf_rom_base | {1'b0, prog_idx[SM_ELEM_W-2:0]};
+  wire                 rf_rom_in_range = ~prog_idx[SM_ELEM_W-1];
 
   localparam [SM_ELEM_W:0] MATS_COUNT = 5'd3;
   localparam [SM_ELEM_W:0] MARCHC_COUNT = 5'd6;
 
   // ROM entries past each program are zero, so a whole half is scanned.
   always @* begin
-    case (algo)
+    case (rf_algo)
       SM_ALGO_MATS: begin
-        prog_elem     = rom_in_range ? rom_table[rom_idx*32+:32] : 32'd0;
+        prog_elem     = rf_rom_in_range ? rf_rom_table[rf_rom_idx*32+:32] : 32'd0;
         prog_count    = MATS_COUNT;
-        prog_fast_row = |rom_fast_row[7:0];
+        prog_fast_row = |rf_rom_fast_row[7:0];
       end
       SM_ALGO_MARCHC: begin
-        prog_elem     = rom_in_range ? rom_table[rom_idx*32+:32] : 32'd0;
+        prog_elem     = rf_rom_in_range ? rf_rom_table[rf_rom_idx*32+:32] : 32'd0;
         prog_count    = MARCHC_COUNT;
-        prog_fast_row = |rom_fast_row[15:8];
+        prog_fast_row = |rf_rom_fast_row[15:8];
       end
       SM_ALGO_UCODE: begin
-        prog_elem     = ucode_q[prog_idx*32+:32];
-        prog_count    = prog_q;
-        prog_fast_row = |(uc_fast_row & uc_used);
+        prog_elem     = rf_ucode_q[prog_idx*32+:32];
+        prog_count    = rf_prog_q;
+        prog_fast_row = |(rf_uc_fast_row & rf_uc_used);
       end
       default: begin
         prog_elem     = 32'd0;
@@ -717,27 +725,27 @@ module sm_regfile (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign parallel      = mode_q[SM_MODE_PARALLEL];
-  assign log_en        = mode_q[SM_MODE_LOG_EN];
-  assign bg_sel        = bgsel_q;
-  assign loops         = loops_q;
-  assign addr_lo       = addr_lo_q;
-  assign addr_hi       = addr_hi_q;
-  assign pause_len     = pause_q;
-  assign stop_n        = stop_n_q;
-  assign budget        = budget_q;
-  assign age_limit     = age_limit_q;
-  assign wait_limit    = wait_limit_q;
-  assign hold_limit    = hold_limit_q;
-  assign qtimeout      = qtimeout_q;
-  assign testmode_en   = tm_en_q;
-  assign testmode_slot = tm_slot_q;
-  assign slot_weight   = weight_q;
-  assign slot_group    = group_q;
-  assign slot_enable   = enable_q;
+  assign parallel      = rf_mode_q[SM_MODE_PARALLEL];
+  assign log_en        = rf_mode_q[SM_MODE_LOG_EN];
+  assign bg_sel        = rf_bgsel_q;
+  assign loops         = rf_loops_q;
+  assign addr_lo       = rf_addr_lo_q;
+  assign addr_hi       = rf_addr_hi_q;
+  assign pause_len     = rf_pause_q;
+  assign stop_n        = rf_stop_n_q;
+  assign budget        = rf_budget_q;
+  assign age_limit     = rf_age_limit_q;
+  assign wait_limit    = rf_wait_limit_q;
+  assign hold_limit    = rf_hold_limit_q;
+  assign qtimeout      = rf_qtimeout_q;
+  assign testmode_en   = rf_tm_en_q;
+  assign testmode_slot = rf_tm_slot_q;
+  assign slot_weight   = rf_weight_q;
+  assign slot_group    = rf_group_q;
+  assign slot_enable   = rf_enable_q;
 
-  assign irq           = |(int_st_q & int_en_q);
-  assign run_done      = done_q;
-  assign run_pass      = pass_now;
+  assign irq           = |(rf_int_st_q & rf_int_en_q);
+  assign run_done      = rf_done_q;
+  assign run_pass      = rf_pass_now;
 
 endmodule
