@@ -177,8 +177,9 @@ and the sequencer resumes exactly where it held.
 =======================
 
 ``sm_sched`` forms sessions under the programmed power budget with per-memory
-weights and exclusion groups, oldest memory first, and ages the memories left
-out. It raises the quiesce requests with the quiesce mode, drops an owner that
+weights and exclusion groups, taking the first member in round-robin order. A
+loop pass ends only when every pending memory has been tested or dropped, so
+no memory can starve and no ages are kept. It raises the quiesce requests with the quiesce mode, drops an owner that
 does not acknowledge in time, and then requests the session weight from the
 chip power manager all at once. It never holds tokens while waiting and never
 asks for more while it holds some, so instances sharing one pool cannot

@@ -22,7 +22,6 @@ module sm_regfile (
     pause_len,
     stop_n,
     budget,
-    age_limit,
     wait_limit,
     hold_limit,
     qtimeout,
@@ -100,7 +99,6 @@ module sm_regfile (
   output wire [23:0] pause_len;
   output wire [15:0] stop_n;
   output wire [SM_TOK_W-1:0] budget;
-  output wire [SM_AGE_W-1:0] age_limit;
   output wire [23:0] wait_limit;
   output wire [23:0] hold_limit;
   output wire [15:0] qtimeout;
@@ -178,7 +176,6 @@ module sm_regfile (
   localparam [15:0] RST_LOOPS = 16'd1;
   localparam [SM_ADDR_W-1:0] RST_ADDR_HI = 14'h3FFF;
   localparam [SM_TOK_W-1:0] RST_BUDGET = 8'hFF;
-  localparam [SM_AGE_W-1:0] RST_AGE_LIMIT = 8'd4;
   localparam [23:0] RST_WAIT_LIMIT = 24'hFFFFFF;
   localparam [15:0] RST_QTIMEOUT = 16'd1024;
   localparam [SM_WEIGHT_W-1:0] RST_WEIGHT = 4'd1;
@@ -201,7 +198,6 @@ module sm_regfile (
   reg [23:0] rf_pause_q;
   reg [15:0] rf_stop_n_q;
   reg [SM_TOK_W-1:0] rf_budget_q;
-  reg [SM_AGE_W-1:0] rf_age_limit_q;
   reg [23:0] rf_wait_limit_q;
   reg [23:0] rf_hold_limit_q;
   reg [15:0] rf_qtimeout_q;
@@ -392,10 +388,6 @@ module sm_regfile (
         rf_locked = 1'b1;
         rf_rd_val = {{(32 - SM_TOK_W) {1'b0}}, rf_budget_q};
       end
-      SM_REG_AGE_LIMIT: begin
-        rf_locked = 1'b1;
-        rf_rd_val = {{(32 - SM_AGE_W) {1'b0}}, rf_age_limit_q};
-      end
       SM_REG_WAIT_LIMIT: begin
         rf_locked = 1'b1;
         rf_rd_val = {8'd0, rf_wait_limit_q};
@@ -548,7 +540,6 @@ module sm_regfile (
       rf_pause_q      <= 24'd0;
       rf_stop_n_q     <= 16'd0;
       rf_budget_q     <= RST_BUDGET;
-      rf_age_limit_q  <= RST_AGE_LIMIT;
       rf_wait_limit_q <= RST_WAIT_LIMIT;
       rf_hold_limit_q <= 24'd0;
       rf_qtimeout_q   <= RST_QTIMEOUT;
@@ -570,8 +561,6 @@ module sm_regfile (
         SM_REG_STOP_N: rf_stop_n_q <= (rf_stop_n_q & ~rf_lane_mask[15:0]) | rf_wr_bits[15:0];
         SM_REG_BUDGET:
         rf_budget_q <= (rf_budget_q & ~rf_lane_mask[SM_TOK_W-1:0]) | rf_wr_bits[SM_TOK_W-1:0];
-        SM_REG_AGE_LIMIT:
-        rf_age_limit_q <= (rf_age_limit_q & ~rf_lane_mask[SM_AGE_W-1:0]) | rf_wr_bits[SM_AGE_W-1:0];
         SM_REG_WAIT_LIMIT:
         rf_wait_limit_q <= (rf_wait_limit_q & ~rf_lane_mask[23:0]) | rf_wr_bits[23:0];
         SM_REG_HOLD_LIMIT:
@@ -734,7 +723,6 @@ module sm_regfile (
   assign pause_len     = rf_pause_q;
   assign stop_n        = rf_stop_n_q;
   assign budget        = rf_budget_q;
-  assign age_limit     = rf_age_limit_q;
   assign wait_limit    = rf_wait_limit_q;
   assign hold_limit    = rf_hold_limit_q;
   assign qtimeout      = rf_qtimeout_q;

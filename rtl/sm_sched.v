@@ -7,7 +7,6 @@ module sm_sched (
     por_n,
     parallel,
     budget,
-    age_limit,
     wait_limit,
     hold_limit,
     qtimeout,
@@ -66,7 +65,6 @@ module sm_sched (
   // configuration
   input  wire                    parallel;
   input  wire [SM_TOK_W-1:0]     budget;
-  input  wire [SM_AGE_W-1:0]     age_limit;
   input  wire [23:0]             wait_limit;
   input  wire [23:0]             hold_limit;
   input  wire [15:0]             qtimeout;
@@ -206,7 +204,6 @@ module sm_sched (
       .rst_n        (rst_n),
       .parallel     (parallel),
       .budget       (budget),
-      .age_limit    (age_limit),
       .slot_weight  (slot_weight),
       .slot_group   (slot_group),
       .prog_fast_row(prog_fast_row),

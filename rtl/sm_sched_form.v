@@ -1,12 +1,11 @@
 // ============================================================================
-// sm_sched_form.v : session forming with ages and round robin
+// sm_sched_form.v : session forming in round-robin order
 // ============================================================================
 module sm_sched_form (
     clk,
     rst_n,
     parallel,
     budget,
-    age_limit,
     slot_weight,
     slot_group,
     prog_fast_row,
@@ -25,37 +24,35 @@ module sm_sched_form (
 `include "sm_config.vh"
 
   localparam S      = SM_SLOTS;
-  localparam KEY_W  = 1 + SM_AGE_W + SM_SLOT_W;
-  localparam CAND_W = KEY_W + SM_SLOT_W;
+  localparam CAND_W = 1 + SM_SLOT_W + SM_SLOT_W;
 
-  input  wire                    clk;
-  input  wire                    rst_n;
+  input  wire                     clk;
+  input  wire                     rst_n;
 
   // configuration
-  input  wire                    parallel;
-  input  wire [SM_TOK_W-1:0]     budget;
-  input  wire [SM_AGE_W-1:0]     age_limit;
+  input  wire                     parallel;
+  input  wire [SM_TOK_W-1:0]      budget;
   input  wire [S*SM_WEIGHT_W-1:0] slot_weight;
-  input  wire [S*SM_GROUP_W-1:0] slot_group;
-  input  wire                    prog_fast_row;
+  input  wire [S*SM_GROUP_W-1:0]  slot_group;
+  input  wire                     prog_fast_row;
 
   // run and loop control
-  input  wire                    cmd_start;
-  input  wire                    loop_begin;
-  input  wire [S-1:0]            loop_pending;
+  input  wire                     cmd_start;
+  input  wire                     loop_begin;
+  input  wire [S-1:0]             loop_pending;
 
   // forming request and result
-  input  wire                    form_start;
-  input  wire                    form_cancel;
-  output reg                     form_done;
-  output reg                     form_empty;
-  output reg  [S-1:0]            form_mask;
-  output reg  [SM_FOLD_W-1:0]    form_fold;
+  input  wire                     form_start;
+  input  wire                     form_cancel;
+  output reg                      form_done;
+  output reg                      form_empty;
+  output reg  [S-1:0]             form_mask;
+  output reg  [SM_FOLD_W-1:0]     form_fold;
 
   // ==========================================================================
   // Slot folds
   // ==========================================================================
-  wire [S*SM_FOLD_W-1:0]         sch_cfg_fold;
+  wire [S*SM_FOLD_W-1:0]          sch_cfg_fold;
 
   genvar cfg_slot;
   generate
@@ -74,23 +71,21 @@ module sm_sched_form (
   localparam [2:0] F_SCAN   = 3'd3;
   localparam [2:0] F_UPDATE = 3'd4;
 
-  reg  [2:0]                     sch_state_q;
-  reg  [S-1:0]                   sch_pending_q;
-  reg  [S*SM_AGE_W-1:0]          sch_age_q;
-  reg  [SM_SLOT_W-1:0]           sch_rr_q;
+  reg  [2:0]                      sch_state_q;
+  reg  [S-1:0]                    sch_pending_q;
+  reg  [SM_SLOT_W-1:0]            sch_rr_q;
 
-  reg  [4*CAND_W-1:0]            sch_pick_stage_q;
-  reg  [SM_SLOT_W-1:0]           sch_first_q;
-  reg  [SM_SLOT_W-1:0]           sch_step_q;
-  reg                            sch_second_pass_q;
-  reg  [SM_TOK_W-1:0]            sch_remaining_q;
-  reg  [S-1:0]                   sch_group_used_q;
+  reg  [4*CAND_W-1:0]             sch_pick_stage_q;
+  reg  [SM_SLOT_W-1:0]            sch_first_q;
+  reg  [SM_SLOT_W-1:0]            sch_step_q;
+  reg  [SM_TOK_W-1:0]             sch_remaining_q;
+  reg  [S-1:0]                    sch_group_used_q;
 
   // ==========================================================================
-  // First pick: highest age, then nearest at or after rr
+  // First member: first pending memory at or after rr
   // ==========================================================================
-  // Candidate record {valid, age, priority, slot}; the priority is the
-  // inverted distance from rr, so records never tie unless both are invalid.
+  // Candidate record {valid, priority, slot}. The priority is the inverted
+  // distance from rr, so two valid records never tie.
   function [CAND_W-1:0] best_of_two;
     input [CAND_W-1:0] a;
     input [CAND_W-1:0] b;
@@ -108,16 +103,16 @@ module sm_sched_form (
     end
   endfunction
 
-  reg  [S*CAND_W-1:0]            sch_cand;
-  reg  [4*CAND_W-1:0]            sch_pick_group;
-  reg  [CAND_W-1:0]              sch_pick_best;
-  reg  [SM_SLOT_W-1:0]           sch_rr_distance;
-  integer                        i;
+  reg  [S*CAND_W-1:0]             sch_cand;
+  reg  [4*CAND_W-1:0]             sch_pick_group;
+  reg  [CAND_W-1:0]               sch_pick_best;
+  reg  [SM_SLOT_W-1:0]            sch_rr_distance;
+  integer                         i;
 
   always @* begin
     for (i = 0; i < S; i = i + 1) begin
-      sch_rr_distance = i[SM_SLOT_W-1:0] - sch_rr_q;
-      sch_cand[i*CAND_W+:CAND_W] = {sch_pending_q[i], sch_age_q[i*SM_AGE_W+:SM_AGE_W], ~sch_rr_distance, i[SM_SLOT_W-1:0]};
+      sch_rr_distance            = i[SM_SLOT_W-1:0] - sch_rr_q;
+      sch_cand[i*CAND_W+:CAND_W] = {sch_pending_q[i], ~sch_rr_distance, i[SM_SLOT_W-1:0]};
     end
     for (i = 0; i < 4; i = i + 1) begin
       sch_pick_group[i*CAND_W+:CAND_W] = best_of_four(sch_cand[i*4*CAND_W+:4*CAND_W]);
@@ -126,51 +121,46 @@ module sm_sched_form (
   end
 
   // ==========================================================================
-  // Scan step: one candidate per cycle
+  // Scan: one candidate per cycle, once around from the first member
   // ==========================================================================
-  wire [SM_SLOT_W-1:0]           sch_cand_slot   = sch_first_q + sch_step_q;
-  wire [SM_WEIGHT_W-1:0]         sch_cand_weight = slot_weight[sch_cand_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
-  wire [SM_GROUP_W-1:0]          sch_cand_group  = slot_group[sch_cand_slot*SM_GROUP_W+:SM_GROUP_W];
-  wire [SM_FOLD_W-1:0]           sch_cand_fold   = sch_cfg_fold[sch_cand_slot*SM_FOLD_W+:SM_FOLD_W];
-  wire [SM_AGE_W-1:0]            sch_cand_age    = sch_age_q[sch_cand_slot*SM_AGE_W+:SM_AGE_W];
-  wire                           sch_first_step  = (sch_step_q == {SM_SLOT_W{1'b0}}) && !sch_second_pass_q;
-  wire                           sch_last_step   = !parallel || (sch_second_pass_q && (&sch_step_q));
+  wire [SM_SLOT_W-1:0]            sch_cand_slot     = sch_first_q + sch_step_q;
+  wire [SM_WEIGHT_W-1:0]          sch_cand_weight   = slot_weight[sch_cand_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
+  wire [SM_GROUP_W-1:0]           sch_cand_group    = slot_group[sch_cand_slot*SM_GROUP_W+:SM_GROUP_W];
+  wire [SM_FOLD_W-1:0]            sch_cand_fold     = sch_cfg_fold[sch_cand_slot*SM_FOLD_W+:SM_FOLD_W];
+  wire                            sch_first_step    = (sch_step_q == {SM_SLOT_W{1'b0}});
+  wire                            sch_last_step     = !parallel || (&sch_step_q);
 
-  wire                           sch_cand_fits   = {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight} <= sch_remaining_q;
-  wire                           sch_cand_group_ok = (sch_cand_group == {SM_GROUP_W{1'b0}}) ||
-                                                 !sch_group_used_q[sch_cand_group];
-  wire                           sch_cand_fold_ok = !prog_fast_row || (sch_cand_fold == form_fold);
-  wire                           sch_cand_aged   = sch_second_pass_q || (sch_cand_age >= age_limit);
-  wire                           sch_cand_take   = sch_first_step ||
-                                               (sch_pending_q[sch_cand_slot] && !form_mask[sch_cand_slot] &&
-                                                sch_cand_aged && sch_cand_fits && sch_cand_group_ok &&
-                                                sch_cand_fold_ok);
+  wire                            sch_cand_fits     = {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight} <=
+                                                      sch_remaining_q;
+  wire                            sch_cand_group_ok = (sch_cand_group == {SM_GROUP_W{1'b0}}) ||
+                                                      !sch_group_used_q[sch_cand_group];
+  wire                            sch_cand_fold_ok  = !prog_fast_row || (sch_cand_fold == form_fold);
+  wire                            sch_cand_take     = sch_first_step ||
+                                                      (sch_pending_q[sch_cand_slot] && sch_cand_fits &&
+                                                       sch_cand_group_ok && sch_cand_fold_ok);
 
   // ==========================================================================
   // Sequencing
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sch_state_q       <= F_IDLE;
-      sch_pending_q     <= {S{1'b0}};
-      sch_age_q         <= {S*SM_AGE_W{1'b0}};
-      sch_rr_q          <= {SM_SLOT_W{1'b0}};
-      sch_pick_stage_q  <= {4*CAND_W{1'b0}};
-      sch_first_q       <= {SM_SLOT_W{1'b0}};
-      sch_step_q        <= {SM_SLOT_W{1'b0}};
-      sch_second_pass_q <= 1'b0;
-      sch_remaining_q   <= {SM_TOK_W{1'b0}};
-      sch_group_used_q  <= {S{1'b0}};
-      form_done         <= 1'b0;
-      form_empty        <= 1'b0;
-      form_mask         <= {S{1'b0}};
-      form_fold         <= {SM_FOLD_W{1'b0}};
+      sch_state_q      <= F_IDLE;
+      sch_pending_q    <= {S{1'b0}};
+      sch_rr_q         <= {SM_SLOT_W{1'b0}};
+      sch_pick_stage_q <= {4*CAND_W{1'b0}};
+      sch_first_q      <= {SM_SLOT_W{1'b0}};
+      sch_step_q       <= {SM_SLOT_W{1'b0}};
+      sch_remaining_q  <= {SM_TOK_W{1'b0}};
+      sch_group_used_q <= {S{1'b0}};
+      form_done        <= 1'b0;
+      form_empty       <= 1'b0;
+      form_mask        <= {S{1'b0}};
+      form_fold        <= {SM_FOLD_W{1'b0}};
     end else begin
       form_done <= 1'b0;
 
       // run and loop bookkeeping
       if (cmd_start) begin
-        sch_age_q     <= {S*SM_AGE_W{1'b0}};
         sch_rr_q      <= {SM_SLOT_W{1'b0}};
         sch_pending_q <= {S{1'b0}};
       end
@@ -194,12 +184,11 @@ module sm_sched_form (
           end
 
           F_PICK2: begin
-            sch_first_q       <= sch_pick_best[SM_SLOT_W-1:0];
-            sch_step_q        <= {SM_SLOT_W{1'b0}};
-            sch_second_pass_q <= 1'b0;
-            sch_remaining_q   <= budget;
-            sch_group_used_q  <= {S{1'b0}};
-            form_mask         <= {S{1'b0}};
+            sch_first_q      <= sch_pick_best[SM_SLOT_W-1:0];
+            sch_step_q       <= {SM_SLOT_W{1'b0}};
+            sch_remaining_q  <= budget;
+            sch_group_used_q <= {S{1'b0}};
+            form_mask        <= {S{1'b0}};
             if (sch_pick_best[CAND_W-1]) begin
               sch_state_q <= F_SCAN;
             end else begin
@@ -212,7 +201,8 @@ module sm_sched_form (
           F_SCAN: begin
             if (sch_cand_take) begin
               form_mask[sch_cand_slot] <= 1'b1;
-              sch_remaining_q          <= sch_remaining_q - {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight};
+              sch_remaining_q          <= sch_remaining_q -
+                                          {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight};
               if (sch_cand_group != {SM_GROUP_W{1'b0}}) begin
                 sch_group_used_q[sch_cand_group] <= 1'b1;
               end
@@ -221,25 +211,14 @@ module sm_sched_form (
               form_fold <= sch_cand_fold;
             end
 
-            // the second pass starts again right after the first pick
             if (sch_last_step) begin
               sch_state_q <= F_UPDATE;
-            end else if (&sch_step_q) begin
-              sch_step_q        <= {{(SM_SLOT_W-1){1'b0}}, 1'b1};
-              sch_second_pass_q <= 1'b1;
             end else begin
               sch_step_q <= sch_step_q + 1'b1;
             end
           end
 
           F_UPDATE: begin
-            for (i = 0; i < S; i = i + 1) begin
-              if (form_mask[i]) begin
-                sch_age_q[i*SM_AGE_W+:SM_AGE_W] <= {SM_AGE_W{1'b0}};
-              end else if (sch_pending_q[i] && !(&sch_age_q[i*SM_AGE_W+:SM_AGE_W])) begin
-                sch_age_q[i*SM_AGE_W+:SM_AGE_W] <= sch_age_q[i*SM_AGE_W+:SM_AGE_W] + 1'b1;
-              end
-            end
             sch_pending_q <= sch_pending_q & ~form_mask;
             sch_rr_q      <= sch_first_q + 1'b1;
             form_empty    <= 1'b0;

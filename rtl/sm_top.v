@@ -218,7 +218,6 @@ module sm_top (
   wire [23:0]                          rf_pause_len;
   wire [15:0]                          rf_stop_n;
   wire [SM_TOK_W-1:0]                  rf_budget;
-  wire [SM_AGE_W-1:0]                  rf_age_limit;
   wire [23:0]                          rf_wait_limit;
   wire [23:0]                          rf_hold_limit;
   wire [15:0]                          rf_qtimeout;
@@ -345,7 +344,6 @@ module sm_top (
       .pause_len    (rf_pause_len),
       .stop_n       (rf_stop_n),
       .budget       (rf_budget),
-      .age_limit    (rf_age_limit),
       .wait_limit   (rf_wait_limit),
       .hold_limit   (rf_hold_limit),
       .qtimeout     (rf_qtimeout),
@@ -411,7 +409,6 @@ module sm_top (
       .por_n        (rst_por_n),
       .parallel     (rf_parallel),
       .budget       (rf_budget),
-      .age_limit    (rf_age_limit),
       .wait_limit   (rf_wait_limit),
       .hold_limit   (rf_hold_limit),
       .qtimeout     (rf_qtimeout),

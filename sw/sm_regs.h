@@ -32,7 +32,6 @@
 #define SM_PAUSE                  0x020u
 #define SM_STOP_N                 0x024u
 #define SM_BUDGET                 0x028u
-#define SM_AGE_LIMIT              0x02Cu
 #define SM_WAIT_LIMIT             0x030u
 #define SM_HOLD_LIMIT             0x034u
 #define SM_QTIMEOUT               0x038u
@@ -108,7 +107,6 @@
 #define SM_PAUSE_MASK             0x00FFFFFFu
 #define SM_STOP_N_MASK            0x0000FFFFu
 #define SM_BUDGET_MASK            0x000000FFu
-#define SM_AGE_LIMIT_MASK         0x000000FFu
 #define SM_WAIT_LIMIT_MASK        0x00FFFFFFu
 #define SM_HOLD_LIMIT_MASK        0x00FFFFFFu
 #define SM_QTIMEOUT_MASK          0x0000FFFFu

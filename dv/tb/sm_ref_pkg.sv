@@ -221,7 +221,6 @@ package sm_ref_pkg;
     int        pause;
     int        stop_n;
     int        budget;
-    int        age_limit;
     int        weight[SM_SLOTS];
     int        group[SM_SLOTS];
     bit        enable[SM_SLOTS];
@@ -239,7 +238,6 @@ package sm_ref_pkg;
       pause      = 0;
       stop_n     = 0;
       budget     = 8'hFF;
-      age_limit  = 4;
       for (int n = 0; n < SM_SLOTS; n++) begin
         weight[n] = 1;
         group[n]  = 0;
@@ -312,9 +310,9 @@ package sm_ref_pkg;
       get_program(prog);
       if (parallel) order = "par";
       else order = "seq";
-      s = $sformatf("%s algo%0d log%0d bg%05b loops%0d win[%0d,%0d] pause%0d stop%0d budget%0d age%0d en%04h",
+      s = $sformatf("%s algo%0d log%0d bg%05b loops%0d win[%0d,%0d] pause%0d stop%0d budget%0d en%04h",
                     order, algo, log_en, bgsel, loops, addr_lo, addr_hi,
-                    pause, stop_n, budget, age_limit, enable_mask());
+                    pause, stop_n, budget, enable_mask());
       foreach (prog[n]) s = {s, $sformatf(" | %s", uc_str(prog[n]))};
       return s;
     endfunction
@@ -588,7 +586,6 @@ package sm_ref_pkg;
     access_t   trace[$];
 
     // run state
-    int        age[SM_SLOTS];
     int        rr;
     longint    op_seq;
     longint    t_lo;
@@ -698,7 +695,7 @@ package sm_ref_pkg;
         int s;
         s = (rr + k) % SM_SLOTS;
         if (!pending[s]) continue;
-        if (first < 0 || age[s] > age[first]) first = s;
+        if (first < 0) first = s;
       end
       members        = '0;
       members[first] = 1'b1;
@@ -706,23 +703,17 @@ package sm_ref_pkg;
         remaining = cfg.budget - cfg.weight[first];
         groups    = '0;
         if (cfg.group[first] != 0) groups[cfg.group[first]] = 1'b1;
-        for (int scan = 0; scan < 2; scan++)
-          for (int k = 1; k < SM_SLOTS; k++) begin
-            int s;
-            s = (first + k) % SM_SLOTS;
-            if (!pending[s] || members[s]) continue;
-            if (scan == 0 && age[s] < cfg.age_limit) continue;
-            if (cfg.weight[s] > remaining) continue;
-            if (cfg.group[s] != 0 && groups[cfg.group[s]]) continue;
-            if (prog_fast_row && g_fold_log2[s] != g_fold_log2[first]) continue;
-            members[s] = 1'b1;
-            remaining -= cfg.weight[s];
-            if (cfg.group[s] != 0) groups[cfg.group[s]] = 1'b1;
-          end
-      end
-      for (int s = 0; s < SM_SLOTS; s++) begin
-        if (members[s]) age[s] = 0;
-        else if (pending[s] && age[s] < 255) age[s]++;
+        for (int k = 1; k < SM_SLOTS; k++) begin
+          int s;
+          s = (first + k) % SM_SLOTS;
+          if (!pending[s]) continue;
+          if (cfg.weight[s] > remaining) continue;
+          if (cfg.group[s] != 0 && groups[cfg.group[s]]) continue;
+          if (prog_fast_row && g_fold_log2[s] != g_fold_log2[first]) continue;
+          members[s] = 1'b1;
+          remaining -= cfg.weight[s];
+          if (cfg.group[s] != 0) groups[cfg.group[s]] = 1'b1;
+        end
       end
       rr = (first + 1) % SM_SLOTS;
       return members;
@@ -969,7 +960,6 @@ package sm_ref_pkg;
         acc_writes[m] = 0;
         acc_reads[m]  = 0;
       end
-      foreach (age[m]) age[m] = 0;
       for (int m = 0; m < SM_SLOTS; m++)
         if (cfg.enable[m] && cfg.weight[m] > cfg.budget) unsched[m] = 1'b1;
 

@@ -234,7 +234,6 @@ task automatic march_program(march_cfg_t c);
   reg_write(SM_REG_PAUSE, 32'(c.pause));
   reg_write(SM_REG_STOP_N, 32'(c.stop_n));
   reg_write(SM_REG_BUDGET, 32'(c.budget));
-  reg_write(SM_REG_AGE_LIMIT, 32'(c.age_limit));
   for (int n = 0; n < S; n++) reg_write(slot_reg(SM_REG_SLOT_CFG, n), c.slot_cfg_word(n));
   for (int n = 0; n < SM_ELEMS; n++) reg_write(slot_reg(SM_REG_UCODE, n), c.ucode[n]);
 endtask
@@ -613,7 +612,6 @@ function automatic march_cfg_t march_random_cfg(bit [15:0] allowed);
   c.pause     = $urandom_range(64, 0);
   c.loops     = $urandom_range(2, 0);
   c.budget    = $urandom_range(12, 1);
-  c.age_limit = $urandom_range(4, 0);
   for (int s = 0; s < S; s++) begin
     c.enable[s] = allowed[s] && ($urandom_range(2, 0) == 0);
     c.weight[s] = ($urandom_range(9, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(3, 0);

@@ -89,7 +89,6 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.push_back(reg_entry(SM_REG_PAUSE, "PAUSE", R_RW, 0, 32'hFF_FFFF, 1));
   regs.push_back(reg_entry(SM_REG_STOP_N, "STOP_N", R_RW, 0, 32'hFFFF, 1));
   regs.push_back(reg_entry(SM_REG_BUDGET, "BUDGET", R_RW, 32'hFF, 32'hFF, 1));
-  regs.push_back(reg_entry(SM_REG_AGE_LIMIT, "AGE_LIMIT", R_RW, 4, 32'hFF, 1));
   regs.push_back(reg_entry(SM_REG_WAIT_LIMIT, "WAIT_LIMIT", R_RW, 32'hFF_FFFF, 32'hFF_FFFF, 1));
   regs.push_back(reg_entry(SM_REG_HOLD_LIMIT, "HOLD_LIMIT", R_RW, 0, 32'hFF_FFFF, 1));
   regs.push_back(reg_entry(SM_REG_QTIMEOUT, "QTIMEOUT", R_RW, 1024, 32'hFFFF, 1));

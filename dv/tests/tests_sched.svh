@@ -10,7 +10,6 @@ typedef struct {
   int        weight[S];
   int        group[S];
   int        budget;
-  int        age_limit;
   int        loops;
   bit        parallel;
   bit        fast_row;        // program holds a fast-row element
@@ -33,10 +32,8 @@ typedef struct {
 
 function automatic sched_result_t sched_expected(sched_cfg_t cfg);
   sched_result_t result;
-  int            age[S];
   int            rr = 0;
 
-  foreach (age[m]) age[m] = 0;
   result.unsched = '0;
   result.qtimed  = '0;
   result.done    = '0;
@@ -51,34 +48,29 @@ function automatic sched_result_t sched_expected(sched_cfg_t cfg);
       int        remaining;
       bit [15:0] groups_used = '0;
 
-      // first pick: highest age, ties from rr upwards
+      // first member: first pending memory from rr upwards
       for (int i = 0; i < S; i++) begin
         int m = (rr + i) % S;
-        if (pending[m] && (first < 0 || age[m] > age[first])) first = m;
+        if (pending[m] && first < 0) first = m;
       end
       session.members        = '0;
       session.members[first] = 1'b1;
       remaining              = cfg.budget - cfg.weight[first];
       if (cfg.group[first] != 0) groups_used[cfg.group[first]] = 1'b1;
 
-      // parallel packing, aged memories first
+      // parallel packing, one scan from the first member plus one
       if (cfg.parallel)
-        for (int pass = 0; pass < 2; pass++)
-          for (int i = 1; i < S; i++) begin
-            int m = (first + i) % S;
-            if (!pending[m] || session.members[m]) continue;
-            if ((pass == 0) != (age[m] >= cfg.age_limit)) continue;
-            if (cfg.weight[m] > remaining) continue;
-            if (cfg.group[m] != 0 && groups_used[cfg.group[m]]) continue;
-            if (cfg.fast_row && slot_fold_log2(m) != slot_fold_log2(first)) continue;
-            session.members[m] = 1'b1;
-            remaining -= cfg.weight[m];
-            if (cfg.group[m] != 0) groups_used[cfg.group[m]] = 1'b1;
-          end
+        for (int i = 1; i < S; i++) begin
+          int m = (first + i) % S;
+          if (!pending[m]) continue;
+          if (cfg.weight[m] > remaining) continue;
+          if (cfg.group[m] != 0 && groups_used[cfg.group[m]]) continue;
+          if (cfg.fast_row && slot_fold_log2(m) != slot_fold_log2(first)) continue;
+          session.members[m] = 1'b1;
+          remaining -= cfg.weight[m];
+          if (cfg.group[m] != 0) groups_used[cfg.group[m]] = 1'b1;
+        end
 
-      for (int m = 0; m < S; m++)
-        if (session.members[m]) age[m] = 0;
-        else if (pending[m] && age[m] < 255) age[m]++;
       rr = (first + 1) % S;
       pending &= ~session.members;
 
@@ -166,7 +158,6 @@ task automatic sched_program(sched_cfg_t cfg);
     owner[m].never_ack = cfg.never_ack[m];
   end
   reg_write(SM_REG_BUDGET, 32'(cfg.budget));
-  reg_write(SM_REG_AGE_LIMIT, 32'(cfg.age_limit));
   reg_write(SM_REG_LOOPS, 32'(cfg.loops));
   pwr.budget[0] = cfg.budget;
   if (cfg.fast_row) begin
@@ -248,7 +239,6 @@ function automatic sched_cfg_t sched_default();
   sched_cfg_t cfg;
   cfg.enable    = '0;
   cfg.budget    = 255;
-  cfg.age_limit = 4;
   cfg.loops     = 1;
   cfg.parallel  = 1'b1;
   cfg.fast_row  = 1'b0;
@@ -283,7 +273,6 @@ task automatic test_sched_parallel_budget();
   sched_small_window();
   cfg.enable    = 16'hFFFF;
   cfg.budget    = 17;
-  cfg.age_limit = 1;
   cfg.loops     = 2;
   foreach (cfg.weight[m]) cfg.weight[m] = $urandom_range(1, 12);
   sched_run_and_check(cfg);
@@ -511,7 +500,6 @@ task automatic test_sched_random();
     cfg.enable    = 16'($urandom) | 16'h0001;
     cfg.parallel  = $urandom_range(3) != 0;
     cfg.budget    = $urandom_range(40, 4);
-    cfg.age_limit = $urandom_range(6);
     cfg.loops     = $urandom_range(3, 1);
     cfg.fast_row  = $urandom_range(3) == 0;
     cfg.never_ack = '0;

@@ -126,7 +126,6 @@ localparam SM_REC_W         = 46;
 localparam SM_TOK_W         = 8;
 localparam SM_WEIGHT_W      = 4;
 localparam SM_GROUP_W       = 4;    // group 0: no exclusion
-localparam SM_AGE_W         = 8;
 
 // ----------------------------------------------------------------------------
 // Repair and fuse records
@@ -189,7 +188,6 @@ localparam [11:0] SM_REG_PAUSE       = 12'h020;
 localparam [11:0] SM_REG_STOP_N      = 12'h024;
 localparam [11:0] SM_REG_BUDGET      = 12'h028;
 localparam [11:0] SM_REG_WAIT_LIMIT  = 12'h030;
-localparam [11:0] SM_REG_AGE_LIMIT   = 12'h02C;
 localparam [11:0] SM_REG_HOLD_LIMIT  = 12'h034;
 localparam [11:0] SM_REG_QTIMEOUT    = 12'h038;
 localparam [11:0] SM_REG_TESTMODE    = 12'h03C;

@@ -108,7 +108,6 @@ module tb;
   wire  [23:0]              pause_len;
   wire  [15:0]              stop_n;
   wire  [SM_TOK_W-1:0]      budget;
-  wire  [SM_AGE_W-1:0]      age_limit;
   wire  [23:0]              wait_limit;
   wire  [23:0]              hold_limit;
   wire  [15:0]              qtimeout;
@@ -218,7 +217,6 @@ module tb;
       .pause_len       (pause_len),
       .stop_n          (stop_n),
       .budget          (budget),
-      .age_limit       (age_limit),
       .wait_limit      (wait_limit),
       .hold_limit      (hold_limit),
       .qtimeout        (qtimeout),
@@ -526,7 +524,6 @@ module tb;
     check(pause_len == model.get(A_PAUSE), "pause_len output");
     check(stop_n == model.get(A_STOP_N), "stop_n output");
     check(budget == model.get(A_BUDGET), "budget output");
-    check(age_limit == model.get(A_AGE_LIMIT), "age_limit output");
     check(wait_limit == model.get(A_WAIT_LIMIT), "wait_limit output");
     check(hold_limit == model.get(A_HOLD_LIMIT), "hold_limit output");
     check(qtimeout == model.get(A_QTIMEOUT), "qtimeout output");

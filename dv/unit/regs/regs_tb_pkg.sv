@@ -23,7 +23,6 @@ package regs_tb_pkg;
   localparam bit [11:0] A_PAUSE      = 12'h020;
   localparam bit [11:0] A_STOP_N     = 12'h024;
   localparam bit [11:0] A_BUDGET     = 12'h028;
-  localparam bit [11:0] A_AGE_LIMIT  = 12'h02C;
   localparam bit [11:0] A_WAIT_LIMIT = 12'h030;
   localparam bit [11:0] A_HOLD_LIMIT = 12'h034;
   localparam bit [11:0] A_QTIMEOUT   = 12'h038;
@@ -100,7 +99,6 @@ package regs_tb_pkg;
       A_PAUSE:      begin kind = K_RWL; mask = 32'h00FF_FFFF; end
       A_STOP_N:     begin kind = K_RWL; mask = 32'h0000_FFFF; end
       A_BUDGET:     begin kind = K_RWL; mask = 32'h0000_00FF; rst = 32'hFF; end
-      A_AGE_LIMIT:  begin kind = K_RWL; mask = 32'h0000_00FF; rst = 32'd4; end
       A_WAIT_LIMIT: begin kind = K_RWL; mask = 32'h00FF_FFFF; rst = 32'hFF_FFFF; end
       A_HOLD_LIMIT: begin kind = K_RWL; mask = 32'h00FF_FFFF; end
       A_QTIMEOUT:   begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1024; end

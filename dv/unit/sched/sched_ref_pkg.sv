@@ -3,8 +3,7 @@
 // ============================================================================
 package sched_ref_pkg;
 
-  localparam int SLOTS   = 16;
-  localparam int AGE_MAX = 255;
+  localparam int SLOTS = 16;
 
   class sched_ref;
 
@@ -14,12 +13,10 @@ package sched_ref_pkg;
     int       fold     [SLOTS];
     bit       enable   [SLOTS];
     int       budget;
-    int       age_limit;
     bit       parallel;
     bit       fast_row;
 
     // run state
-    int       age      [SLOTS];
     int       rr;
     bit       pending  [SLOTS];
     bit       unsched  [SLOTS];
@@ -33,7 +30,6 @@ package sched_ref_pkg;
 
     function void start();
       for (int m = 0; m < SLOTS; m++) begin
-        age[m]     = 0;
         pending[m] = 0;
         unsched[m] = 0;
         qtimed[m]  = 0;
@@ -48,8 +44,7 @@ package sched_ref_pkg;
       end
     endfunction
 
-    // Scan the others twice from the first pick plus one, wrapping, the aged
-    // memories in the first pass and the rest in the second.
+    // Scan the others once from the first member plus one, wrapping.
     protected function bit [SLOTS-1:0] scan(int first);
       bit [SLOTS-1:0] mask;
       bit             used [SLOTS];
@@ -60,27 +55,24 @@ package sched_ref_pkg;
       left        = budget - weight[first];
       foreach (used[g]) used[g] = 0;
       if (group[first] != 0) used[group[first]] = 1;
-      for (int pass = 0; pass < 2; pass++) begin
-        for (int j = 1; j < SLOTS; j++) begin
-          m = (first + j) % SLOTS;
-          if (!pending[m] || mask[m]) continue;
-          if (pass == 0 && age[m] < age_limit) continue;
-          if (weight[m] > left) begin
-            n_budget_skips++;
-            continue;
-          end
-          if (group[m] != 0 && used[group[m]]) begin
-            n_group_skips++;
-            continue;
-          end
-          if (fast_row && fold[m] != fold[first]) begin
-            n_fold_skips++;
-            continue;
-          end
-          mask[m] = 1'b1;
-          left    = left - weight[m];
-          if (group[m] != 0) used[group[m]] = 1;
+      for (int j = 1; j < SLOTS; j++) begin
+        m = (first + j) % SLOTS;
+        if (!pending[m]) continue;
+        if (weight[m] > left) begin
+          n_budget_skips++;
+          continue;
         end
+        if (group[m] != 0 && used[group[m]]) begin
+          n_group_skips++;
+          continue;
+        end
+        if (fast_row && fold[m] != fold[first]) begin
+          n_fold_skips++;
+          continue;
+        end
+        mask[m] = 1'b1;
+        left    = left - weight[m];
+        if (group[m] != 0) used[group[m]] = 1;
       end
       return mask;
     endfunction
@@ -92,7 +84,7 @@ package sched_ref_pkg;
       first = -1;
       for (int k = 0; k < SLOTS; k++) begin
         m = (rr + k) % SLOTS;
-        if (pending[m] && (first < 0 || age[m] > age[first])) first = m;
+        if (pending[m] && first < 0) first = m;
       end
       if (first < 0) return '0;
 
@@ -105,8 +97,6 @@ package sched_ref_pkg;
       end
 
       for (int i = 0; i < SLOTS; i++) begin
-        if (mask[i]) age[i] = 0;
-        else if (pending[i] && age[i] < AGE_MAX) age[i]++;
         if (mask[i]) pending[i] = 0;
       end
       rr = (first + 1) % SLOTS;

@@ -27,7 +27,6 @@ module tb;
 
   logic                      parallel;
   logic [SM_TOK_W-1:0]       budget;
-  logic [SM_AGE_W-1:0]       age_limit;
   logic [23:0]               wait_limit;
   logic [23:0]               hold_limit;
   logic [15:0]               qtimeout;
@@ -75,7 +74,6 @@ module tb;
       .por_n        (por_n),
       .parallel     (parallel),
       .budget       (budget),
-      .age_limit    (age_limit),
       .wait_limit   (wait_limit),
       .hold_limit   (hold_limit),
       .qtimeout     (qtimeout),
@@ -630,7 +628,6 @@ module tb;
   task automatic defaults();
     parallel      <= 1'b1;
     budget        <= 8'd255;
-    age_limit     <= 8'd4;
     wait_limit    <= 24'hFFFFFF;
     hold_limit    <= 24'd0;
     qtimeout      <= 16'd40;
@@ -702,7 +699,6 @@ module tb;
   // copy the programmed configuration into the model
   task automatic load_model();
     model.budget    = int'(budget);
-    model.age_limit = int'(age_limit);
     model.parallel  = parallel;
     model.fast_row  = prog_fast_row;
     for (int m = 0; m < S; m++) begin
@@ -833,7 +829,6 @@ module tb;
       defaults();
       random_config(6, 0, 1'b1);
       budget    <= 8'($urandom_range(6, 30));
-      age_limit <= 8'($urandom_range(0, 6));
       checked_run($urandom_range(1, 3));
     end
     if (model.n_budget_skips == budget_skips0) fail("no memory was ever left out for budget");
@@ -869,16 +864,13 @@ module tb;
     end_case();
   endtask
 
-  // Every memory still pending in a loop has been left out of the same
-  // sessions, so pending ages are always equal and the aged pass cannot
-  // change a session. The case still runs small age limits over three loops.
-  task automatic case_ageing();
-    begin_case("ageing and the age limit");
+  // rr carries over from one loop pass to the next and restarts at START
+  task automatic case_round_robin();
+    begin_case("round robin across loop passes");
     for (int iter = 0; iter < 12; iter++) begin
       defaults();
       random_config(8, 0, 1'b0);
-      budget    <= 8'($urandom_range(8, 20));
-      age_limit <= 8'($urandom_range(0, 3));
+      budget <= 8'($urandom_range(8, 20));
       checked_run(3);
     end
     end_case();
@@ -1374,7 +1366,7 @@ module tb;
     if (run_case("packing")) case_packing();
     if (run_case("groups")) case_groups();
     if (run_case("fold")) case_fold();
-    if (run_case("ageing")) case_ageing();
+    if (run_case("round_robin")) case_round_robin();
     if (run_case("sequential")) case_sequential();
     if (run_case("qtimeout")) case_qtimeout();
     if (run_case("stale_ack")) case_stale_ack();
