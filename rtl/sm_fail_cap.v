@@ -99,9 +99,9 @@ module sm_fail_cap (
   // ==========================================================================
   // Clear commands
   // ==========================================================================
-  wire clear = cmd_start | cmd_fifo_clr;
+  wire fc_clear = cmd_start | cmd_fifo_clr;
 
-  assign fq_flush = clear;
+  assign fq_flush = fc_clear;
 
   // ==========================================================================
   // Oldest queue head
@@ -112,141 +112,143 @@ module sm_fail_cap (
   // It stays combinational from the queue heads to fq_pop, because a popped
   // queue shows its next head only in the following cycle and a registered
   // choice would lose a cycle at every change of head.
-  wire [SM_TAG_W-1:0]  head_tag   [0:S-1];
-  wire [SM_BIT_W-1:0]  head_bit   [0:S-1];
-  wire                 head_multi [0:S-1];
+  wire [SM_TAG_W-1:0]  fc_head_tag   [0:S-1];
+  wire [SM_BIT_W-1:0]  fc_head_bit   [0:S-1];
+  wire                 fc_head_multi [0:S-1];
 
-  wire                 node_valid [0:NODES-1];
-  wire [SM_TAG_W-1:0]  node_lead  [0:NODES-1];
-  wire [SM_SLOT_W-1:0] node_slot  [0:NODES-1];
+  wire                 fc_node_valid [0:NODES-1];
+  wire [SM_TAG_W-1:0]  fc_node_lead  [0:NODES-1];
+  wire [SM_SLOT_W-1:0] fc_node_slot  [0:NODES-1];
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_head
       localparam [SM_SLOT_W-1:0] SLOT_ID = slot_index;
 
-      assign head_tag[slot_index]   = fq_data[slot_index*FQ_W+FQ_TAG_LSB+:SM_TAG_W];
-      assign head_bit[slot_index]   = fq_data[slot_index*FQ_W+FQ_BIT_LSB+:SM_BIT_W];
-      assign head_multi[slot_index] = fq_data[slot_index*FQ_W+FQ_MULTI];
+      assign fc_head_tag[slot_index]   = fq_data[slot_index*FQ_W+FQ_TAG_LSB+:SM_TAG_W];
+      assign fc_head_bit[slot_index]   = fq_data[slot_index*FQ_W+FQ_BIT_LSB+:SM_BIT_W];
+      assign fc_head_multi[slot_index] = fq_data[slot_index*FQ_W+FQ_MULTI];
 
-      assign node_valid[LEAF0+slot_index] = fq_valid[slot_index];
-      assign node_lead[LEAF0+slot_index]  = issue_tag - head_tag[slot_index];
-      assign node_slot[LEAF0+slot_index]  = SLOT_ID;
+      assign fc_node_valid[LEAF0+slot_index] = fq_valid[slot_index];
+      assign fc_node_lead[LEAF0+slot_index]  = issue_tag - fc_head_tag[slot_index];
+      assign fc_node_slot[LEAF0+slot_index]  = SLOT_ID;
     end
 
     for (node = 0; node < LEAF0; node = node + 1) begin : g_tree
-      wire take_left = node_valid[2*node+1]
-          & (~node_valid[2*node+2] | (node_lead[2*node+1] >= node_lead[2*node+2]));
+      wire fc_take_left = fc_node_valid[2*node+1]
+          & (~fc_node_valid[2*node+2] | (fc_node_lead[2*node+1] >= fc_node_lead[2*node+2]));
 
-      assign node_valid[node] = node_valid[2*node+1] | node_valid[2*node+2];
-      assign node_lead[node]  = take_left ? node_lead[2*node+1] : node_lead[2*node+2];
-      assign node_slot[node]  = take_left ? node_slot[2*node+1] : node_slot[2*node+2];
+      assign fc_node_valid[node] = fc_node_valid[2*node+1] | fc_node_valid[2*node+2];
+      assign fc_node_lead[node]  = fc_take_left ? fc_node_lead[2*node+1] : fc_node_lead[2*node+2];
+      assign fc_node_slot[node]  = fc_take_left ? fc_node_slot[2*node+1] : fc_node_slot[2*node+2];
     end
   endgenerate
 
-  wire                 sel_valid = node_valid[0];
-  wire [SM_TAG_W-1:0]  sel_lead  = node_lead[0];
-  wire [SM_SLOT_W-1:0] sel_slot  = node_slot[0];
+  wire                 fc_sel_valid = fc_node_valid[0];
+  wire [SM_TAG_W-1:0]  fc_sel_lead  = fc_node_lead[0];
+  wire [SM_SLOT_W-1:0] fc_sel_slot  = fc_node_slot[0];
 
   // ==========================================================================
   // Queue pop
   // ==========================================================================
   // A record leaves its queue only once a FIFO entry is reserved for it, so
   // nothing downstream of the pop can stall.
-  reg  fifo_full_q;
-  wire pop_take = sel_valid & ~fifo_full_q & ~clear;
+  reg  fc_fifo_full_q;
+  wire fc_pop_take = fc_sel_valid & ~fc_fifo_full_q & ~fc_clear;
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_pop
-      assign fq_pop[slot_index] = pop_take & (sel_slot == slot_index);
+      assign fq_pop[slot_index] = fc_pop_take & (fc_sel_slot == slot_index);
     end
   endgenerate
 
   // ==========================================================================
   // Stage 1: ring lookup
   // ==========================================================================
-  reg                 rec_valid_s1;
-  reg [SM_SLOT_W-1:0] rec_slot_s1;
-  reg [SM_TAG_W-1:0]  rec_tag_s1;
-  reg [SM_BIT_W-1:0]  rec_bit_s1;
-  reg                 rec_multi_s1;
+  reg                 fc_rec_valid_s1;
+  reg [SM_SLOT_W-1:0] fc_rec_slot_s1;
+  reg [SM_TAG_W-1:0]  fc_rec_tag_s1;
+  reg [SM_BIT_W-1:0]  fc_rec_bit_s1;
+  reg                 fc_rec_multi_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_valid_s1 <= 1'b0;
-      rec_slot_s1  <= {SM_SLOT_W{1'b0}};
-      rec_tag_s1   <= {SM_TAG_W{1'b0}};
-      rec_bit_s1   <= {SM_BIT_W{1'b0}};
-      rec_multi_s1 <= 1'b0;
+      fc_rec_valid_s1 <= 1'b0;
+      fc_rec_slot_s1  <= {SM_SLOT_W{1'b0}};
+      fc_rec_tag_s1   <= {SM_TAG_W{1'b0}};
+      fc_rec_bit_s1   <= {SM_BIT_W{1'b0}};
+      fc_rec_multi_s1 <= 1'b0;
     end else begin
-      rec_valid_s1 <= pop_take;
-      if (pop_take) begin
-        rec_slot_s1  <= sel_slot;
-        rec_tag_s1   <= head_tag[sel_slot];
-        rec_bit_s1   <= head_bit[sel_slot];
-        rec_multi_s1 <= head_multi[sel_slot];
+      fc_rec_valid_s1 <= fc_pop_take;
+      if (fc_pop_take) begin
+        fc_rec_slot_s1  <= fc_sel_slot;
+        fc_rec_tag_s1   <= fc_head_tag[fc_sel_slot];
+        fc_rec_bit_s1   <= fc_head_bit[fc_sel_slot];
+        fc_rec_multi_s1 <= fc_head_multi[fc_sel_slot];
       end
     end
   end
 
-  assign ring_tag = rec_tag_s1;
+  assign ring_tag = fc_rec_tag_s1;
 
   // ==========================================================================
   // Stage 2: record assembly
   // ==========================================================================
-  reg                 rec_valid_s2;
-  reg [SM_SLOT_W-1:0] rec_slot_s2;
-  reg [SM_BIT_W-1:0]  rec_bit_s2;
-  reg                 rec_multi_s2;
+  reg                 fc_rec_valid_s2;
+  reg [SM_SLOT_W-1:0] fc_rec_slot_s2;
+  reg [SM_BIT_W-1:0]  fc_rec_bit_s2;
+  reg                 fc_rec_multi_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rec_valid_s2 <= 1'b0;
-      rec_slot_s2  <= {SM_SLOT_W{1'b0}};
-      rec_bit_s2   <= {SM_BIT_W{1'b0}};
-      rec_multi_s2 <= 1'b0;
+      fc_rec_valid_s2 <= 1'b0;
+      fc_rec_slot_s2  <= {SM_SLOT_W{1'b0}};
+      fc_rec_bit_s2   <= {SM_BIT_W{1'b0}};
+      fc_rec_multi_s2 <= 1'b0;
     end else begin
-      rec_valid_s2 <= rec_valid_s1 & ~clear;
-      if (rec_valid_s1) begin
-        rec_slot_s2  <= rec_slot_s1;
-        rec_bit_s2   <= rec_bit_s1;
-        rec_multi_s2 <= rec_multi_s1;
+      fc_rec_valid_s2 <= fc_rec_valid_s1 & ~fc_clear;
+      if (fc_rec_valid_s1) begin
+        fc_rec_slot_s2  <= fc_rec_slot_s1;
+        fc_rec_bit_s2   <= fc_rec_bit_s1;
+        fc_rec_multi_s2 <= fc_rec_multi_s1;
       end
     end
   end
 
   // last word address per slot, for pair halves
-  wire [SM_ADDR_W-1:0] last_addr[0:S-1];
+  wire [SM_ADDR_W-1:0] fc_last_addr[0:S-1];
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_last
       localparam integer LAST = sm_cfg_words(slot_index) - 1;
-      assign last_addr[slot_index] = LAST[SM_ADDR_W-1:0];
+      assign fc_last_addr[slot_index] = LAST[SM_ADDR_W-1:0];
     end
   endgenerate
 
-  wire [SM_ADDR_W-1:0]  ring_step   = ring_data[RG_ADDR_LSB+:SM_ADDR_W];
-  wire                  ring_mirror = ring_data[RG_MIRROR];
-  wire [SM_ELEM_W-1:0]  ring_elem   = ring_data[RG_ELEM_LSB+:SM_ELEM_W];
-  wire [SM_BGK_W-1:0]   ring_bgk    = ring_data[RG_BGK_LSB+:SM_BGK_W];
-  wire [SM_BGIDX_W-1:0] ring_bgidx  = ring_data[RG_BGIDX_LSB+:SM_BGIDX_W];
-  wire                  ring_port   = ring_data[RG_PORT];
-  wire [SM_PHASE_W-1:0] ring_phase  = ring_data[RG_PHASE_LSB+:SM_PHASE_W];
+  wire [SM_ADDR_W-1:0]  fc_ring_step_s2   = ring_data[RG_ADDR_LSB+:SM_ADDR_W];
+  wire                  fc_ring_mirror_s2 = ring_data[RG_MIRROR];
+  wire [SM_ELEM_W-1:0]  fc_ring_elem_s2   = ring_data[RG_ELEM_LSB+:SM_ELEM_W];
+  wire [SM_BGK_W-1:0]   fc_ring_bgk_s2    = ring_data[RG_BGK_LSB+:SM_BGK_W];
+  wire [SM_BGIDX_W-1:0] fc_ring_bgidx_s2  = ring_data[RG_BGIDX_LSB+:SM_BGIDX_W];
+  wire                  fc_ring_port_s2   = ring_data[RG_PORT];
+  wire [SM_PHASE_W-1:0] fc_ring_phase_s2  = ring_data[RG_PHASE_LSB+:SM_PHASE_W];
 
-  wire [SM_ADDR_W-1:0]  rec_addr_s2 = ring_mirror ? (last_addr[rec_slot_s2] - ring_step) : ring_step;
-  wire [SM_BGIDX_W-1:0] rec_bgidx_s2 = (ring_bgk == SM_BG_WALK) ? ring_bgidx : {SM_BGIDX_W{1'b0}};
+  wire [SM_ADDR_W-1:0]  fc_rec_addr_s2  = fc_ring_mirror_s2 ? (fc_last_addr[fc_rec_slot_s2] - fc_ring_step_s2)
+                                                          : fc_ring_step_s2;
+  wire [SM_BGIDX_W-1:0] fc_rec_bgidx_s2 = (fc_ring_bgk_s2 == SM_BG_WALK) ? fc_ring_bgidx_s2
+                                                                         : {SM_BGIDX_W{1'b0}};
 
   // stored without the valid bit, which is rebuilt at the read side
-  wire [STORE_W-1:0] rec_store_s2 = {
-    ring_mirror,
-    rec_bgidx_s2,
-    ring_bgk,
-    ring_phase,
-    ring_port,
-    ring_elem,
-    rec_slot_s2,
-    rec_multi_s2,
-    rec_bit_s2,
-    rec_addr_s2
+  wire [STORE_W-1:0] fc_rec_store_s2 = {
+    fc_ring_mirror_s2,
+    fc_rec_bgidx_s2,
+    fc_ring_bgk_s2,
+    fc_ring_phase_s2,
+    fc_ring_port_s2,
+    fc_ring_elem_s2,
+    fc_rec_slot_s2,
+    fc_rec_multi_s2,
+    fc_rec_bit_s2,
+    fc_rec_addr_s2
   };
 
   // ==========================================================================
@@ -254,57 +256,57 @@ module sm_fail_cap (
   // ==========================================================================
   // A written record becomes visible one cycle after its write (commit), when
   // the registered RAM read can already return it.
-  reg  [PTR_W-1:0]         wr_ptr_q;
-  reg  [PTR_W-1:0]         rd_ptr_q;
-  reg                      commit_q;
-  reg  [SM_FIFO_LVL_W-1:0] level_q;
-  reg  [SM_FIFO_LVL_W-1:0] used_q;
-  reg                      overflow_q;
+  reg  [PTR_W-1:0]         fc_wr_ptr_q;
+  reg  [PTR_W-1:0]         fc_rd_ptr_q;
+  reg                      fc_commit_q;
+  reg  [SM_FIFO_LVL_W-1:0] fc_level_q;
+  reg  [SM_FIFO_LVL_W-1:0] fc_used_q;
+  reg                      fc_overflow_q;
 
-  wire [STORE_W-1:0]       ram_rd_data;
+  wire [STORE_W-1:0]       fc_ram_rd_data;
 
-  wire                     fifo_nonempty = (level_q != {SM_FIFO_LVL_W{1'b0}});
-  wire                     pop_accept    = fifo_pop & fifo_nonempty & ~clear;
-  wire                     stored_full   = ((level_q + {{(SM_FIFO_LVL_W - 1) {1'b0}}, commit_q}) == FIFO_FULL);
-  wire                     wr_accept     = rec_valid_s2 & ~clear & ~stored_full;
-  wire                     wr_lost       = rec_valid_s2 & ~clear & stored_full;
-  wire [PTR_W-1:0]         ram_rd_addr   = rd_ptr_q + {{(PTR_W - 1) {1'b0}}, pop_accept};
-  wire                     ram_rd_en     = fifo_nonempty | commit_q;
+  wire                     fc_fifo_nonempty = (fc_level_q != {SM_FIFO_LVL_W{1'b0}});
+  wire                     fc_pop_accept    = fifo_pop & fc_fifo_nonempty & ~fc_clear;
+  wire                     fc_stored_full   = ((fc_level_q + {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_commit_q}) == FIFO_FULL);
+  wire                     fc_wr_accept     = fc_rec_valid_s2 & ~fc_clear & ~fc_stored_full;
+  wire                     fc_wr_lost       = fc_rec_valid_s2 & ~fc_clear & fc_stored_full;
+  wire [PTR_W-1:0]         fc_ram_rd_addr   = fc_rd_ptr_q + {{(PTR_W - 1) {1'b0}}, fc_pop_accept};
+  wire                     fc_ram_rd_en     = fc_fifo_nonempty | fc_commit_q;
 
   // occupancy counts reserved records in stages 1 and 2 as well
-  wire [SM_FIFO_LVL_W-1:0] used_d = used_q
-      + {{(SM_FIFO_LVL_W - 1) {1'b0}}, pop_take}
-      - {{(SM_FIFO_LVL_W - 1) {1'b0}}, pop_accept};
+  wire [SM_FIFO_LVL_W-1:0] fc_used_d = fc_used_q
+      + {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_pop_take}
+      - {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_pop_accept};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr_q    <= {PTR_W{1'b0}};
-      rd_ptr_q    <= {PTR_W{1'b0}};
-      commit_q    <= 1'b0;
-      level_q     <= {SM_FIFO_LVL_W{1'b0}};
-      used_q      <= {SM_FIFO_LVL_W{1'b0}};
-      fifo_full_q <= 1'b0;
-      overflow_q  <= 1'b0;
-    end else if (clear) begin
-      wr_ptr_q    <= {PTR_W{1'b0}};
-      rd_ptr_q    <= {PTR_W{1'b0}};
-      commit_q    <= 1'b0;
-      level_q     <= {SM_FIFO_LVL_W{1'b0}};
-      used_q      <= {SM_FIFO_LVL_W{1'b0}};
-      fifo_full_q <= 1'b0;
-      overflow_q  <= 1'b0;
+      fc_wr_ptr_q    <= {PTR_W{1'b0}};
+      fc_rd_ptr_q    <= {PTR_W{1'b0}};
+      fc_commit_q    <= 1'b0;
+      fc_level_q     <= {SM_FIFO_LVL_W{1'b0}};
+      fc_used_q      <= {SM_FIFO_LVL_W{1'b0}};
+      fc_fifo_full_q <= 1'b0;
+      fc_overflow_q  <= 1'b0;
+    end else if (fc_clear) begin
+      fc_wr_ptr_q    <= {PTR_W{1'b0}};
+      fc_rd_ptr_q    <= {PTR_W{1'b0}};
+      fc_commit_q    <= 1'b0;
+      fc_level_q     <= {SM_FIFO_LVL_W{1'b0}};
+      fc_used_q      <= {SM_FIFO_LVL_W{1'b0}};
+      fc_fifo_full_q <= 1'b0;
+      fc_overflow_q  <= 1'b0;
     end else begin
-      if (wr_accept) begin
-        wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (fc_wr_accept) begin
+        fc_wr_ptr_q <= fc_wr_ptr_q + 1'b1;
       end
-      rd_ptr_q    <= ram_rd_addr;
-      commit_q    <= wr_accept;
-      level_q     <= level_q + {{(SM_FIFO_LVL_W - 1) {1'b0}}, commit_q}
-                   - {{(SM_FIFO_LVL_W - 1) {1'b0}}, pop_accept};
-      used_q      <= used_d - {{(SM_FIFO_LVL_W - 1) {1'b0}}, wr_lost};
-      fifo_full_q <= (used_d >= FIFO_FULL);
-      if (wr_lost) begin
-        overflow_q <= 1'b1;
+      fc_rd_ptr_q    <= fc_ram_rd_addr;
+      fc_commit_q    <= fc_wr_accept;
+      fc_level_q     <= fc_level_q + {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_commit_q}
+                      - {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_pop_accept};
+      fc_used_q      <= fc_used_d - {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_wr_lost};
+      fc_fifo_full_q <= (fc_used_d >= FIFO_FULL);
+      if (fc_wr_lost) begin
+        fc_overflow_q <= 1'b1;
       end
     end
   end
@@ -314,116 +316,117 @@ module sm_fail_cap (
       .DEPTH(SM_FIFO_DEPTH)
   ) u_fifo_ram (
       .clk    (clk),
-      .wr_en  (wr_accept),
-      .wr_addr(wr_ptr_q),
-      .wr_data(rec_store_s2),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
+      .wr_en  (fc_wr_accept),
+      .wr_addr(fc_wr_ptr_q),
+      .wr_data(fc_rec_store_s2),
+      .rd_en  (fc_ram_rd_en),
+      .rd_addr(fc_ram_rd_addr),
+      .rd_data(fc_ram_rd_data)
   );
 
-  assign fifo_rdata = fifo_nonempty
-      ? {ram_rd_data[STORE_W-1:REC_VALID], 1'b1, ram_rd_data[REC_VALID-1:0]}
+  assign fifo_rdata = fc_fifo_nonempty
+      ? {fc_ram_rd_data[STORE_W-1:REC_VALID], 1'b1, fc_ram_rd_data[REC_VALID-1:0]}
       : {SM_REC_W{1'b0}};
-  assign fifo_level    = level_q;
-  assign fifo_overflow = overflow_q;
+  assign fifo_level    = fc_level_q;
+  assign fifo_overflow = fc_overflow_q;
 
   // ==========================================================================
   // Tag lead limit
   // ==========================================================================
   // The flag is registered, so it is raised one tag early: an issue in the
   // current cycle can add one to the lead before the flag is seen.
-  reg  lead_hold_q;
+  reg  fc_lead_hold_q;
 
-  wire [SM_TAG_W-1:0] s1_lead = issue_tag - rec_tag_s1;
-  wire lead_near = (sel_valid & (sel_lead >= LEAD_LIMIT - 1'b1))
-                 | (rec_valid_s1 & (s1_lead >= LEAD_LIMIT - 1'b1));
+  wire [SM_TAG_W-1:0] fc_lead_s1 = issue_tag - fc_rec_tag_s1;
+  wire fc_lead_near = (fc_sel_valid & (fc_sel_lead >= LEAD_LIMIT - 1'b1))
+                    | (fc_rec_valid_s1 & (fc_lead_s1 >= LEAD_LIMIT - 1'b1));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_hold_q <= 1'b0;
+      fc_lead_hold_q <= 1'b0;
     end else begin
-      lead_hold_q <= lead_near & ~clear;
+      fc_lead_hold_q <= fc_lead_near & ~fc_clear;
     end
   end
 
   // ==========================================================================
   // Stop on the Nth fail
   // ==========================================================================
-  reg  [SUM_W-1:0] fail_sum_q;
-  reg  [CNT_W-1:0] stop_count_q;
-  reg              stopped_q;
+  reg  [SUM_W-1:0] fc_fail_sum_q;
+  reg  [CNT_W-1:0] fc_stop_count_q;
+  reg              fc_stopped_q;
 
-  reg  [SUM_W-1:0] fail_sum_d;
+  reg  [SUM_W-1:0] fc_fail_sum_d;
   integer          bit_index;
 
   always @(*) begin
-    fail_sum_d = {SUM_W{1'b0}};
+    fc_fail_sum_d = {SUM_W{1'b0}};
     for (bit_index = 0; bit_index < S; bit_index = bit_index + 1) begin
-      fail_sum_d = fail_sum_d + {{(SUM_W - 1) {1'b0}}, fail_valid[bit_index]};
+      fc_fail_sum_d = fc_fail_sum_d + {{(SUM_W - 1) {1'b0}}, fail_valid[bit_index]};
     end
   end
 
-  wire             stop_clear = cmd_start | (cmd_resume & stopped_q);
-  wire [CNT_W:0]   stop_total = {1'b0, stop_count_q} + {{(CNT_W + 1 - SUM_W) {1'b0}}, fail_sum_q};
+  wire             fc_stop_clear = cmd_start | (cmd_resume & fc_stopped_q);
+  wire [CNT_W:0]   fc_stop_total = {1'b0, fc_stop_count_q}
+                                 + {{(CNT_W + 1 - SUM_W) {1'b0}}, fc_fail_sum_q};
   // The stop is taken only when new fails reach the limit, so a smaller
   // stop_n written between runs never sets stopped on its own.
-  wire             stop_hit   = (stop_n != {CNT_W{1'b0}})
-                              & (fail_sum_q != {SUM_W{1'b0}})
-                              & (stop_total >= {1'b0, stop_n});
+  wire             fc_stop_hit   = (stop_n != {CNT_W{1'b0}})
+                                 & (fc_fail_sum_q != {SUM_W{1'b0}})
+                                 & (fc_stop_total >= {1'b0, stop_n});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_sum_q   <= {SUM_W{1'b0}};
-      stop_count_q <= {CNT_W{1'b0}};
-      stopped_q    <= 1'b0;
-    end else if (stop_clear) begin
-      fail_sum_q   <= {SUM_W{1'b0}};
-      stop_count_q <= {CNT_W{1'b0}};
-      stopped_q    <= 1'b0;
+      fc_fail_sum_q   <= {SUM_W{1'b0}};
+      fc_stop_count_q <= {CNT_W{1'b0}};
+      fc_stopped_q    <= 1'b0;
+    end else if (fc_stop_clear) begin
+      fc_fail_sum_q   <= {SUM_W{1'b0}};
+      fc_stop_count_q <= {CNT_W{1'b0}};
+      fc_stopped_q    <= 1'b0;
     end else begin
-      fail_sum_q   <= fail_sum_d;
-      stop_count_q <= stop_total[CNT_W] ? CNT_MAX : stop_total[CNT_W-1:0];
-      if (stop_hit) begin
-        stopped_q <= 1'b1;
+      fc_fail_sum_q   <= fc_fail_sum_d;
+      fc_stop_count_q <= fc_stop_total[CNT_W] ? CNT_MAX : fc_stop_total[CNT_W-1:0];
+      if (fc_stop_hit) begin
+        fc_stopped_q <= 1'b1;
       end
     end
   end
 
-  assign stopped = stopped_q;
+  assign stopped = fc_stopped_q;
 
   // ==========================================================================
   // Per-slot fail flags and counters
   // ==========================================================================
-  reg [S-1:0]       slot_fail_q;
-  reg [CNT_W-1:0]   fail_count_q[0:S-1];
+  reg [S-1:0]       fc_slot_fail_q;
+  reg [CNT_W-1:0]   fc_fail_count_q[0:S-1];
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_count
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          slot_fail_q[slot_index]  <= 1'b0;
-          fail_count_q[slot_index] <= {CNT_W{1'b0}};
+          fc_slot_fail_q[slot_index]  <= 1'b0;
+          fc_fail_count_q[slot_index] <= {CNT_W{1'b0}};
         end else if (cmd_start) begin
-          slot_fail_q[slot_index]  <= 1'b0;
-          fail_count_q[slot_index] <= {CNT_W{1'b0}};
+          fc_slot_fail_q[slot_index]  <= 1'b0;
+          fc_fail_count_q[slot_index] <= {CNT_W{1'b0}};
         end else if (fail_valid[slot_index]) begin
-          slot_fail_q[slot_index] <= 1'b1;
-          if (fail_count_q[slot_index] != CNT_MAX) begin
-            fail_count_q[slot_index] <= fail_count_q[slot_index] + 1'b1;
+          fc_slot_fail_q[slot_index] <= 1'b1;
+          if (fc_fail_count_q[slot_index] != CNT_MAX) begin
+            fc_fail_count_q[slot_index] <= fc_fail_count_q[slot_index] + 1'b1;
           end
         end
       end
 
-      assign fail_count[slot_index*CNT_W+:CNT_W] = fail_count_q[slot_index];
+      assign fail_count[slot_index*CNT_W+:CNT_W] = fc_fail_count_q[slot_index];
     end
   endgenerate
 
-  assign slot_fail = slot_fail_q;
+  assign slot_fail = fc_slot_fail_q;
 
   // ==========================================================================
   // Issue hold
   // ==========================================================================
-  assign hold = (|fq_hiwater) | (log_en & fifo_full_q) | lead_hold_q | stopped_q;
+  assign hold = (|fq_hiwater) | (log_en & fc_fifo_full_q) | fc_lead_hold_q | fc_stopped_q;
 
 endmodule

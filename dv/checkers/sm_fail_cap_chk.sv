@@ -93,42 +93,42 @@ module sm_fail_cap_chk (
     return best_lead;
   endfunction
 
-  int   pick;
-  int   lead_now;
-  logic clear;
+  int   fc_pick;
+  int   fc_lead_now;
+  logic fc_clear;
 
   always_comb begin
-    pick     = oldest_slot(fq_valid, fq_data, issue_tag);
-    lead_now = oldest_lead(fq_valid, fq_data, issue_tag);
-    clear    = cmd_start | cmd_fifo_clr;
+    fc_pick     = oldest_slot(fq_valid, fq_data, issue_tag);
+    fc_lead_now = oldest_lead(fq_valid, fq_data, issue_tag);
+    fc_clear    = cmd_start | cmd_fifo_clr;
   end
 
   // ==========================================================================
   // Records held between queue pop and software pop
   // ==========================================================================
-  int   held_q;
-  logic fifo_taken;
+  int   fc_held_q;
+  logic fc_fifo_taken;
 
-  assign fifo_taken = fifo_pop && (fifo_level != 0);
+  assign fc_fifo_taken = fifo_pop && (fifo_level != 0);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) held_q <= 0;
-    else if (clear) held_q <= 0;
-    else held_q <= held_q + int'(fq_pop != 0) - int'(fifo_taken);
+    if (!rst_n) fc_held_q <= 0;
+    else if (fc_clear) fc_held_q <= 0;
+    else fc_held_q <= fc_held_q + int'(fq_pop != 0) - int'(fc_fifo_taken);
   end
 
   // ==========================================================================
   // Fails since START or an accepted RESUME
   // ==========================================================================
-  int   fails_q;
-  logic stop_clear;
+  int   fc_fails_q;
+  logic fc_stop_clear;
 
-  assign stop_clear = cmd_start | (cmd_resume & stopped);
+  assign fc_stop_clear = cmd_start | (cmd_resume & stopped);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fails_q <= 0;
-    else if (stop_clear) fails_q <= 0;
-    else fails_q <= fails_q + $countones(fail_valid);
+    if (!rst_n) fc_fails_q <= 0;
+    else if (fc_stop_clear) fc_fails_q <= 0;
+    else fc_fails_q <= fc_fails_q + $countones(fail_valid);
   end
 
   // ==========================================================================
@@ -142,14 +142,14 @@ module sm_fail_cap_chk (
 
   a_pop_oldest :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fq_pop != 0) |-> (pick >= 0 && fq_pop == (SLOTS'(1) << pick)));
+    (fq_pop != 0) |-> (fc_pick >= 0 && fq_pop == (SLOTS'(1) << fc_pick)));
 
   a_pop_rate :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (fq_valid != 0 && !clear && held_q < FIFO_DEPTH) |-> (fq_pop != 0));
+    (fq_valid != 0 && !fc_clear && fc_held_q < FIFO_DEPTH) |-> (fq_pop != 0));
 
   a_flush :
-  assert property (@(posedge clk) disable iff (!rst_n) fq_flush == clear);
+  assert property (@(posedge clk) disable iff (!rst_n) fq_flush == fc_clear);
 
   a_flush_no_pop :
   assert property (@(posedge clk) disable iff (!rst_n) fq_flush |-> (fq_pop == 0));
@@ -158,14 +158,14 @@ module sm_fail_cap_chk (
   // FIFO bounds
   // ==========================================================================
   a_held_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) held_q <= FIFO_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) fc_held_q <= FIFO_DEPTH);
 
   a_level_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_level) <= FIFO_DEPTH);
 
   a_records_arrive :
   assert property (@(posedge clk) disable iff (!rst_n)
-    int'(fifo_level) <= held_q && held_q - int'(fifo_level) <= PIPE_DEPTH);
+    int'(fifo_level) <= fc_held_q && fc_held_q - int'(fifo_level) <= PIPE_DEPTH);
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) !fifo_overflow);
@@ -178,15 +178,15 @@ module sm_fail_cap_chk (
 
   a_level_drops_on_pop_only :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (!clear && !fifo_taken) |=> fifo_level >= $past(fifo_level));
+    (!fc_clear && !fc_fifo_taken) |=> fifo_level >= $past(fifo_level));
 
   a_level_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !clear |=> (int'(fifo_level) <= int'($past(fifo_level)) + 1
-                && int'(fifo_level) >= int'($past(fifo_level)) - 1));
+    !fc_clear |=> (int'(fifo_level) <= int'($past(fifo_level)) + 1
+                   && int'(fifo_level) >= int'($past(fifo_level)) - 1));
 
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> (fifo_level == 0));
+  assert property (@(posedge clk) disable iff (!rst_n) fc_clear |=> (fifo_level == 0));
 
   // ==========================================================================
   // Hold causes
@@ -195,10 +195,10 @@ module sm_fail_cap_chk (
   assert property (@(posedge clk) disable iff (!rst_n) (fq_hiwater != 0) |-> hold);
 
   a_hold_fifo :
-  assert property (@(posedge clk) disable iff (!rst_n) (log_en && held_q >= FIFO_DEPTH) |-> hold);
+  assert property (@(posedge clk) disable iff (!rst_n) (log_en && fc_held_q >= FIFO_DEPTH) |-> hold);
 
   a_hold_lead :
-  assert property (@(posedge clk) disable iff (!rst_n) (lead_now >= LEAD_LIMIT) |-> hold);
+  assert property (@(posedge clk) disable iff (!rst_n) (fc_lead_now >= LEAD_LIMIT) |-> hold);
 
   a_hold_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) stopped |-> hold);
@@ -208,13 +208,13 @@ module sm_fail_cap_chk (
   // ==========================================================================
   a_stop_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(stopped) |-> (stop_n != 0 && fails_q >= int'(stop_n)));
+    $rose(stopped) |-> (stop_n != 0 && fc_fails_q >= int'(stop_n)));
 
   a_stop_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (stop_n != 0 && fail_valid != 0 && !stop_clear
-     && fails_q < int'(stop_n) && fails_q + $countones(fail_valid) >= int'(stop_n))
-    ##1 !stop_clear |=> stopped);
+    (stop_n != 0 && fail_valid != 0 && !fc_stop_clear
+     && fc_fails_q < int'(stop_n) && fc_fails_q + $countones(fail_valid) >= int'(stop_n))
+    ##1 !fc_stop_clear |=> stopped);
 
   a_stop_released :
   assert property (@(posedge clk) disable iff (!rst_n)
