@@ -19,4 +19,5 @@ rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
+rtl/sm_bira.v
 rtl/sm_top.v
