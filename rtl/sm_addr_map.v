@@ -56,28 +56,28 @@ module sm_addr_map (
   // ==========================================================================
   // Qualification
   // ==========================================================================
-  wire [SM_WORDS_W-1:0] step_wide = {1'b0, step_addr};
-  wire                  step_ok;
-  wire                  window_ok;
+  wire [SM_WORDS_W-1:0] col_step_wide = {1'b0, step_addr};
+  wire                  col_step_ok;
+  wire                  col_window_ok;
 
-  assign step_ok = mirror     ? (step_wide < HALF_DOWN) :
-                   complement ? (step_wide < HALF_UP) :
-                                (step_wide < WORD_COUNT);
+  assign col_step_ok = mirror     ? (col_step_wide < HALF_DOWN) :
+                   complement ? (col_step_wide < HALF_UP) :
+                                (col_step_wide < WORD_COUNT);
 
   assign log_addr = mirror ? (LAST_WORD - step_addr) : step_addr;
-  assign window_ok = (log_addr >= addr_lo) && (log_addr <= addr_hi);
-  assign in_range = step_ok && window_ok;
+  assign col_window_ok = (log_addr >= addr_lo) && (log_addr <= addr_hi);
+  assign in_range = col_step_ok && col_window_ok;
 
   // ==========================================================================
   // Scramble
   // ==========================================================================
-  wire [SM_ADDR_W-1:0] phys_addr = log_addr ^ TWIST;
+  wire [SM_ADDR_W-1:0] col_phys_addr = log_addr ^ TWIST;
 
-  assign row_odd = phys_addr[FOLD_LOG2];
+  assign row_odd = col_phys_addr[FOLD_LOG2];
 
   generate
     if (FOLD_LOG2 > 0) begin : g_folded
-      assign col_odd = phys_addr[0];
+      assign col_odd = col_phys_addr[0];
     end else begin : g_unfolded
       assign col_odd = 1'b0;
     end

@@ -176,77 +176,77 @@ module sm_collar (
   // ==========================================================================
   // Port readiness
   // ==========================================================================
-  reg port_live;
+  reg col_live_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      port_live <= 1'b0;
+      col_live_q <= 1'b0;
     end else begin
-      port_live <= 1'b1;
+      col_live_q <= 1'b1;
     end
   end
 
-  wire                 port_open = port_live && !core_block;
+  wire                 col_port_open = col_live_q && !core_block;
 
   // ==========================================================================
   // Functional path
   // ==========================================================================
-  wire                 func_take;
-  wire                 func_write;
-  wire                 func_read;
-  wire                 func_rd_take;
-  wire [SM_PHYS_W-1:0] func_mask;
-  wire [SM_PHYS_W-1:0] func_data;
+  wire                 col_func_take;
+  wire                 col_func_write;
+  wire                 col_func_read;
+  wire                 col_func_rd_take;
+  wire [SM_PHYS_W-1:0] col_func_mask;
+  wire [SM_PHYS_W-1:0] col_func_data;
 
-  assign func_ready    = port_open && !test_mode;
-  assign func_rd_ready = IS_TWO_PORT && port_open && !test_mode;
+  assign func_ready    = col_port_open && !test_mode;
+  assign func_rd_ready = IS_TWO_PORT && col_port_open && !test_mode;
 
   // A read request on port A of a two-port slot is accepted and dropped.
-  assign func_take     = func_req && func_ready;
-  assign func_write    = func_take && func_we;
-  assign func_read     = func_take && !func_we && !IS_TWO_PORT;
-  assign func_rd_take  = func_rd_req && func_rd_ready;
-  assign func_data     = {1'b0, func_wdata & DATA_MASK};
+  assign col_func_take     = func_req && func_ready;
+  assign col_func_write    = col_func_take && func_we;
+  assign col_func_read     = col_func_take && !func_we && !IS_TWO_PORT;
+  assign col_func_rd_take  = func_rd_req && func_rd_ready;
+  assign col_func_data     = {1'b0, func_wdata & DATA_MASK};
 
   // byte enables to bit mask
   genvar b;
   generate
     for (b = 0; b < SM_PHYS_W; b = b + 1) begin : g_func_mask
       if (b < WIDTH) begin : g_data_bit
-        assign func_mask[b] = func_be[b/8];
+        assign col_func_mask[b] = func_be[b/8];
       end else begin : g_spare_bit
-        assign func_mask[b] = 1'b0;
+        assign col_func_mask[b] = 1'b0;
       end
     end
   endgenerate
 
   // read valid after the macro latency
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [1:0] func_rd_pipe;
-  reg [1:0] func_rd_b_pipe;
+  reg [1:0] col_func_rd_q;
+  reg [1:0] col_func_rd_b_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      func_rd_pipe   <= 2'b00;
-      func_rd_b_pipe <= 2'b00;
+      col_func_rd_q   <= 2'b00;
+      col_func_rd_b_q <= 2'b00;
     end else begin
-      func_rd_pipe   <= {func_rd_pipe[0], func_read};
-      func_rd_b_pipe <= {func_rd_b_pipe[0], func_rd_take};
+      col_func_rd_q   <= {col_func_rd_q[0], col_func_read};
+      col_func_rd_b_q <= {col_func_rd_b_q[0], col_func_rd_take};
     end
   end
 
-  wire [SM_DATA_W-1:0] mem_word = mem_rdata[SM_DATA_W-1:0] & DATA_MASK;
+  wire [SM_DATA_W-1:0] col_mem_word = mem_rdata[SM_DATA_W-1:0] & DATA_MASK;
 
   generate
     if (TWO_PORT != 0) begin : g_two_port_read
       assign func_rvalid    = 1'b0;
       assign func_rdata     = {SM_DATA_W{1'b0}};
-      assign func_rd_rvalid = func_rd_b_pipe[RD_LAT-1];
-      assign func_rd_rdata  = mem_word;
+      assign func_rd_rvalid = col_func_rd_b_q[RD_LAT-1];
+      assign func_rd_rdata  = col_mem_word;
     end else begin : g_single_port_read
-      assign func_rvalid    = func_rd_pipe[RD_LAT-1];
-      assign func_rdata     = mem_word;
+      assign func_rvalid    = col_func_rd_q[RD_LAT-1];
+      assign func_rdata     = col_mem_word;
       assign func_rd_rvalid = 1'b0;
       assign func_rd_rdata  = {SM_DATA_W{1'b0}};
     end
@@ -258,181 +258,181 @@ module sm_collar (
   // An operation is taken when sel and test_mode are high in the cycle it is
   // on the bus and again in the next one, so a test access and a direct access
   // (which needs sel low) never meet at the macro register.
-  wire                  bus_take = bus_valid && sel && test_mode;
+  wire                  col_bus_take = bus_valid && sel && test_mode;
 
-  reg                   valid_s1;
-  reg  [           1:0] op_s1;
-  reg  [ SM_ADDR_W-1:0] addr_s1;
-  reg                   mirror_s1;
-  reg                   complement_s1;
-  reg  [  SM_BGK_W-1:0] bg_kind_s1;
-  reg  [SM_BGIDX_W-1:0] bg_idx_s1;
-  reg                   pol_s1;
-  reg  [  SM_TAG_W-1:0] tag_s1;
+  reg                   col_valid_s1;
+  reg  [           1:0] col_op_s1;
+  reg  [ SM_ADDR_W-1:0] col_addr_s1;
+  reg                   col_mirror_s1;
+  reg                   col_complement_s1;
+  reg  [  SM_BGK_W-1:0] col_bg_kind_s1;
+  reg  [SM_BGIDX_W-1:0] col_bg_idx_s1;
+  reg                   col_pol_s1;
+  reg  [  SM_TAG_W-1:0] col_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1 <= 1'b0;
+      col_valid_s1 <= 1'b0;
     end else begin
-      valid_s1 <= bus_take;
+      col_valid_s1 <= col_bus_take;
     end
   end
 
   always @(posedge clk) begin
-    if (bus_take) begin
-      op_s1         <= bus_op;
-      addr_s1       <= bus_addr;
-      mirror_s1     <= bus_mirror;
-      complement_s1 <= bus_complement;
-      bg_kind_s1    <= bus_bg_kind;
-      bg_idx_s1     <= bus_bg_idx;
-      pol_s1        <= bus_pol;
-      tag_s1        <= bus_tag;
+    if (col_bus_take) begin
+      col_op_s1         <= bus_op;
+      col_addr_s1       <= bus_addr;
+      col_mirror_s1     <= bus_mirror;
+      col_complement_s1 <= bus_complement;
+      col_bg_kind_s1    <= bus_bg_kind;
+      col_bg_idx_s1     <= bus_bg_idx;
+      col_pol_s1        <= bus_pol;
+      col_tag_s1        <= bus_tag;
     end
   end
 
   // ==========================================================================
   // Stage 1: qualify, map and expand
   // ==========================================================================
-  wire                 range_s1;
-  wire [SM_ADDR_W-1:0] log_addr_s1;
-  wire                 row_odd_s1;
-  wire                 col_odd_s1;
-  wire [SM_PHYS_W-1:0] pattern_s1;
+  wire                 col_range_s1;
+  wire [SM_ADDR_W-1:0] col_log_addr_s1;
+  wire                 col_row_odd_s1;
+  wire                 col_column_odd_s1;
+  wire [SM_PHYS_W-1:0] col_pattern_s1;
 
   sm_addr_map #(
       .SLOT(SLOT)
   ) u_addr_map (
-      .step_addr (addr_s1),
-      .mirror    (mirror_s1),
-      .complement(complement_s1),
+      .step_addr (col_addr_s1),
+      .mirror    (col_mirror_s1),
+      .complement(col_complement_s1),
       .addr_lo   (addr_lo),
       .addr_hi   (addr_hi),
-      .in_range  (range_s1),
-      .log_addr  (log_addr_s1),
-      .row_odd   (row_odd_s1),
-      .col_odd   (col_odd_s1)
+      .in_range  (col_range_s1),
+      .log_addr  (col_log_addr_s1),
+      .row_odd   (col_row_odd_s1),
+      .col_odd   (col_column_odd_s1)
   );
 
   sm_data_expand #(
       .SLOT(SLOT)
   ) u_write_expand (
-      .bg_kind(bg_kind_s1),
-      .bg_idx (bg_idx_s1),
-      .pol    (pol_s1),
-      .row_odd(row_odd_s1),
-      .col_odd(col_odd_s1),
-      .data   (pattern_s1)
+      .bg_kind(col_bg_kind_s1),
+      .bg_idx (col_bg_idx_s1),
+      .pol    (col_pol_s1),
+      .row_odd(col_row_odd_s1),
+      .col_odd(col_column_odd_s1),
+      .data   (col_pattern_s1)
   );
 
-  wire test_take_s1 = valid_s1 && sel && test_mode && range_s1;
-  wire test_write_s1 = test_take_s1 && (op_s1 == SM_BOP_WRITE);
-  wire test_cmp_s1 = test_take_s1 && (op_s1 == SM_BOP_READ);
-  wire test_read_s1 = test_take_s1 && ((op_s1 == SM_BOP_READ) || (op_s1 == SM_BOP_READNC));
+  wire col_test_take_s1 = col_valid_s1 && sel && test_mode && col_range_s1;
+  wire col_test_write_s1 = col_test_take_s1 && (col_op_s1 == SM_BOP_WRITE);
+  wire col_test_cmp_s1 = col_test_take_s1 && (col_op_s1 == SM_BOP_READ);
+  wire col_test_read_s1 = col_test_take_s1 && ((col_op_s1 == SM_BOP_READ) || (col_op_s1 == SM_BOP_READNC));
 
-  assign dir_ready = port_open && test_mode && !sel;
+  assign dir_ready = col_port_open && test_mode && !sel;
 
-  wire                  dir_take = dir_req && dir_ready;
-  wire                  dir_write = dir_take && dir_we;
-  wire                  dir_read = dir_take && !dir_we;
+  wire                  col_dir_take = dir_req && dir_ready;
+  wire                  col_dir_write = col_dir_take && dir_we;
+  wire                  col_dir_read = col_dir_take && !dir_we;
 
   // ==========================================================================
   // Stage 2: macro input register
   // ==========================================================================
-  reg                   mac_en_s2;
-  reg                   mac_we_s2;
-  reg                   mac_dir_s2;
-  reg  [ SM_ADDR_W-1:0] mac_addr_s2;
-  reg  [ SM_PHYS_W-1:0] mac_wdata_s2;
+  reg                   col_mac_en_s2;
+  reg                   col_mac_we_s2;
+  reg                   col_mac_dir_s2;
+  reg  [ SM_ADDR_W-1:0] col_mac_addr_s2;
+  reg  [ SM_PHYS_W-1:0] col_mac_wdata_s2;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg                   mac_rd_s2;
-  reg  [   SM_BE_W-1:0] mac_be_s2;
+  reg                   col_mac_rd_s2;
+  reg  [   SM_BE_W-1:0] col_mac_be_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg                   read_s2;
-  reg                   cmp_s2;
-  reg                   dir_read_s2;
-  reg  [  SM_BGK_W-1:0] bg_kind_s2;
-  reg  [SM_BGIDX_W-1:0] bg_idx_s2;
-  reg                   pol_s2;
-  reg                   row_odd_s2;
-  reg                   col_odd_s2;
-  reg  [  SM_TAG_W-1:0] tag_s2;
+  reg                   col_read_s2;
+  reg                   col_cmp_s2;
+  reg                   col_dir_read_s2;
+  reg  [  SM_BGK_W-1:0] col_bg_kind_s2;
+  reg  [SM_BGIDX_W-1:0] col_bg_idx_s2;
+  reg                   col_pol_s2;
+  reg                   col_row_odd_s2;
+  reg                   col_column_odd_s2;
+  reg  [  SM_TAG_W-1:0] col_tag_s2;
 
-  wire                  any_read_s1 = test_read_s1 || dir_read;
+  wire                  col_any_read_s1 = col_test_read_s1 || col_dir_read;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mac_en_s2   <= 1'b0;
-      mac_we_s2   <= 1'b0;
-      mac_rd_s2   <= 1'b0;
-      mac_dir_s2  <= 1'b0;
-      read_s2     <= 1'b0;
-      cmp_s2      <= 1'b0;
-      dir_read_s2 <= 1'b0;
+      col_mac_en_s2   <= 1'b0;
+      col_mac_we_s2   <= 1'b0;
+      col_mac_rd_s2   <= 1'b0;
+      col_mac_dir_s2  <= 1'b0;
+      col_read_s2     <= 1'b0;
+      col_cmp_s2      <= 1'b0;
+      col_dir_read_s2 <= 1'b0;
     end else begin
-      mac_en_s2   <= test_write_s1 || dir_write || (any_read_s1 && !IS_TWO_PORT);
-      mac_we_s2   <= test_write_s1 || dir_write;
-      mac_rd_s2   <= any_read_s1 && IS_TWO_PORT;
-      mac_dir_s2  <= dir_take;
-      read_s2     <= any_read_s1;
-      cmp_s2      <= test_cmp_s1;
-      dir_read_s2 <= dir_read;
+      col_mac_en_s2   <= col_test_write_s1 || col_dir_write || (col_any_read_s1 && !IS_TWO_PORT);
+      col_mac_we_s2   <= col_test_write_s1 || col_dir_write;
+      col_mac_rd_s2   <= col_any_read_s1 && IS_TWO_PORT;
+      col_mac_dir_s2  <= col_dir_take;
+      col_read_s2     <= col_any_read_s1;
+      col_cmp_s2      <= col_test_cmp_s1;
+      col_dir_read_s2 <= col_dir_read;
     end
   end
 
   always @(posedge clk) begin
-    if (dir_take) begin
-      mac_addr_s2  <= dir_addr;
-      mac_wdata_s2 <= {1'b0, dir_wdata & DATA_MASK};
-      mac_be_s2    <= dir_be;
-    end else if (test_take_s1) begin
-      mac_addr_s2  <= log_addr_s1;
-      mac_wdata_s2 <= pattern_s1;
+    if (col_dir_take) begin
+      col_mac_addr_s2  <= dir_addr;
+      col_mac_wdata_s2 <= {1'b0, dir_wdata & DATA_MASK};
+      col_mac_be_s2    <= dir_be;
+    end else if (col_test_take_s1) begin
+      col_mac_addr_s2  <= col_log_addr_s1;
+      col_mac_wdata_s2 <= col_pattern_s1;
     end
   end
 
   always @(posedge clk) begin
-    if (test_take_s1) begin
-      bg_kind_s2 <= bg_kind_s1;
-      bg_idx_s2  <= bg_idx_s1;
-      pol_s2     <= pol_s1;
-      row_odd_s2 <= row_odd_s1;
-      col_odd_s2 <= col_odd_s1;
-      tag_s2     <= tag_s1;
+    if (col_test_take_s1) begin
+      col_bg_kind_s2 <= col_bg_kind_s1;
+      col_bg_idx_s2  <= col_bg_idx_s1;
+      col_pol_s2     <= col_pol_s1;
+      col_row_odd_s2 <= col_row_odd_s1;
+      col_column_odd_s2 <= col_column_odd_s1;
+      col_tag_s2     <= col_tag_s1;
     end
   end
 
   // direct writes use the byte lanes below the width, test writes every bit
-  wire [SM_PHYS_W-1:0] dir_mask_s2;
+  wire [SM_PHYS_W-1:0] col_dir_mask_s2;
 
   generate
     for (b = 0; b < SM_PHYS_W; b = b + 1) begin : g_dir_mask
       if (b < WIDTH) begin : g_data_bit
-        assign dir_mask_s2[b] = mac_be_s2[b/8];
+        assign col_dir_mask_s2[b] = col_mac_be_s2[b/8];
       end else begin : g_spare_bit
-        assign dir_mask_s2[b] = 1'b0;
+        assign col_dir_mask_s2[b] = 1'b0;
       end
     end
   endgenerate
 
-  wire [SM_PHYS_W-1:0] test_mask_s2 = mac_dir_s2 ? dir_mask_s2 : PHYS_MASK;
+  wire [SM_PHYS_W-1:0] col_test_mask_s2 = col_mac_dir_s2 ? col_dir_mask_s2 : PHYS_MASK;
 
   // ==========================================================================
   // Macro pins
   // ==========================================================================
   // Test mode selects the registered test path, mission mode the functional
   // path, so no test or direct write can reach the macro in mission mode.
-  assign mem_en    = !core_block && (test_mode ? mac_en_s2 : (func_write || func_read));
-  assign mem_we    = !core_block && (test_mode ? mac_we_s2 : func_write);
-  assign mem_addr  = test_mode ? mac_addr_s2 : func_addr;
-  assign mem_wdata = test_mode ? mac_wdata_s2 : func_data;
-  assign mem_wmask = test_mode ? test_mask_s2 : func_mask;
+  assign mem_en    = !core_block && (test_mode ? col_mac_en_s2 : (col_func_write || col_func_read));
+  assign mem_we    = !core_block && (test_mode ? col_mac_we_s2 : col_func_write);
+  assign mem_addr  = test_mode ? col_mac_addr_s2 : func_addr;
+  assign mem_wdata = test_mode ? col_mac_wdata_s2 : col_func_data;
+  assign mem_wmask = test_mode ? col_test_mask_s2 : col_func_mask;
 
   generate
     if (TWO_PORT != 0) begin : g_read_port
-      assign mem_rd_en   = !core_block && (test_mode ? mac_rd_s2 : func_rd_take);
-      assign mem_rd_addr = test_mode ? mac_addr_s2 : func_rd_addr;
+      assign mem_rd_en   = !core_block && (test_mode ? col_mac_rd_s2 : col_func_rd_take);
+      assign mem_rd_addr = test_mode ? col_mac_addr_s2 : func_rd_addr;
     end else begin : g_no_read_port
       assign mem_rd_en   = 1'b0;
       assign mem_rd_addr = {SM_ADDR_W{1'b0}};
@@ -444,69 +444,69 @@ module sm_collar (
   // ==========================================================================
   // A read counts only if it reached the macro pins, so a compare never sees
   // data from an access that the mode or the reset sequencing blocked.
-  wire issued_s2 = test_mode && !core_block;
+  wire col_issued_s2 = test_mode && !core_block;
 
-  reg  read_s3;
-  reg  read_s4;
-  reg  cmp_s3;
-  reg  cmp_s4;
-  reg  cmp_s5;
-  reg  dir_s3;
-  reg  dir_s4;
-  reg  dir_s5;
-  reg  dir_read_s3;
-  reg  dir_read_s4;
-  reg  dir_read_s5;
+  reg  col_read_s3;
+  reg  col_read_s4;
+  reg  col_cmp_s3;
+  reg  col_cmp_s4;
+  reg  col_cmp_s5;
+  reg  col_dir_s3;
+  reg  col_dir_s4;
+  reg  col_dir_s5;
+  reg  col_dir_read_s3;
+  reg  col_dir_read_s4;
+  reg  col_dir_read_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_s3     <= 1'b0;
-      read_s4     <= 1'b0;
-      cmp_s3      <= 1'b0;
-      cmp_s4      <= 1'b0;
-      cmp_s5      <= 1'b0;
-      dir_s3      <= 1'b0;
-      dir_s4      <= 1'b0;
-      dir_s5      <= 1'b0;
-      dir_read_s3 <= 1'b0;
-      dir_read_s4 <= 1'b0;
-      dir_read_s5 <= 1'b0;
+      col_read_s3     <= 1'b0;
+      col_read_s4     <= 1'b0;
+      col_cmp_s3      <= 1'b0;
+      col_cmp_s4      <= 1'b0;
+      col_cmp_s5      <= 1'b0;
+      col_dir_s3      <= 1'b0;
+      col_dir_s4      <= 1'b0;
+      col_dir_s5      <= 1'b0;
+      col_dir_read_s3 <= 1'b0;
+      col_dir_read_s4 <= 1'b0;
+      col_dir_read_s5 <= 1'b0;
     end else begin
-      read_s3     <= read_s2 && issued_s2;
-      read_s4     <= read_s3;
-      cmp_s3      <= cmp_s2 && issued_s2;
-      cmp_s4      <= cmp_s3;
-      cmp_s5      <= cmp_s4;
-      dir_s3      <= mac_dir_s2;
-      dir_s4      <= dir_s3;
-      dir_s5      <= dir_s4;
-      dir_read_s3 <= dir_read_s2;
-      dir_read_s4 <= dir_read_s3;
-      dir_read_s5 <= dir_read_s4;
+      col_read_s3     <= col_read_s2 && col_issued_s2;
+      col_read_s4     <= col_read_s3;
+      col_cmp_s3      <= col_cmp_s2 && col_issued_s2;
+      col_cmp_s4      <= col_cmp_s3;
+      col_cmp_s5      <= col_cmp_s4;
+      col_dir_s3      <= col_mac_dir_s2;
+      col_dir_s4      <= col_dir_s3;
+      col_dir_s5      <= col_dir_s4;
+      col_dir_read_s3 <= col_dir_read_s2;
+      col_dir_read_s4 <= col_dir_read_s3;
+      col_dir_read_s5 <= col_dir_read_s4;
     end
   end
 
-  reg [SM_PHYS_W-1:0] rdata_s5;
+  reg [SM_PHYS_W-1:0] col_rdata_s5;
 
   generate
     if (RD_LAT == 1) begin : g_lat1
-      reg [SM_PHYS_W-1:0] rdata_s4;
+      reg [SM_PHYS_W-1:0] col_rdata_s4;
 
       always @(posedge clk) begin
-        if (read_s3) begin
-          rdata_s4 <= mem_rdata;
+        if (col_read_s3) begin
+          col_rdata_s4 <= mem_rdata;
         end
       end
 
       always @(posedge clk) begin
-        if (read_s4) begin
-          rdata_s5 <= rdata_s4;
+        if (col_read_s4) begin
+          col_rdata_s5 <= col_rdata_s4;
         end
       end
     end else begin : g_lat2
       always @(posedge clk) begin
-        if (read_s4) begin
-          rdata_s5 <= mem_rdata;
+        if (col_read_s4) begin
+          col_rdata_s5 <= mem_rdata;
         end
       end
     end
@@ -515,96 +515,96 @@ module sm_collar (
   // expected-data descriptor, expanded again at the compare
   localparam DESC_W = SM_BGK_W + SM_BGIDX_W + 3 + SM_TAG_W + SM_ADDR_W;
 
-  wire [DESC_W-1:0] desc_s2 = {
-    bg_kind_s2, bg_idx_s2, pol_s2, row_odd_s2, col_odd_s2, tag_s2, mac_addr_s2
+  wire [DESC_W-1:0] col_desc_s2 = {
+    col_bg_kind_s2, col_bg_idx_s2, col_pol_s2, col_row_odd_s2, col_column_odd_s2, col_tag_s2, col_mac_addr_s2
   };
-  reg [DESC_W-1:0] desc_s3;
-  reg [DESC_W-1:0] desc_s4;
-  reg [DESC_W-1:0] desc_s5;
+  reg [DESC_W-1:0] col_desc_s3;
+  reg [DESC_W-1:0] col_desc_s4;
+  reg [DESC_W-1:0] col_desc_s5;
 
-  wire [SM_BGK_W-1:0] bg_kind_s5;
-  wire [SM_BGIDX_W-1:0] bg_idx_s5;
-  wire pol_s5;
-  wire row_odd_s5;
-  wire col_odd_s5;
-  wire [SM_TAG_W-1:0] tag_s5;
-  wire [SM_ADDR_W-1:0] addr_s5;
+  wire [SM_BGK_W-1:0] col_bg_kind_s5;
+  wire [SM_BGIDX_W-1:0] col_bg_idx_s5;
+  wire col_pol_s5;
+  wire col_row_odd_s5;
+  wire col_column_odd_s5;
+  wire [SM_TAG_W-1:0] col_tag_s5;
+  wire [SM_ADDR_W-1:0] col_addr_s5;
 
   always @(posedge clk) begin
-    if (cmp_s2) begin
-      desc_s3 <= desc_s2;
+    if (col_cmp_s2) begin
+      col_desc_s3 <= col_desc_s2;
     end
-    if (cmp_s3) begin
-      desc_s4 <= desc_s3;
+    if (col_cmp_s3) begin
+      col_desc_s4 <= col_desc_s3;
     end
-    if (cmp_s4) begin
-      desc_s5 <= desc_s4;
+    if (col_cmp_s4) begin
+      col_desc_s5 <= col_desc_s4;
     end
   end
 
-  assign {bg_kind_s5, bg_idx_s5, pol_s5, row_odd_s5, col_odd_s5, tag_s5, addr_s5} = desc_s5;
+  assign {col_bg_kind_s5, col_bg_idx_s5, col_pol_s5, col_row_odd_s5, col_column_odd_s5, col_tag_s5, col_addr_s5} = col_desc_s5;
 
-  assign dir_rvalid = dir_s5;
-  assign dir_rdata = dir_read_s5 ? (rdata_s5[SM_DATA_W-1:0] & DATA_MASK) : {SM_DATA_W{1'b0}};
+  assign dir_rvalid = col_dir_s5;
+  assign dir_rdata = col_dir_read_s5 ? (col_rdata_s5[SM_DATA_W-1:0] & DATA_MASK) : {SM_DATA_W{1'b0}};
 
   // ==========================================================================
   // Stages 5 and 6: compare and fail summary
   // ==========================================================================
   // Every physical bit of the slot is compared, the spare column included.
-  wire [SM_PHYS_W-1:0] expect_s5;
-  wire [SM_PHYS_W-1:0] cmp_mask = PHYS_MASK;
-  wire [SM_PHYS_W-1:0] fail_vec_s6;
-  wire [ SM_BIT_W-1:0] fail_bit_s6;
-  wire                 fail_multi_s6;
-  wire                 fail_s6;
+  wire [SM_PHYS_W-1:0] col_expect_s5;
+  wire [SM_PHYS_W-1:0] col_cmp_mask_s5 = PHYS_MASK;
+  wire [SM_PHYS_W-1:0] col_fail_vec_s6;
+  wire [ SM_BIT_W-1:0] col_fail_bit_s6;
+  wire                 col_fail_multi_s6;
+  wire                 col_fail_s6;
 
   sm_data_expand #(
       .SLOT(SLOT)
   ) u_expect_expand (
-      .bg_kind(bg_kind_s5),
-      .bg_idx (bg_idx_s5),
-      .pol    (pol_s5),
-      .row_odd(row_odd_s5),
-      .col_odd(col_odd_s5),
-      .data   (expect_s5)
+      .bg_kind(col_bg_kind_s5),
+      .bg_idx (col_bg_idx_s5),
+      .pol    (col_pol_s5),
+      .row_odd(col_row_odd_s5),
+      .col_odd(col_column_odd_s5),
+      .data   (col_expect_s5)
   );
 
   sm_collar_cmp u_cmp (
       .clk        (clk),
       .rst_n      (rst_n),
-      .cmp_en     (cmp_s5),
-      .rdata      (rdata_s5),
-      .expect_data(expect_s5),
-      .cmp_mask   (cmp_mask),
-      .fail_valid (fail_s6),
-      .fail_vec   (fail_vec_s6),
-      .fail_bit   (fail_bit_s6),
-      .fail_multi (fail_multi_s6)
+      .cmp_en     (col_cmp_s5),
+      .rdata      (col_rdata_s5),
+      .expect_data(col_expect_s5),
+      .cmp_mask   (col_cmp_mask_s5),
+      .fail_valid (col_fail_s6),
+      .fail_vec   (col_fail_vec_s6),
+      .fail_bit   (col_fail_bit_s6),
+      .fail_multi (col_fail_multi_s6)
   );
 
-  reg [SM_TAG_W-1:0] tag_s6;
+  reg [SM_TAG_W-1:0] col_tag_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_s6    <= {SM_TAG_W{1'b0}};
+      col_tag_s6    <= {SM_TAG_W{1'b0}};
       bira_addr <= {SM_ADDR_W{1'b0}};
-    end else if (cmp_s5) begin
-      tag_s6    <= tag_s5;
-      bira_addr <= addr_s5;
+    end else if (col_cmp_s5) begin
+      col_tag_s6    <= col_tag_s5;
+      bira_addr <= col_addr_s5;
     end
   end
 
-  assign fail_valid = fail_s6;
-  assign bira_valid = fail_s6;
-  assign bira_vec   = fail_vec_s6;
+  assign fail_valid = col_fail_s6;
+  assign bira_valid = col_fail_s6;
+  assign bira_vec   = col_fail_vec_s6;
 
   // ==========================================================================
   // Fail queue
   // ==========================================================================
   // The level is read by the bound checker only.
-  wire                   fq_push = fail_s6 && log_en;
+  wire                   col_fq_push = col_fail_s6 && log_en;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [SM_FQ_LVL_W-1:0] fq_level;
+  wire [SM_FQ_LVL_W-1:0] col_fq_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   sm_fail_queue #(
@@ -612,13 +612,13 @@ module sm_collar (
   ) u_fail_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (fq_push),
-      .push_data({tag_s6, fail_bit_s6, fail_multi_s6}),
+      .push     (col_fq_push),
+      .push_data({col_tag_s6, col_fail_bit_s6, col_fail_multi_s6}),
       .pop      (fq_pop),
       .flush    (fq_flush),
       .valid    (fq_valid),
       .head     (fq_data),
-      .level    (fq_level),
+      .level    (col_fq_level),
       .hiwater  (fq_hiwater)
   );
 

@@ -44,74 +44,74 @@ module sm_collar_cmp (
   // ==========================================================================
   // Stage 1: difference and per-group summary
   // ==========================================================================
-  wire    [         SM_PHYS_W-1:0] diff = (rdata ^ expect_data) & cmp_mask & {SM_PHYS_W{cmp_en}};
-  wire    [             PAD_W-1:0] diff_pad = {{(PAD_W - SM_PHYS_W) {1'b0}}, diff};
+  wire    [         SM_PHYS_W-1:0] col_diff_s5 = (rdata ^ expect_data) & cmp_mask & {SM_PHYS_W{cmp_en}};
+  wire    [             PAD_W-1:0] col_diff_pad_s5 = {{(PAD_W - SM_PHYS_W) {1'b0}}, col_diff_s5};
 
-  reg     [            GROUPS-1:0] group_any;
-  reg     [            GROUPS-1:0] group_multi;
-  reg     [GROUPS*GROUP_IDX_W-1:0] group_first;
+  reg     [            GROUPS-1:0] col_group_any_s5;
+  reg     [            GROUPS-1:0] col_group_multi_s5;
+  reg     [GROUPS*GROUP_IDX_W-1:0] col_group_first_s5;
 
   integer                          g;
   integer                          i;
-  reg     [           GROUP_W-1:0] group_bits;
-  reg     [       GROUP_IDX_W-1:0] first_in_group;
+  reg     [           GROUP_W-1:0] col_group_bits_s5;
+  reg     [       GROUP_IDX_W-1:0] col_first_in_group_s5;
 
   always @(*) begin
-    group_any   = {GROUPS{1'b0}};
-    group_multi = {GROUPS{1'b0}};
-    group_first = {(GROUPS * GROUP_IDX_W) {1'b0}};
+    col_group_any_s5   = {GROUPS{1'b0}};
+    col_group_multi_s5 = {GROUPS{1'b0}};
+    col_group_first_s5 = {(GROUPS * GROUP_IDX_W) {1'b0}};
     for (g = 0; g < GROUPS; g = g + 1) begin
-      group_bits     = diff_pad[g*GROUP_W+:GROUP_W];
-      first_in_group = {GROUP_IDX_W{1'b0}};
+      col_group_bits_s5     = col_diff_pad_s5[g*GROUP_W+:GROUP_W];
+      col_first_in_group_s5 = {GROUP_IDX_W{1'b0}};
       for (i = GROUP_W - 1; i >= 0; i = i - 1) begin
-        if (group_bits[i]) begin
-          first_in_group = i[GROUP_IDX_W-1:0];
+        if (col_group_bits_s5[i]) begin
+          col_first_in_group_s5 = i[GROUP_IDX_W-1:0];
         end
       end
-      group_any[g]                            = |group_bits;
-      group_multi[g]                          = |(group_bits & (group_bits - 1'b1));
-      group_first[g*GROUP_IDX_W+:GROUP_IDX_W] = first_in_group;
+      col_group_any_s5[g]                            = |col_group_bits_s5;
+      col_group_multi_s5[g]                          = |(col_group_bits_s5 & (col_group_bits_s5 - 1'b1));
+      col_group_first_s5[g*GROUP_IDX_W+:GROUP_IDX_W] = col_first_in_group_s5;
     end
   end
 
-  reg [            GROUPS-1:0] group_any_q;
-  reg [            GROUPS-1:0] group_multi_q;
-  reg [GROUPS*GROUP_IDX_W-1:0] group_first_q;
+  reg [            GROUPS-1:0] col_group_any_s6;
+  reg [            GROUPS-1:0] col_group_multi_s6;
+  reg [GROUPS*GROUP_IDX_W-1:0] col_group_first_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fail_valid    <= 1'b0;
       fail_vec      <= {SM_PHYS_W{1'b0}};
-      group_any_q   <= {GROUPS{1'b0}};
-      group_multi_q <= {GROUPS{1'b0}};
-      group_first_q <= {(GROUPS * GROUP_IDX_W) {1'b0}};
+      col_group_any_s6   <= {GROUPS{1'b0}};
+      col_group_multi_s6 <= {GROUPS{1'b0}};
+      col_group_first_s6 <= {(GROUPS * GROUP_IDX_W) {1'b0}};
     end else begin
-      fail_valid    <= |group_any;
-      fail_vec      <= diff;
-      group_any_q   <= group_any;
-      group_multi_q <= group_multi;
-      group_first_q <= group_first;
+      fail_valid    <= |col_group_any_s5;
+      fail_vec      <= col_diff_s5;
+      col_group_any_s6   <= col_group_any_s5;
+      col_group_multi_s6 <= col_group_multi_s5;
+      col_group_first_s6 <= col_group_first_s5;
     end
   end
 
   // ==========================================================================
   // Stage 2: first failing group and multi-bit flag
   // ==========================================================================
-  reg [GROUP_SEL_W-1:0] first_group;
-  reg [GROUP_IDX_W-1:0] first_index;
+  reg [GROUP_SEL_W-1:0] col_first_group_s6;
+  reg [GROUP_IDX_W-1:0] col_first_index_s6;
 
   always @(*) begin
-    first_group = {GROUP_SEL_W{1'b0}};
-    first_index = {GROUP_IDX_W{1'b0}};
+    col_first_group_s6 = {GROUP_SEL_W{1'b0}};
+    col_first_index_s6 = {GROUP_IDX_W{1'b0}};
     for (g = GROUPS - 1; g >= 0; g = g - 1) begin
-      if (group_any_q[g]) begin
-        first_group = g[GROUP_SEL_W-1:0];
-        first_index = group_first_q[g*GROUP_IDX_W+:GROUP_IDX_W];
+      if (col_group_any_s6[g]) begin
+        col_first_group_s6 = g[GROUP_SEL_W-1:0];
+        col_first_index_s6 = col_group_first_s6[g*GROUP_IDX_W+:GROUP_IDX_W];
       end
     end
   end
 
-  assign fail_bit   = {first_group, first_index};
-  assign fail_multi = (|group_multi_q) | (|(group_any_q & (group_any_q - 1'b1)));
+  assign fail_bit   = {col_first_group_s6, col_first_index_s6};
+  assign fail_multi = (|col_group_multi_s6) | (|(col_group_any_s6 & (col_group_any_s6 - 1'b1)));
 
 endmodule

@@ -42,7 +42,7 @@ module sm_data_expand (
   // ==========================================================================
   // Bit b sits in physical bit-column b*F + c. With a fold above one that
   // column has the parity of c, otherwise the parity of b.
-  wire invert = pol ^ (MIRROR[0] & row_odd);
+  wire col_invert = pol ^ (MIRROR[0] & row_odd);
 
   genvar b;
   generate
@@ -51,26 +51,26 @@ module sm_data_expand (
         localparam [SM_BGIDX_W-1:0] INDEX = b;
         localparam BIT_ODD = b % 2;
 
-        wire column_odd;
-        reg  pattern;
+        wire col_column_odd;
+        reg  col_pattern;
 
         if (FOLD_LOG2 > 0) begin : g_folded
-          assign column_odd = col_odd;
+          assign col_column_odd = col_odd;
         end else begin : g_unfolded
-          assign column_odd = BIT_ODD[0];
+          assign col_column_odd = BIT_ODD[0];
         end
 
         always @(*) begin
           case (bg_kind)
-            SM_BG_CHECKER: pattern = row_odd ^ column_odd;
-            SM_BG_ROWSTR:  pattern = row_odd;
-            SM_BG_COLSTR:  pattern = column_odd;
-            SM_BG_WALK:    pattern = (bg_idx == INDEX);
-            default:       pattern = 1'b0;
+            SM_BG_CHECKER: col_pattern = row_odd ^ col_column_odd;
+            SM_BG_ROWSTR:  col_pattern = row_odd;
+            SM_BG_COLSTR:  col_pattern = col_column_odd;
+            SM_BG_WALK:    col_pattern = (bg_idx == INDEX);
+            default:       col_pattern = 1'b0;
           endcase
         end
 
-        assign data[b] = pattern ^ invert;
+        assign data[b] = col_pattern ^ col_invert;
       end else begin : g_unused
         assign data[b] = 1'b0;
       end

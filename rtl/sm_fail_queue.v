@@ -42,33 +42,33 @@ module sm_fail_queue (
   // ==========================================================================
   // Pointers and level
   // ==========================================================================
-  // A push into a full queue is dropped unless the head leaves in the same
+  // A push into a fc_full queue is dropped unless the head leaves in the same
   // cycle. A push in a flush cycle is dropped with the rest of the queue.
-  reg  [PTR_W-1:0] wr_ptr;
-  reg  [PTR_W-1:0] rd_ptr;
+  reg  [PTR_W-1:0] fc_wr_ptr;
+  reg  [PTR_W-1:0] fc_rd_ptr;
 
-  wire             empty = (level == {SM_FQ_LVL_W{1'b0}});
-  wire             full = (level == FULL_LEVEL);
-  wire             pop_ok = pop && !empty && !flush;
-  wire             push_ok = push && (!full || pop_ok) && !flush;
-  wire [PTR_W-1:0] rd_ptr_nx = rd_ptr + {{(PTR_W - 1) {1'b0}}, pop_ok};
-  wire [      1:0] level_step = {push_ok, pop_ok};
+  wire             fc_empty = (level == {SM_FQ_LVL_W{1'b0}});
+  wire             fc_full = (level == FULL_LEVEL);
+  wire             fc_pop_ok = pop && !fc_empty && !flush;
+  wire             fc_push_ok = push && (!fc_full || fc_pop_ok) && !flush;
+  wire [PTR_W-1:0] fc_rd_ptr_nx = fc_rd_ptr + {{(PTR_W - 1) {1'b0}}, fc_pop_ok};
+  wire [      1:0] fc_level_step = {fc_push_ok, fc_pop_ok};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_ptr <= {PTR_W{1'b0}};
-      rd_ptr <= {PTR_W{1'b0}};
+      fc_wr_ptr <= {PTR_W{1'b0}};
+      fc_rd_ptr <= {PTR_W{1'b0}};
       level  <= {SM_FQ_LVL_W{1'b0}};
     end else if (flush) begin
-      wr_ptr <= {PTR_W{1'b0}};
-      rd_ptr <= {PTR_W{1'b0}};
+      fc_wr_ptr <= {PTR_W{1'b0}};
+      fc_rd_ptr <= {PTR_W{1'b0}};
       level  <= {SM_FQ_LVL_W{1'b0}};
     end else begin
-      if (push_ok) begin
-        wr_ptr <= wr_ptr + 1'b1;
+      if (fc_push_ok) begin
+        fc_wr_ptr <= fc_wr_ptr + 1'b1;
       end
-      rd_ptr <= rd_ptr_nx;
-      case (level_step)
+      fc_rd_ptr <= fc_rd_ptr_nx;
+      case (fc_level_step)
         2'b10:   level <= level + 1'b1;
         2'b01:   level <= level - 1'b1;
         default: level <= level;
@@ -76,7 +76,7 @@ module sm_fail_queue (
     end
   end
 
-  assign valid   = !empty;
+  assign valid   = !fc_empty;
   assign hiwater = (level >= HIWATER_LEVEL);
 
   // ==========================================================================
@@ -85,37 +85,37 @@ module sm_fail_queue (
   // The RAM reads the next head every cycle. A word written to the slot that
   // becomes the head is not yet readable, so it is served from a bypass
   // register for one cycle.
-  wire [WIDTH-1:0] ram_head;
-  reg              bypass_sel;
-  reg  [WIDTH-1:0] bypass_data;
+  wire [WIDTH-1:0] fc_ram_head;
+  reg              fc_bypass_sel;
+  reg  [WIDTH-1:0] fc_bypass_data;
 
   sm_ram_2p #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH)
   ) u_ram (
       .clk    (clk),
-      .wr_en  (push_ok),
-      .wr_addr(wr_ptr),
+      .wr_en  (fc_push_ok),
+      .wr_addr(fc_wr_ptr),
       .wr_data(push_data),
       .rd_en  (1'b1),
-      .rd_addr(rd_ptr_nx),
-      .rd_data(ram_head)
+      .rd_addr(fc_rd_ptr_nx),
+      .rd_data(fc_ram_head)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      bypass_sel <= 1'b0;
+      fc_bypass_sel <= 1'b0;
     end else begin
-      bypass_sel <= push_ok && (wr_ptr == rd_ptr_nx);
+      fc_bypass_sel <= fc_push_ok && (fc_wr_ptr == fc_rd_ptr_nx);
     end
   end
 
   always @(posedge clk) begin
-    if (push_ok) begin
-      bypass_data <= push_data;
+    if (fc_push_ok) begin
+      fc_bypass_data <= push_data;
     end
   end
 
-  assign head = valid ? (bypass_sel ? bypass_data : ram_head) : {WIDTH{1'b0}};
+  assign head = valid ? (fc_bypass_sel ? fc_bypass_data : fc_ram_head) : {WIDTH{1'b0}};
 
 endmodule

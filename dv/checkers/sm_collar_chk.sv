@@ -237,6 +237,6 @@ bind sm_collar sm_collar_chk #(
     .fq_pop        (fq_pop),
     .fq_flush      (fq_flush),
     .fq_hiwater    (fq_hiwater),
-    .fq_push       (fq_push),
-    .fq_level      (fq_level)
+    .fq_push       (col_fq_push),
+    .fq_level      (col_fq_level)
 );
