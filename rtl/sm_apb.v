@@ -65,23 +65,23 @@ module sm_apb (
   // ==========================================================================
   // Read data is registered here, so a read always sees one wait state while
   // a write completes on the response itself.
-  reg         rd_done_q;
-  reg  [31:0] rd_data_q;
-  reg         rd_err_q;
+  reg         apb_rd_done_q;
+  reg  [31:0] apb_rd_data_q;
+  reg         apb_rd_err_q;
 
-  wire        wr_done = rsp_valid & pwrite;
-  wire        rd_done = rsp_valid & ~pwrite;
+  wire        apb_wr_done = rsp_valid & pwrite;
+  wire        apb_rd_done = rsp_valid & ~pwrite;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_done_q <= 1'b0;
-      rd_data_q <= 32'd0;
-      rd_err_q  <= 1'b0;
+      apb_rd_done_q <= 1'b0;
+      apb_rd_data_q <= 32'd0;
+      apb_rd_err_q  <= 1'b0;
     end else begin
-      rd_done_q <= rd_done;
-      if (rd_done) begin
-        rd_data_q <= rsp_rdata;
-        rd_err_q  <= rsp_err;
+      apb_rd_done_q <= apb_rd_done;
+      if (apb_rd_done) begin
+        apb_rd_data_q <= rsp_rdata;
+        apb_rd_err_q  <= rsp_err;
       end
     end
   end
@@ -91,7 +91,7 @@ module sm_apb (
   // ==========================================================================
   // The request is offered from the setup phase on and withdrawn in the
   // cycle the registered read data completes the transfer.
-  assign req_valid = psel & ~rd_done_q;
+  assign req_valid = psel & ~apb_rd_done_q;
   assign req_write = pwrite;
   assign req_addr = paddr;
   assign req_wdata = pwdata;
@@ -101,8 +101,8 @@ module sm_apb (
   // ==========================================================================
   // Completion
   // ==========================================================================
-  assign pready = wr_done | rd_done_q;
-  assign pslverr = (wr_done & rsp_err) | (rd_done_q & rd_err_q);
-  assign prdata = rd_done_q ? rd_data_q : 32'd0;
+  assign pready = apb_wr_done | apb_rd_done_q;
+  assign pslverr = (apb_wr_done & rsp_err) | (apb_rd_done_q & apb_rd_err_q);
+  assign prdata = apb_rd_done_q ? apb_rd_data_q : 32'd0;
 
 endmodule

@@ -29,11 +29,11 @@ module sm_ram_2p (
   // --------------------------------------------------------------------------
   // The array holds data only and has no reset. A read of the address being
   // written in the same cycle returns the old word.
-  reg [WIDTH-1:0] mem_array[0:DEPTH-1];
+  reg [WIDTH-1:0] ram_array[0:DEPTH-1];
 
   always @(posedge clk) begin
     if (wr_en) begin
-      mem_array[wr_addr] <= wr_data;
+      ram_array[wr_addr] <= wr_data;
     end
   end
 
@@ -42,7 +42,7 @@ module sm_ram_2p (
   // --------------------------------------------------------------------------
   always @(posedge clk) begin
     if (rd_en) begin
-      rd_data <= mem_array[rd_addr];
+      rd_data <= ram_array[rd_addr];
     end
   end
 

@@ -55,31 +55,31 @@ module sm_reset_ctrl (
   // short pulse never leaves the macros blocked without a core reset.
   // The core reset drives asynchronous resets and the block is data to the
   // collars, so each bit has a flop of its own.
-  reg        leave_q;
-  reg        block_q;
-  reg        core_q;
-  wire [2:0] state_q = {leave_q, block_q, core_q};
-  reg  [2:0] state_d;
+  reg        rst_leave_q;
+  reg        rst_block_q;
+  reg        rst_core_q;
+  wire [2:0] rst_state_q = {rst_leave_q, rst_block_q, rst_core_q};
+  reg  [2:0] rst_state_d;
 
   always @(*) begin
-    case (state_q)
-      ST_RUN:   state_d = rst_sync_n ? ST_RUN : ST_ENTER;
-      ST_ENTER: state_d = ST_RESET;
-      ST_RESET: state_d = rst_sync_n ? ST_LEAVE : ST_RESET;
-      ST_LEAVE: state_d = rst_sync_n ? ST_RUN : ST_RESET;
-      default:  state_d = ST_RESET;
+    case (rst_state_q)
+      ST_RUN:   rst_state_d = rst_sync_n ? ST_RUN : ST_ENTER;
+      ST_ENTER: rst_state_d = ST_RESET;
+      ST_RESET: rst_state_d = rst_sync_n ? ST_LEAVE : ST_RESET;
+      ST_LEAVE: rst_state_d = rst_sync_n ? ST_RUN : ST_RESET;
+      default:  rst_state_d = ST_RESET;
     endcase
   end
 
   always @(posedge clk or negedge por_rst_n) begin
     if (!por_rst_n) begin
-      {leave_q, block_q, core_q} <= ST_RESET;
+      {rst_leave_q, rst_block_q, rst_core_q} <= ST_RESET;
     end else begin
-      {leave_q, block_q, core_q} <= state_d;
+      {rst_leave_q, rst_block_q, rst_core_q} <= rst_state_d;
     end
   end
 
-  assign core_block = block_q;
-  assign core_rst_n = core_q;
+  assign core_block = rst_block_q;
+  assign core_rst_n = rst_core_q;
 
 endmodule

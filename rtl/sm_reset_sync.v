@@ -15,19 +15,19 @@ module sm_reset_sync (
   // Release flops
   // --------------------------------------------------------------------------
   // Assertion is asynchronous and release takes two clock edges.
-  reg meta_q;
-  reg sync_q;
+  reg rst_meta_q;
+  reg rst_sync_q;
 
   always @(posedge clk or negedge arst_n) begin
     if (!arst_n) begin
-      meta_q <= 1'b0;
-      sync_q <= 1'b0;
+      rst_meta_q <= 1'b0;
+      rst_sync_q <= 1'b0;
     end else begin
-      meta_q <= 1'b1;
-      sync_q <= meta_q;
+      rst_meta_q <= 1'b1;
+      rst_sync_q <= rst_meta_q;
     end
   end
 
-  assign rst_n_out = sync_q;
+  assign rst_n_out = rst_sync_q;
 
 endmodule

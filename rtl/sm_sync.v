@@ -21,19 +21,19 @@ module sm_sync (
   // --------------------------------------------------------------------------
   // Each bit is synchronized on its own. A multi-bit input must be a set of
   // independent levels or Gray-coded.
-  reg [WIDTH-1:0] meta_q;
-  reg [WIDTH-1:0] sync_q;
+  reg [WIDTH-1:0] sync_meta_q;
+  reg [WIDTH-1:0] sync_out_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      meta_q <= RESET_VALUE;
-      sync_q <= RESET_VALUE;
+      sync_meta_q <= RESET_VALUE;
+      sync_out_q <= RESET_VALUE;
     end else begin
-      meta_q <= d;
-      sync_q <= meta_q;
+      sync_meta_q <= d;
+      sync_out_q <= sync_meta_q;
     end
   end
 
-  assign q = sync_q;
+  assign q = sync_out_q;
 
 endmodule
