@@ -1103,6 +1103,13 @@ BYPASS. Test-Logic-Reset selects IDCODE. ``tdo`` changes on the falling edge of
 ``tck`` and ``tdo_en`` is high in Shift-IR and Shift-DR only. Shift-IR
 captures 0b0101.
 
+Both outputs are registered on the falling edge. ``tdo_en`` rises at the
+first falling edge in Shift-IR or Shift-DR and falls at the first falling edge
+in another state, and ``tdo`` is 0 while ``tdo_en`` is low. ``trst_n`` must be
+released while ``tms`` is high, so that the state machine stays in
+Test-Logic-Reset on the first rising edge. por_n resets the TAP as well, and
+the TAP leaves that reset at the second rising ``tck`` edge after por_n rises.
+
 ====== ======== =========================================================
 Code   Name     Data register
 ====== ======== =========================================================
@@ -1134,6 +1141,19 @@ The access reaches the access manager with all byte lanes enabled and
 privileged, and is served as in section 10. A post while an access is
 unfinished is refused with BUSY and does not disturb that access.
 
+An access is unfinished from its post until the core's answer has reached the
+TAP and the handshake has returned to idle. DONE reads 1 whenever no access is
+unfinished, also before the first post. A register access that the access
+manager answers in ``n`` clk cycles sets DONE within 8 tck cycles plus
+``n + 16`` clk cycles after Update-DR.
+
+The status and the read data change when an access ends, and a refused post
+changes the status alone. A post refused in the cycle an earlier access ends
+leaves BUSY in the status, so the refusal is never hidden, and the read data
+is that access's. An access that ends with RESET returns read data 0. An
+access whose answer reaches the TAP before the core-reset flag ran before the
+reset and ends with its own status.
+
 16.3 Status register and resets
 -------------------------------
 
@@ -1146,3 +1166,9 @@ The core side takes a request only after it has seen the request level low
 since its own reset, so an access never runs twice. ``trst_n`` resets the
 state machine and instruction register but not the held address and data of
 an access in flight, which completes.
+
+CORE_RESET stays set while the core is in reset and until the flag has
+crossed back, so a capture in that time leaves it set. After por_n it is set,
+because the core starts in reset, and STATUS must be captured once before the
+first post. ``trst_n`` keeps CORE_RESET, PENDING, DONE, the status and the
+read data. por_n clears all of them except CORE_RESET, which it sets.
