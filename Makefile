@@ -14,7 +14,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab test fault-detect mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab test fault-detect bira-maps mutants mutants-ci mutants-equiv clean
 
 all: lint test elab
 
@@ -58,6 +58,22 @@ fault-detect:
 	$(REGRESS) --build $(BUILD)/fault-detect --select top/march_fault_detect
 	@grep -h '^fault detection:' $(BUILD)/fault-detect/top/march_fault_detect.*.log \
 	  || { echo "fault-detect: the run printed no figure" >&2; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Redundancy analyzer against the exhaustive search
+# ----------------------------------------------------------------------------
+BIRA_MAPS    ?= 20000
+BIRA_DIR     := $(BUILD)/bira-maps
+
+bira-maps:
+	@mkdir -p $(BIRA_DIR)
+	$(SIM_COMPILE) dv/unit/bira/tb.f tb $(BIRA_DIR)/cache
+	@$(SIM_RUN) dv/unit/bira/tb.f tb $(BIRA_DIR)/cache 1 +TEST=bira_maps +MAPS=$(BIRA_MAPS) \
+	  > $(BIRA_DIR)/bira_maps.log 2>&1; status=$$?; \
+	  grep -h '^MISS\|^FAIL' $(BIRA_DIR)/bira_maps.log; \
+	  grep -h '^bira maps:' $(BIRA_DIR)/bira_maps.log \
+	    || { echo "bira-maps: the run printed no figure" >&2; exit 1; }; \
+	  grep -q '^TEST bira_maps PASSED' $(BIRA_DIR)/bira_maps.log && [ $$status -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Mutation runs
