@@ -18,21 +18,21 @@ module bira_lane
   // Analyzer ports
   // ==========================================================================
   logic                                rst_n;
-  logic                                bira_en;
+  logic                                enable;
   logic                                raw;
   logic                                clear;
-  logic [SM_SPARE_WORDS-1:0]           word_valid;
-  logic [SM_SPARE_WORDS*SM_ADDR_W-1:0] word_addr;
-  logic                                col_valid;
-  logic [SM_BIT_W-1:0]                 col_bit;
+  logic [SM_SPARE_WORDS-1:0]           prior_word_valid;
+  logic [SM_SPARE_WORDS*SM_ADDR_W-1:0] prior_word_addr;
+  logic                                prior_col_valid;
+  logic [SM_BIT_W-1:0]                 prior_col_bit;
   logic                                fail_valid;
   logic [SM_ADDR_W-1:0]                fail_addr;
   logic [SM_PHYS_W-1:0]                fail_vec;
   wire                                 feasible;
-  wire                                 alloc_col_valid;
-  wire  [SM_BIT_W-1:0]                 alloc_col_bit;
-  wire  [SM_SPARE_WORDS-1:0]           alloc_word_valid;
-  wire  [SM_SPARE_WORDS*SM_ADDR_W-1:0] alloc_word_addr;
+  wire                                 col_valid;
+  wire  [SM_BIT_W-1:0]                 col_bit;
+  wire  [SM_SPARE_WORDS-1:0]           word_valid;
+  wire  [SM_SPARE_WORDS*SM_ADDR_W-1:0] word_addr;
 
 `ifdef SM_BIRA_DUT
   localparam bit HAVE_DUT = 1'b1;
@@ -42,31 +42,31 @@ module bira_lane
   ) u_bira (
       .clk             (clk),
       .rst_n           (rst_n),
-      .bira_en         (bira_en),
-      .raw             (raw),
       .clear           (clear),
-      .word_valid      (word_valid),
-      .word_addr       (word_addr),
-      .col_valid       (col_valid),
-      .col_bit         (col_bit),
+      .enable          (enable),
+      .raw             (raw),
       .fail_valid      (fail_valid),
       .fail_addr       (fail_addr),
       .fail_vec        (fail_vec),
+      .prior_word_valid(prior_word_valid),
+      .prior_word_addr (prior_word_addr),
+      .prior_col_valid (prior_col_valid),
+      .prior_col_bit   (prior_col_bit),
       .feasible        (feasible),
-      .alloc_col_valid (alloc_col_valid),
-      .alloc_col_bit   (alloc_col_bit),
-      .alloc_word_valid(alloc_word_valid),
-      .alloc_word_addr (alloc_word_addr)
+      .col_valid       (col_valid),
+      .col_bit         (col_bit),
+      .word_valid      (word_valid),
+      .word_addr       (word_addr)
   );
 `else
   // Built without the analyzer: every comparison fails
   localparam bit HAVE_DUT = 1'b0;
 
-  assign feasible         = 1'bx;
-  assign alloc_col_valid  = 1'bx;
-  assign alloc_col_bit    = 'x;
-  assign alloc_word_valid = 'x;
-  assign alloc_word_addr  = 'x;
+  assign feasible   = 1'bx;
+  assign col_valid  = 1'bx;
+  assign col_bit    = 'x;
+  assign word_valid = 'x;
+  assign word_addr  = 'x;
 `endif
 
   // ==========================================================================
@@ -84,17 +84,17 @@ module bira_lane
   int    unsound_print_limit = 100;
 
   initial begin
-    rst_n      = 1'b0;
-    bira_en    = 1'b0;
-    raw        = 1'b0;
-    clear      = 1'b0;
-    word_valid = '0;
-    word_addr  = '0;
-    col_valid  = 1'b0;
-    col_bit    = '0;
-    fail_valid = 1'b0;
-    fail_addr  = '0;
-    fail_vec   = '0;
+    rst_n            = 1'b0;
+    enable           = 1'b0;
+    raw              = 1'b0;
+    clear            = 1'b0;
+    prior_word_valid = '0;
+    prior_word_addr  = '0;
+    prior_col_valid  = 1'b0;
+    prior_col_bit    = '0;
+    fail_valid       = 1'b0;
+    fail_addr        = '0;
+    fail_vec         = '0;
   end
 
   // ==========================================================================
@@ -110,11 +110,11 @@ module bira_lane
 
   task automatic set_prior(rr_prior prior);
     for (int k = 0; k < SM_SPARE_WORDS; k++) begin
-      word_valid[k]                       = prior.word_valid[k];
-      word_addr[k*SM_ADDR_W +: SM_ADDR_W] = SM_ADDR_W'(prior.word_addr[k]);
+      prior_word_valid[k]                       = prior.word_valid[k];
+      prior_word_addr[k*SM_ADDR_W +: SM_ADDR_W] = SM_ADDR_W'(prior.word_addr[k]);
     end
-    col_valid = prior.col_valid;
-    col_bit   = SM_BIT_W'(prior.col_bit);
+    prior_col_valid = prior.col_valid;
+    prior_col_bit   = SM_BIT_W'(prior.col_bit);
   endtask
 
   // Prior repair and clear pulse, then the fails one per cycle, gaps
@@ -124,7 +124,7 @@ module bira_lane
     @(negedge clk);
     set_prior(prior);
     raw     = raw_mode;
-    bira_en = en;
+    enable = en;
     clear   = 1'b1;
     @(negedge clk);
     clear = 1'b0;
@@ -151,16 +151,16 @@ module bira_lane
     rr_alloc a;
     a   = new();
     bad = "";
-    if ($isunknown({feasible, alloc_col_valid, alloc_col_bit, alloc_word_valid, alloc_word_addr})) begin
+    if ($isunknown({feasible, col_valid, col_bit, word_valid, word_addr})) begin
       bad = "outputs unknown";
       return a;
     end
     a.feasible  = feasible;
-    a.col_valid = alloc_col_valid;
-    a.col_bit   = int'(alloc_col_bit);
+    a.col_valid = col_valid;
+    a.col_bit   = int'(col_bit);
     for (int k = 0; k < SM_SPARE_WORDS; k++) begin
-      if (alloc_word_valid[k]) a.words.push_back(int'(alloc_word_addr[k*SM_ADDR_W +: SM_ADDR_W]));
-      else if (k + 1 < SM_SPARE_WORDS && alloc_word_valid[k+1]) bad = "new words not packed from 0";
+      if (word_valid[k]) a.words.push_back(int'(word_addr[k*SM_ADDR_W +: SM_ADDR_W]));
+      else if (k + 1 < SM_SPARE_WORDS && word_valid[k+1]) bad = "new words not packed from 0";
     end
     if (!a.feasible && (a.col_valid || a.words.size() != 0))
       bad = "allocation shown without a feasible verdict";
