@@ -467,4 +467,199 @@ package sm_ref_repair_pkg;
     return m;
   endfunction
 
+  // ==========================================================================
+  // Repair registers of the block
+  // ==========================================================================
+  class rr_entry_set;
+    bit word_valid[SM_SPARE_WORDS];
+    int word_addr[SM_SPARE_WORDS];
+    bit word_fused[SM_SPARE_WORDS];
+    bit col_valid;
+    int col_bit;
+    bit col_fused;
+
+    function new();
+      foreach (word_valid[k]) begin
+        word_valid[k] = 1'b0;
+        word_addr[k]  = 0;
+        word_fused[k] = 1'b0;
+      end
+      col_valid = 1'b0;
+      col_bit   = 0;
+      col_fused = 1'b0;
+    endfunction
+
+    function rr_prior as_prior();
+      rr_prior p = new();
+      foreach (word_valid[k]) begin
+        p.word_valid[k] = word_valid[k];
+        p.word_addr[k]  = word_addr[k];
+      end
+      p.col_valid = col_valid;
+      p.col_bit   = col_bit;
+      return p;
+    endfunction
+
+    // REPAIR[m][k] words 0 to 4
+    function bit [31:0] reg_word(int k);
+      bit [31:0] w = '0;
+      if (k < SM_SPARE_WORDS) begin
+        if (word_valid[k]) w[13:0] = 14'(word_addr[k]);
+        w[16] = word_valid[k];
+        w[17] = word_fused[k];
+      end else begin
+        if (col_valid) w[6:0] = 7'(col_bit);
+        w[16] = col_valid;
+        w[17] = col_fused;
+      end
+      return w;
+    endfunction
+
+    function string describe();
+      string s = "words {";
+      foreach (word_valid[k])
+        if (word_valid[k]) s = {s, $sformatf(" %0d%s", word_addr[k], word_fused[k] ? "f" : "")};
+      s = {s, " }"};
+      if (col_valid) s = {s, $sformatf(" column %0d%s", col_bit, col_fused ? "f" : "")};
+      return s;
+    endfunction
+  endclass
+
+  class rr_block;
+    rr_entry_set slot[SM_SLOTS];
+    bit [15:0]   load_err;
+    int          fuse_used;
+
+    function new();
+      foreach (slot[m]) slot[m] = new();
+      load_err  = '0;
+      fuse_used = 0;
+    endfunction
+
+    // Merge of one memory's new allocation: words into free entries in
+    // increasing order, the column into the column entry, not fused
+    function void merge(int m, rr_alloc a, int word_order[$]);
+      int next = 0;
+      if (!a.feasible) return;
+      foreach (word_order[i]) begin
+        while (next < SM_SPARE_WORDS && slot[m].word_valid[next]) next++;
+        if (next >= SM_SPARE_WORDS) begin
+          tb_error($sformatf("merge of memory %0d has no free spare-word entry", m));
+          return;
+        end
+        slot[m].word_valid[next] = 1'b1;
+        slot[m].word_addr[next]  = word_order[i];
+        slot[m].word_fused[next] = 1'b0;
+      end
+      if (a.col_valid) begin
+        slot[m].col_valid = 1'b1;
+        slot[m].col_bit   = a.col_bit;
+        slot[m].col_fused = 1'b0;
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Fuse records
+  // ==========================================================================
+  function automatic int zeros26(bit [25:0] info);
+    int n = 0;
+    for (int i = 0; i < 26; i++) if (!info[i]) n++;
+    return n;
+  endfunction
+
+  function automatic bit [31:0] fuse_record(int slot, bit kind, int index);
+    bit [25:0] info;
+    info        = '0;
+    info[25:22] = 4'(slot);
+    info[21]    = kind;
+    info[13:0]  = 14'(index);
+    return {1'b1, 5'(zeros26(info)), info};
+  endfunction
+
+  // Load of the array at por_n release, record 0 first
+  function automatic rr_block fuse_load(bit [31:0] cells[SM_FUSE_RECORDS]);
+    rr_block b = new();
+    for (int r = 0; r < SM_FUSE_RECORDS; r++) begin
+      bit [31:0]   w    = cells[r];
+      int          m    = int'(w[25:22]);
+      bit          kind = w[21];
+      int          idx  = int'(w[13:0]);
+      rr_entry_set e;
+      bit          bad;
+      int          free_k;
+
+      if (w == '0) continue;
+      b.fuse_used = r + 1;
+      if (!w[31]) continue;
+
+      e   = b.slot[m];
+      bad = (int'(w[30:26]) != zeros26(w[25:0])) || (w[20:14] != '0);
+      if (!kind && idx >= slot_words(m)) bad = 1'b1;
+      if (kind && (w[13:7] != '0 || idx >= slot_width(m))) bad = 1'b1;
+      if (bad) begin
+        b.load_err[m] = 1'b1;
+        continue;
+      end
+
+      if (!kind) begin
+        free_k = -1;
+        for (int k = 0; k < SM_SPARE_WORDS; k++) begin
+          if (e.word_valid[k] && e.word_addr[k] == idx) bad = 1'b1;
+          if (!e.word_valid[k] && free_k < 0) free_k = k;
+        end
+        if (bad || free_k < 0) b.load_err[m] = 1'b1;
+        else begin
+          e.word_valid[free_k] = 1'b1;
+          e.word_addr[free_k]  = idx;
+          e.word_fused[free_k] = 1'b1;
+        end
+      end else begin
+        if (e.col_valid) b.load_err[m] = 1'b1;
+        else begin
+          e.col_valid = 1'b1;
+          e.col_bit   = idx;
+          e.col_fused = 1'b1;
+        end
+      end
+    end
+    return b;
+  endfunction
+
+  typedef struct {
+    int        addr;
+    bit [31:0] data;
+  } rr_pgm_t;
+
+  // Program requests for every valid entry that is not fused, in memory
+  // order, words 0 to 3 then the column. Returns 1 when the array filled.
+  function automatic bit fuse_program(rr_block b, ref rr_pgm_t reqs[$]);
+    reqs.delete();
+    for (int m = 0; m < SM_SLOTS; m++) begin
+      for (int k = 0; k <= SM_SPARE_WORDS; k++) begin
+        bit        need;
+        bit [31:0] rec;
+        rr_pgm_t   p;
+        if (k < SM_SPARE_WORDS) begin
+          need = b.slot[m].word_valid[k] && !b.slot[m].word_fused[k];
+          rec  = fuse_record(m, 1'b0, b.slot[m].word_addr[k]);
+        end else begin
+          need = b.slot[m].col_valid && !b.slot[m].col_fused;
+          rec  = fuse_record(m, 1'b1, b.slot[m].col_bit);
+        end
+        if (!need) continue;
+        if (b.fuse_used >= SM_FUSE_RECORDS) return 1'b1;
+        p.addr = b.fuse_used;
+        p.data = rec & ~(32'h1 << SM_FR_COMMIT);
+        reqs.push_back(p);
+        p.data = 32'h1 << SM_FR_COMMIT;
+        reqs.push_back(p);
+        b.fuse_used++;
+        if (k < SM_SPARE_WORDS) b.slot[m].word_fused[k] = 1'b1;
+        else b.slot[m].col_fused = 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
 endpackage

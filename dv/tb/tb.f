@@ -4,10 +4,12 @@
 dv/tb/sm_fault_pkg.sv
 dv/tb/sm_tb_pkg.sv
 dv/tb/sm_ref_pkg.sv
+dv/tb/sm_ref_repair_pkg.sv
 dv/tb/sm_tb_mem.sv
 dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
+dv/tb/sm_tb_fuse.sv
 dv/tb/tb_top.sv
 dv/checkers/sm_access_chk.sv
 dv/checkers/sm_apb_chk.sv

@@ -10,6 +10,8 @@ module tb;
   import sm_tb_apb_pkg::*;
   import sm_tb_owner_pkg::*;
   import sm_tb_pwr_pkg::*;
+  import sm_tb_fuse_pkg::*;
+  import sm_ref_repair_pkg::*;
 
   localparam int  S          = SM_SLOTS;
   localparam real CLK_PERIOD = 15.625;
@@ -86,12 +88,12 @@ module tb;
 
   wire                      fuse_rd_req;
   wire  [6:0]               fuse_rd_addr;
-  logic [31:0]              fuse_rd_data;
-  logic                     fuse_rd_valid;
+  wire  [31:0]              fuse_rd_data;
+  wire                      fuse_rd_valid;
   wire                      fuse_pgm_req;
   wire  [6:0]               fuse_pgm_addr;
   wire  [31:0]              fuse_pgm_data;
-  logic                     fuse_pgm_done;
+  wire                      fuse_pgm_done;
 
   wire                      irq;
   wire                      run_done;
@@ -266,15 +268,25 @@ module tb;
   );
 
   // ==========================================================================
-  // Fuse macro and JTAG, idle in this release
+  // Fuse macro and JTAG
   // ==========================================================================
   initial begin
-    tms           = 1'b1;
-    tdi           = 1'b0;
-    fuse_rd_data  = '0;
-    fuse_rd_valid = 1'b0;
-    fuse_pgm_done = 1'b0;
+    tms = 1'b1;
+    tdi = 1'b0;
   end
+
+  sm_tb_fuse u_fuse (
+      .clk          (clk),
+      .por_n        (por_n),
+      .fuse_rd_req  (fuse_rd_req),
+      .fuse_rd_addr (fuse_rd_addr),
+      .fuse_rd_data (fuse_rd_data),
+      .fuse_rd_valid(fuse_rd_valid),
+      .fuse_pgm_req (fuse_pgm_req),
+      .fuse_pgm_addr(fuse_pgm_addr),
+      .fuse_pgm_data(fuse_pgm_data),
+      .fuse_pgm_done(fuse_pgm_done)
+  );
 
   // ==========================================================================
   // Environment handles

@@ -250,12 +250,64 @@ module tb;
     a = repair_search(12, p, fails);
     check(!a.feasible, $sformatf("two columns with no word left: %s", a.describe()));
 
+    fuse_cases();
+
     // the allocation checker refuses a repair that leaves a fail
     p = new();
     a = new();
     a.feasible = 1'b1;
     a.words    = '{1, 2};
     check(check_alloc(12, p, fails, a, 1'b1) != "", "uncovered fail is caught");
+  endtask
+
+  // Fuse records: slot 3 word 5 has four ones in [25:0], so CHECK is 22
+  task automatic fuse_cases();
+    bit [31:0] cells[SM_FUSE_RECORDS];
+    rr_block   b;
+    rr_pgm_t   reqs[$];
+    bit        full;
+
+    check(fuse_record(3, 1'b0, 5) == 32'hD8C0_0005,
+          $sformatf("record of slot 3 word 5: %08h", fuse_record(3, 1'b0, 5)));
+    check(fuse_record(0, 1'b1, 0) == 32'hE420_0000,
+          $sformatf("record of slot 0 column 0: %08h", fuse_record(0, 1'b1, 0)));
+
+    foreach (cells[i]) cells[i] = '0;
+    cells[0]  = fuse_record(3, 1'b0, 5);
+    cells[1]  = fuse_record(3, 1'b0, 5);                   // duplicate
+    cells[2]  = fuse_record(4, 1'b0, 7) ^ 32'h0400_0000;   // wrong check
+    cells[3]  = 32'h0000_0300;                             // cut short
+    cells[4]  = fuse_record(12, 1'b0, 64);                 // word beyond 64
+    cells[5]  = fuse_record(5, 1'b1, 8);                   // bit beyond 8
+    cells[6]  = fuse_record(5, 1'b1, 7);
+    cells[7]  = fuse_record(5, 1'b1, 6);                   // second column
+    for (int k = 0; k < 5; k++) cells[8 + k] = fuse_record(9, 1'b0, 10 + k);
+    cells[20] = fuse_record(1, 1'b0, 1) | 32'h0000_4000;   // reserved bit
+    b = fuse_load(cells);
+    check(b.fuse_used == 21, $sformatf("FUSE_USED after the load: %0d", b.fuse_used));
+    check(b.load_err == 16'h123A,
+          $sformatf("LOAD_ERR: %04h", b.load_err));
+    check(b.slot[3].describe() == "words { 5f }", $sformatf("slot 3 %s", b.slot[3].describe()));
+    check(b.slot[5].describe() == "words { } column 7f", $sformatf("slot 5 %s", b.slot[5].describe()));
+    check(b.slot[9].describe() == "words { 10f 11f 12f 13f }",
+          $sformatf("slot 9 %s", b.slot[9].describe()));
+
+    // two new entries after the cut-short record, then a full array
+    b.slot[2].word_valid[0] = 1'b1;
+    b.slot[2].word_addr[0]  = 33;
+    b.slot[2].col_valid     = 1'b1;
+    b.slot[2].col_bit       = 4;
+    full = fuse_program(b, reqs);
+    check(!full && reqs.size() == 4 && reqs[0].addr == 21 && reqs[2].addr == 22 &&
+          reqs[0].data == (fuse_record(2, 1'b0, 33) & 32'h7FFF_FFFF) &&
+          reqs[1].data == 32'h8000_0000 && b.fuse_used == 23,
+          $sformatf("program of two entries: %0d requests, FUSE_USED %0d", reqs.size(), b.fuse_used));
+    b.slot[7].word_valid[1] = 1'b1;
+    b.slot[7].word_valid[2] = 1'b1;
+    b.fuse_used             = 127;
+    full = fuse_program(b, reqs);
+    check(full && reqs.size() == 2 && reqs[0].addr == 127 && b.fuse_used == 128,
+          $sformatf("program into a full array: %0d requests", reqs.size()));
   endtask
 
   // ==========================================================================

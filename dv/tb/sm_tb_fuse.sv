@@ -1,0 +1,258 @@
+// ============================================================================
+// sm_tb_fuse.sv : program-once fuse array model
+// ============================================================================
+`timescale 1ns/1ps
+
+// ============================================================================
+// Array contents and settings
+// ============================================================================
+package sm_tb_fuse_pkg;
+  import sm_tb_pkg::*;
+
+  typedef struct {
+    int        addr;
+    bit [31:0] data;
+    longint    start;
+    bit        finished;
+  } fuse_pgm_t;
+
+  class sm_fuse_store;
+    bit [31:0] cells[SM_FUSE_RECORDS];
+
+    // timing, in clk cycles
+    int rd_lat_min  = 1;
+    int rd_lat_max  = 4;
+    int pgm_min     = 6;
+    int pgm_max     = 20;
+    bit never_ack;
+
+    // log
+    int        reads;
+    int        read_addrs[$];
+    longint    last_read_cycle;
+    fuse_pgm_t programs[$];
+    int        partial;
+
+    function new();
+      clear();
+    endfunction
+
+    function void clear();
+      foreach (cells[i]) cells[i] = '0;
+      reset_log();
+    endfunction
+
+    function void reset_log();
+      reads = 0;
+      read_addrs.delete();
+      programs.delete();
+      partial         = 0;
+      last_read_cycle = -1;
+    endfunction
+
+    function void preload(int addr, bit [31:0] value);
+      if (addr < 0 || addr >= SM_FUSE_RECORDS) begin
+        tb_error($sformatf("fuse preload beyond the array: %0d", addr));
+        return;
+      end
+      cells[addr] = value;
+    endfunction
+
+    // Records from 0 up that are not free
+    function int used();
+      int n = 0;
+      foreach (cells[i]) if (cells[i] != '0) n = i + 1;
+      return n;
+    endfunction
+
+    function int pick_latency(int lo, int hi);
+      if (hi <= lo) return lo < 1 ? 1 : lo;
+      return $urandom_range(hi, lo);
+    endfunction
+  endclass
+
+  sm_fuse_store fuse;
+
+endpackage
+
+// ============================================================================
+// Pin model
+// ============================================================================
+// A read takes a few cycles from the request to the one-cycle valid. A
+// program request burns its 1 bits after the program time and answers with a
+// one-cycle done. A power-on reset that falls during a program leaves a
+// random part of the requested bits burnt, as a real array would.
+module sm_tb_fuse
+  import sm_tb_pkg::*;
+  import sm_tb_fuse_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      por_n,
+    input  logic                      fuse_rd_req,
+    input  logic [SM_FUSE_ADDR_W-1:0] fuse_rd_addr,
+    output logic [31:0]               fuse_rd_data,
+    output logic                      fuse_rd_valid,
+    input  logic                      fuse_pgm_req,
+    input  logic [SM_FUSE_ADDR_W-1:0] fuse_pgm_addr,
+    input  logic [31:0]               fuse_pgm_data,
+    output logic                      fuse_pgm_done
+);
+  sm_fuse_store store;
+
+  bit        rd_busy;
+  bit        rd_rest;
+  int        rd_count;
+  int        rd_addr;
+  bit        pgm_busy;
+  bit        pgm_rest;
+  int        pgm_count;
+  int        pgm_addr;
+  bit [31:0] pgm_data;
+  int        pgm_index;
+  int        commit_due;
+
+  initial begin
+    store         = new();
+    fuse          = store;
+    fuse_rd_data  = '0;
+    fuse_rd_valid = 1'b0;
+    fuse_pgm_done = 1'b0;
+    commit_due    = -1;
+  end
+
+  // --------------------------------------------------------------------------
+  // Power-on reset
+  // --------------------------------------------------------------------------
+  always @(negedge por_n) begin
+    if (pgm_busy) begin
+      bit [31:0] burnt = pgm_data & 32'($urandom);
+      store.cells[pgm_addr] |= burnt;
+      store.partial++;
+      tb_note($sformatf("fuse record %0d cut short by por_n: %08h of %08h burnt", pgm_addr, burnt,
+                        pgm_data));
+    end
+    rd_busy       = 1'b0;
+    rd_rest       = 1'b0;
+    pgm_busy      = 1'b0;
+    pgm_rest      = 1'b0;
+    commit_due    = -1;
+    fuse_rd_valid = 1'b0;
+    fuse_pgm_done = 1'b0;
+  end
+
+  // --------------------------------------------------------------------------
+  // Read port
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    fuse_rd_valid <= 1'b0;
+    if (por_n !== 1'b1) begin
+      rd_busy = 1'b0;
+      rd_rest = 1'b0;
+    end else if (rd_rest) rd_rest = 1'b0;
+    else if (rd_busy) begin
+      if (fuse_rd_req !== 1'b1)
+        tb_error($sformatf("fuse read request of record %0d dropped before valid", rd_addr));
+      else if (int'(fuse_rd_addr) != rd_addr)
+        tb_error($sformatf("fuse read address moved from %0d to %0d before valid", rd_addr,
+                           fuse_rd_addr));
+      rd_count--;
+      if (rd_count <= 0) begin
+        fuse_rd_valid <= 1'b1;
+        fuse_rd_data  <= store.cells[rd_addr];
+        rd_busy = 1'b0;
+        rd_rest = 1'b1;
+      end
+    end else if (fuse_rd_req === 1'b1) begin
+      if ($isunknown(fuse_rd_addr)) tb_error("fuse read with unknown address");
+      else begin
+        rd_addr  = int'(fuse_rd_addr);
+        rd_count = store.pick_latency(store.rd_lat_min, store.rd_lat_max);
+        rd_busy  = 1'b1;
+        store.reads++;
+        store.read_addrs.push_back(rd_addr);
+        store.last_read_cycle = longint'(cycle);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Program port
+  // --------------------------------------------------------------------------
+  // Each request is checked against the two-step rule: all bits but COMMIT
+  // into a free record, then COMMIT alone into the same record.
+  function automatic void check_program(int addr, bit [31:0] data);
+    if (data[SM_FR_COMMIT]) begin
+      if (data != (32'h1 << SM_FR_COMMIT))
+        tb_error($sformatf("fuse program of record %0d sets COMMIT with other bits: %08h", addr,
+                           data));
+      else if (commit_due != addr)
+        tb_error($sformatf("fuse COMMIT of record %0d without its first request", addr));
+      commit_due = -1;
+    end else begin
+      if (commit_due >= 0)
+        tb_error($sformatf("fuse record %0d left without COMMIT before record %0d", commit_due,
+                           addr));
+      if (store.cells[addr] != '0)
+        tb_error($sformatf("fuse program into record %0d, which is not free (%08h)", addr,
+                           store.cells[addr]));
+      commit_due = addr;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    fuse_pgm_done <= 1'b0;
+    if (por_n !== 1'b1) begin
+      pgm_busy = 1'b0;
+      pgm_rest = 1'b0;
+    end else if (pgm_rest) pgm_rest = 1'b0;
+    else if (pgm_busy) begin
+      if (fuse_pgm_req !== 1'b1) begin
+        if (!store.never_ack)
+          tb_error($sformatf("fuse program request of record %0d dropped before done", pgm_addr));
+        pgm_busy   = 1'b0;
+        commit_due = -1;
+      end else begin
+        if (int'(fuse_pgm_addr) != pgm_addr || fuse_pgm_data !== pgm_data)
+          tb_error($sformatf("fuse program request changed before done: %0d %08h to %0d %08h",
+                             pgm_addr, pgm_data, fuse_pgm_addr, fuse_pgm_data));
+        if (!store.never_ack) begin
+          pgm_count--;
+          if (pgm_count <= 0) begin
+            store.cells[pgm_addr] |= pgm_data;
+            store.programs[pgm_index].finished = 1'b1;
+            fuse_pgm_done <= 1'b1;
+            pgm_busy = 1'b0;
+            pgm_rest = 1'b1;
+          end
+        end
+      end
+    end else if (fuse_pgm_req === 1'b1) begin
+      fuse_pgm_t p;
+      if ($isunknown({fuse_pgm_addr, fuse_pgm_data})) tb_error("fuse program with unknown address or data");
+      else begin
+        pgm_addr  = int'(fuse_pgm_addr);
+        pgm_data  = fuse_pgm_data;
+        pgm_count = store.pick_latency(store.pgm_min, store.pgm_max);
+        pgm_busy  = 1'b1;
+        check_program(pgm_addr, pgm_data);
+        p.addr     = pgm_addr;
+        p.data     = pgm_data;
+        p.start    = longint'(cycle);
+        p.finished = 1'b0;
+        pgm_index  = store.programs.size();
+        store.programs.push_back(p);
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Outputs known
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (armed && por_n === 1'b1) begin
+      if ($isunknown(fuse_rd_req)) tb_error("fuse read request unknown");
+      if ($isunknown(fuse_pgm_req)) tb_error("fuse program request unknown");
+    end
+  end
+
+endmodule
