@@ -16,6 +16,14 @@
 // - FK_CFID    the same trigger forces the victim bit to value2
 // - FK_DRF     victim holding value loses it (becomes ~value) once it has
 //              not been written for at least delay cycles
+// - FK_B_AF    port B's decoder: every port-B access to addr goes to
+//              aggr_addr instead; port A is not affected
+// - FK_B_RD    port B's sense path: bit bit_idx of every port-B read shows
+//              value, whatever the cell holds; addr unused
+// - FK_B_WD    port B's write driver: a port-B write with bit bit_idx in its
+//              mask stores value there; addr unused
+//
+// The port faults exist only on two-port macros.
 //
 // Write order inside one macro write: the masked bits are stored first
 // (SAF and TF applied per bit), then coupling effects of every aggressor bit
@@ -30,7 +38,10 @@ package sm_fault_pkg;
     FK_AF   = 2,
     FK_CFIN = 3,
     FK_CFID = 4,
-    FK_DRF  = 5
+    FK_DRF  = 5,
+    FK_B_AF = 6,
+    FK_B_RD = 7,
+    FK_B_WD = 8
   } fault_kind_e;
 
   typedef struct {

@@ -47,6 +47,7 @@ package sm_ref_pkg;
     int        fold_log2;
     int        backgrounds;
     int        elements;
+    int        port_passes;
     longint    issue_cycles;
     longint    bound;
     int        loop_idx;
@@ -64,6 +65,7 @@ package sm_ref_pkg;
     bit     pair;
     int     elem;
     int     phase;
+    bit     port;
     word_t  data;
   } access_t;
 
@@ -107,8 +109,9 @@ package sm_ref_pkg;
     return {kind[1:0], pol};
   endfunction
 
-  // Element from text such as "up col r0 w1", "down cpl r1 w0 n1", "pause".
-  // Tokens: up, down, col, row, cpl, wP, rP, nP (read without compare), p.
+  // Element from text such as "up col r0 w1", "down cpl r1 w0 n1 B", "pause".
+  // Tokens: up, down, col, row, cpl, wP, rP, nP (read without compare), p,
+  // and A or B for the element's port.
   function automatic bit [31:0] uc_elem(string text);
     bit [31:0] e;
     int        nops;
@@ -125,6 +128,8 @@ package sm_ref_pkg;
           else if (tok == "col") e[SM_UC_SWEEP_LSB+:2] = SM_SWEEP_COL;
           else if (tok == "row") e[SM_UC_SWEEP_LSB+:2] = SM_SWEEP_ROW;
           else if (tok == "cpl") e[SM_UC_SWEEP_LSB+:2] = SM_SWEEP_CPL;
+          else if (tok == "A") e[SM_UC_PORT_BIT] = SM_PORT_A;
+          else if (tok == "B") e[SM_UC_PORT_BIT] = SM_PORT_B;
           else if (tok == "p" || tok == "pause") begin
             e[3*nops+:3] = uc_op(SM_OPK_PAUSE, 1'b0);
             nops++;
@@ -178,6 +183,7 @@ package sm_ref_pkg;
     endcase
     for (int k = 0; k < uc_nops(e); k++)
       s = {s, $sformatf(" %s%0d", names[uc_kind(e, k)], uc_pol(e, k))};
+    if (e[SM_UC_PORT_BIT]) s = {s, " B"};
     return s;
   endfunction
 
@@ -196,12 +202,12 @@ package sm_ref_pkg;
       prog.push_back(uc_elem("up col r0 w1"));
       prog.push_back(uc_elem("down col r1 w0"));
     end else begin
-      prog.push_back(uc_elem("up col w0"));
-      prog.push_back(uc_elem("up col r0 w1"));
-      prog.push_back(uc_elem("up col r1 w0"));
-      prog.push_back(uc_elem("down col r0 w1"));
-      prog.push_back(uc_elem("down col r1 w0"));
-      prog.push_back(uc_elem("up col r0"));
+      prog.push_back(uc_elem("up col w0 A"));
+      prog.push_back(uc_elem("up col r0 w1 A"));
+      prog.push_back(uc_elem("up col r1 w0 B"));
+      prog.push_back(uc_elem("down col r0 w1 B"));
+      prog.push_back(uc_elem("down col r1 w0 A"));
+      prog.push_back(uc_elem("up col r0 B"));
     end
   endfunction
 
@@ -212,6 +218,7 @@ package sm_ref_pkg;
     bit        parallel;
     int        algo;
     bit        log_en;
+    int        port_mode;
     int        elem_count;
     bit [31:0] ucode[SM_ELEMS];
     bit [4:0]  bgsel;
@@ -230,6 +237,7 @@ package sm_ref_pkg;
       parallel   = 0;
       algo       = SM_ALGO_MATS;
       log_en     = 0;
+      port_mode  = SM_PORTM_ELEM;
       elem_count = 0;
       foreach (ucode[n]) ucode[n] = '0;
       bgsel      = 5'h01;
@@ -253,6 +261,7 @@ package sm_ref_pkg;
       w[SM_MODE_PARALLEL]    = parallel;
       w[SM_MODE_ALGO_LSB+:2] = algo[1:0];
       w[SM_MODE_LOG_EN]      = log_en;
+      w[SM_MODE_PORT_LSB+:2] = port_mode[1:0];
       return w;
     endfunction
 
@@ -312,8 +321,8 @@ package sm_ref_pkg;
       get_program(prog);
       if (parallel) order = "par";
       else order = "seq";
-      s = $sformatf("%s algo%0d log%0d bg%05b loops%0d win[%0d,%0d] pause%0d stop%0d budget%0d age%0d en%04h",
-                    order, algo, log_en, bgsel, loops, addr_lo, addr_hi,
+      s = $sformatf("%s port%0d algo%0d log%0d bg%05b loops%0d win[%0d,%0d] pause%0d stop%0d budget%0d age%0d en%04h",
+                    order, port_mode, algo, log_en, bgsel, loops, addr_lo, addr_hi,
                     pause, stop_n, budget, age_limit, enable_mask());
       foreach (prog[n]) s = {s, $sformatf(" | %s", uc_str(prog[n]))};
       return s;
@@ -415,6 +424,9 @@ package sm_ref_pkg;
     fault_t faults[$];
     bit     marked[];
     int     af_target[int];
+    int     b_af_target[int];
+    fault_t b_read[$];
+    fault_t b_write[$];
     longint drf_wr_lo[$];
     longint drf_wr_hi[$];
     longint uncertain;
@@ -447,6 +459,15 @@ package sm_ref_pkg;
       faults.push_back(f);
       drf_wr_lo.push_back(0);
       drf_wr_hi.push_back(-REF_UNBOUNDED);
+      if (f.kind == FK_B_RD || f.kind == FK_B_WD) begin
+        if (f.kind == FK_B_RD) b_read.push_back(f);
+        else b_write.push_back(f);
+        return;
+      end
+      if (f.kind == FK_B_AF) begin
+        b_af_target[f.addr] = f.aggr_addr;
+        return;
+      end
       marked[f.addr] = 1'b1;
       if (f.kind == FK_AF) af_target[f.addr] = f.aggr_addr;
       if (f.kind == FK_CFIN || f.kind == FK_CFID) marked[f.aggr_addr] = 1'b1;
@@ -466,7 +487,9 @@ package sm_ref_pkg;
       end
     endfunction
 
-    function int loc_of(int addr);
+    // Port B's own decoder fault comes first, then the array's
+    function int loc_of(int addr, bit port = SM_PORT_A);
+      if (port == SM_PORT_B && b_af_target.exists(addr)) return b_af_target[addr];
       if (marked[addr] && af_target.exists(addr)) return af_target[addr];
       return addr;
     endfunction
@@ -491,19 +514,25 @@ package sm_ref_pkg;
       end
     endfunction
 
-    function word_t read(int addr, longint t_lo, longint t_hi);
-      int loc;
-      loc = loc_of(addr);
+    function word_t read(int addr, longint t_lo, longint t_hi, bit port = SM_PORT_A);
+      int    loc;
+      word_t value;
+      loc = loc_of(addr, port);
       if (marked[loc]) settle_retention(loc, t_lo, t_hi, '0);
-      return data[loc];
+      value = data[loc];
+      if (port == SM_PORT_B) foreach (b_read[i]) value[b_read[i].bit_idx] = b_read[i].value;
+      return value;
     endfunction
 
-    function void write(int addr, word_t value, word_t mask, longint t_lo, longint t_hi);
+    function void write(int addr, word_t value, word_t mask, longint t_lo, longint t_hi,
+                        bit port = SM_PORT_A);
       int    loc;
       word_t old;
       word_t stored;
       word_t changed;
-      loc = loc_of(addr);
+      loc = loc_of(addr, port);
+      if (port == SM_PORT_B)
+        foreach (b_write[i]) if (mask[b_write[i].bit_idx]) value[b_write[i].bit_idx] = b_write[i].value;
       if (!marked[loc]) begin
         data[loc] = ((data[loc] & ~mask) | (value & mask)) & phys_mask;
         return;
@@ -579,6 +608,7 @@ package sm_ref_pkg;
     int        fail_cnt[SM_SLOTS];
     int        acc_writes[SM_SLOTS];
     int        acc_reads[SM_SLOTS];
+    int        acc_b[SM_SLOTS];        // of these, operations on port B
     bit        pass;
     longint    total_ops;
     longint    total_fails;
@@ -731,9 +761,20 @@ package sm_ref_pkg;
     // ------------------------------------------------------------------------
     // One operation on every member that takes it
     // ------------------------------------------------------------------------
+    // Port of an operation on memory m, by PORT_MODE, element and port pass
+    function bit op_port(int m, bit [31:0] e, int port_pass);
+      if (g_two_port[m] == 0) return SM_PORT_A;
+      case (cfg.port_mode)
+        SM_PORTM_ELEM: return e[SM_UC_PORT_BIT];
+        SM_PORTM_A:    return SM_PORT_A;
+        SM_PORTM_B:    return SM_PORT_B;
+        default:       return port_pass[0];
+      endcase
+    endfunction
+
     function void issue_op(int members[$], int addrs[SM_SLOTS], bit take[SM_SLOTS], int kind,
                            bit pol, int elem, int phase, int bg_kind, int walk_idx, bit pair,
-                           int sess_idx, int loop_idx);
+                           int sess_idx, int loop_idx, bit [31:0] e = '0, int port_pass = 0);
       op_seq++;
       t_lo++;
       t_hi++;
@@ -743,20 +784,24 @@ package sm_ref_pkg;
         word_t exp;
         word_t got;
         word_t diff;
+        bit    port;
         m = members[j];
         if (!take[m]) continue;
-        exp = background(m, addrs[m], bg_kind, walk_idx, pol);
+        port = op_port(m, e, port_pass);
+        exp  = background(m, addrs[m], bg_kind, walk_idx, pol);
         if (kind == SM_OPK_WRITE) begin
-          mem[m].write(addrs[m], exp, g_phys_mask[m], t_lo, t_hi);
+          mem[m].write(addrs[m], exp, g_phys_mask[m], t_lo, t_hi, port);
           acc_writes[m]++;
+          if (port == SM_PORT_B) acc_b[m]++;
           got = exp;
         end else begin
-          got = mem[m].read(addrs[m], t_lo, t_hi);
+          got = mem[m].read(addrs[m], t_lo, t_hi, port);
           acc_reads[m]++;
+          if (port == SM_PORT_B) acc_b[m]++;
         end
         if (trace_en)
           trace.push_back('{op_seq: op_seq - 1, slot: m, addr: addrs[m], kind: kind, pair: pair,
-                            elem: elem, phase: phase, data: got});
+                            elem: elem, phase: phase, port: port, data: got});
         if (kind != SM_OPK_READ) continue;
         diff = (got ^ exp) & g_phys_mask[m];
         if (diff == 0) continue;
@@ -782,7 +827,7 @@ package sm_ref_pkg;
           r.multi    = nbits > 1;
           r.mem      = m;
           r.elem     = elem;
-          r.port     = 1'b0;
+          r.port     = port;
           r.phase    = phase;
           r.bg_kind  = bg_kind;
           r.walk_idx = (bg_kind == SM_BG_WALK) ? walk_idx : 0;
@@ -797,10 +842,10 @@ package sm_ref_pkg;
 
     function void issue_step(int members[$], int addrs[SM_SLOTS], bit take[SM_SLOTS],
                              bit [31:0] e, int elem, int bg_kind, int walk_idx, bit pair,
-                             int sess_idx, int loop_idx);
+                             int sess_idx, int loop_idx, int port_pass);
       for (int k = 0; k < uc_nops(e); k++)
         issue_op(members, addrs, take, uc_kind(e, k), uc_pol(e, k), elem, k, bg_kind, walk_idx,
-                 pair, sess_idx, loop_idx);
+                 pair, sess_idx, loop_idx, e, port_pass);
     endfunction
 
     function bit in_window(int a);
@@ -811,7 +856,8 @@ package sm_ref_pkg;
     // One element over the session's sweep
     // ------------------------------------------------------------------------
     function longint run_element(int members[$], int words, int fold_log2, bit [31:0] e,
-                                 int elem, int bg_kind, int walk_idx, int sess_idx, int loop_idx);
+                                 int elem, int bg_kind, int walk_idx, int sess_idx, int loop_idx,
+                                 int port_pass = 0);
       int     addrs[SM_SLOTS];
       bit     take[SM_SLOTS];
       bit     down;
@@ -843,7 +889,8 @@ package sm_ref_pkg;
               addrs[m] = a;
               take[m]  = in_window(a) && a < g_words[m];
             end
-            issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b0, sess_idx, loop_idx);
+            issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b0, sess_idx, loop_idx,
+                       port_pass);
           end
         end
 
@@ -859,7 +906,8 @@ package sm_ref_pkg;
               addrs[m] = i;
               take[m]  = i < (g_words[m] + 1) / 2 && in_window(i);
             end
-            issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b0, sess_idx, loop_idx);
+            issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b0, sess_idx, loop_idx,
+                       port_pass);
             if (words - 1 - i > i) begin
               foreach (members[j]) begin
                 int m;
@@ -867,7 +915,8 @@ package sm_ref_pkg;
                 addrs[m] = g_words[m] - 1 - i;
                 take[m]  = i < (g_words[m] + 1) / 2 && addrs[m] > i && in_window(addrs[m]);
               end
-              issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b1, sess_idx, loop_idx);
+              issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b1, sess_idx, loop_idx,
+                         port_pass);
             end
           end
         end
@@ -884,7 +933,8 @@ package sm_ref_pkg;
               addrs[m] = a;
               take[m]  = a < g_words[m];
             end
-            issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b0, sess_idx, loop_idx);
+            issue_step(members, addrs, take, e, elem, bg_kind, walk_idx, 1'b0, sess_idx, loop_idx,
+                       port_pass);
           end
         end
       endcase
@@ -905,6 +955,7 @@ package sm_ref_pkg;
       s.fold_log2    = g_fold_log2[first];
       s.backgrounds  = 0;
       s.elements     = 0;
+      s.port_passes  = 1;
       s.issue_cycles = 0;
       s.loop_idx     = loop_idx;
       s.first_rec    = recs.size();
@@ -914,6 +965,7 @@ package sm_ref_pkg;
           members.push_back(m);
           if (g_words[m] > s.words) s.words = g_words[m];
           if (g_width[m] + 1 > s.phys_width) s.phys_width = g_width[m] + 1;
+          if (g_two_port[m] != 0 && cfg.port_mode == SM_PORTM_A_B) s.port_passes = 2;
         end
       sess_idx = sessions.size();
       t_hi += REF_UNBOUNDED + REF_SESS_OVERHEAD;
@@ -924,12 +976,13 @@ package sm_ref_pkg;
         passes = (kind == SM_BG_WALK) ? s.phys_width : 1;
         for (int idx = 0; idx < passes; idx++) begin
           s.backgrounds++;
-          foreach (prog[n]) begin
-            t_hi += REF_ELEM_GAP;
-            s.elements++;
-            s.issue_cycles += run_element(members, s.words, s.fold_log2, prog[n], n, kind,
-                                          idx, sess_idx, loop_idx);
-          end
+          for (int port_pass = 0; port_pass < s.port_passes; port_pass++)
+            foreach (prog[n]) begin
+              t_hi += REF_ELEM_GAP;
+              s.elements++;
+              s.issue_cycles += run_element(members, s.words, s.fold_log2, prog[n], n, kind,
+                                            idx, sess_idx, loop_idx, port_pass);
+            end
         end
       end
 
@@ -968,6 +1021,7 @@ package sm_ref_pkg;
         fail_cnt[m]   = 0;
         acc_writes[m] = 0;
         acc_reads[m]  = 0;
+        acc_b[m]      = 0;
       end
       foreach (age[m]) age[m] = 0;
       for (int m = 0; m < SM_SLOTS; m++)
@@ -992,9 +1046,9 @@ package sm_ref_pkg;
     function string session_str(int n);
       session_t s;
       s = sessions[n];
-      return $sformatf("session %0d loop %0d members %04h N %0d W %0d fold %0d B %0d E %0d issue %0d bound %0d recs %0d",
+      return $sformatf("session %0d loop %0d members %04h N %0d W %0d fold %0d B %0d P %0d E %0d issue %0d bound %0d recs %0d",
                        n, s.loop_idx, s.members, s.words, s.phys_width, 1 << s.fold_log2,
-                       s.backgrounds, s.elements, s.issue_cycles, s.bound, s.num_recs);
+                       s.backgrounds, s.port_passes, s.elements, s.issue_cycles, s.bound, s.num_recs);
     endfunction
   endclass
 

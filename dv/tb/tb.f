@@ -4,6 +4,7 @@
 dv/tb/sm_fault_pkg.sv
 dv/tb/sm_tb_pkg.sv
 dv/tb/sm_ref_pkg.sv
+dv/tb/sm_ref_te_pkg.sv
 dv/tb/sm_tb_mem.sv
 dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_owner.sv

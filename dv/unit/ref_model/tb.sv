@@ -4,6 +4,7 @@
 module tb;
   import sm_fault_pkg::*;
   import sm_ref_pkg::*;
+  import sm_ref_te_pkg::*;
 
 `include "sm_defs.vh"
 
@@ -390,6 +391,134 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Port level
+  // ==========================================================================
+  // Slot 0 as a 4-word two-port memory. March C- in ROM runs elements 0 and
+  // 1 on port A (ops 0-11), 2 and 3 on port B (12-27), 4 on A (28-35) and 5
+  // on B (36-39).
+  function automatic sm_ref_model tiny_two_port();
+    sm_ref_model m;
+    m = tiny_model();
+    m.g_two_port[0] = 1;
+    return m;
+  endfunction
+
+  function automatic bit recs_on_port(sm_ref_model m, bit port);
+    foreach (m.recs[i]) if (m.recs[i].port != port) return 0;
+    return 1;
+  endfunction
+
+  task automatic test_ports();
+    sm_ref_model   m;
+    sm_ref_cfg     c;
+    sm_ref_te_model te;
+    sm_ref_te_cfg  tc;
+    bit [31:0]     prog[$];
+
+    // ROM port bits
+    rom_program(SM_ALGO_MARCHC, prog);
+    check(prog.size() == 6 && !prog[0][30] && !prog[1][30] && prog[2][30] && prog[3][30] &&
+          !prog[4][30] && prog[5][30], "March C- ports A A B B A B");
+
+    // port-B read path stuck at 1 on bit 3: r0 of elements 3 and 5 fail
+    m = tiny_two_port();
+    m.add_fault(make_fault(FK_B_RD, 0, 0, 3, 0, 0, 1'b1, 1'b0, 0));
+    c = one_slot(0);
+    c.algo = SM_ALGO_MARCHC;
+    m.run(c);
+    expect_recs(m, '{3, 2, 1, 0, 0, 1, 2, 3}, '{3, 3, 3, 3, 3, 3, 3, 3},
+                '{3, 3, 3, 3, 5, 5, 5, 5}, '{20, 22, 24, 26, 36, 37, 38, 39},
+                '{0, 0, 0, 0, 0, 0, 0, 0}, "port-B read path, per element");
+    check(recs_on_port(m, 1'b1) && m.acc_b[0] == 20, "port-B read path: records and 20 operations on port B");
+    if (m.recs.size() > 0)
+      check(rec_word0(m.recs[0])[30] == 1'b1, "port-B read path: port bit of word 0");
+
+    // the same fault in an A-only run
+    m = tiny_two_port();
+    m.add_fault(make_fault(FK_B_RD, 0, 0, 3, 0, 0, 1'b1, 1'b0, 0));
+    c.port_mode = SM_PORTM_A;
+    m.run(c);
+    check(m.recs.size() == 0 && m.acc_b[0] == 0, "port-B read path, A only: no record");
+
+    // A then B: two passes, each operation twice
+    m = tiny_two_port();
+    m.add_fault(make_fault(FK_B_RD, 0, 0, 3, 0, 0, 1'b1, 1'b0, 0));
+    c.port_mode = SM_PORTM_A_B;
+    m.run(c);
+    check(m.total_ops == 80 && m.acc_b[0] == 40 && m.sessions[0].elements == 12 &&
+          m.sessions[0].port_passes == 2, $sformatf("A then B: %s", m.session_str(0)));
+    check(m.recs.size() == 12 && recs_on_port(m, 1'b1) && m.recs[0].op_seq == 44,
+          $sformatf("A then B: %0d records from operation %0d", m.recs.size(),
+                    m.recs.size() > 0 ? m.recs[0].op_seq : -1));
+
+    // a single-port memory stays on port A in every mode
+    m = tiny_model();
+    c.port_mode = SM_PORTM_B;
+    m.run(c);
+    check(m.total_ops == 40 && m.acc_b[0] == 0, "single port, B only: 40 operations on port A");
+    c.port_mode = SM_PORTM_A_B;
+    m.run(c);
+    check(m.total_ops == 40 && m.sessions[0].port_passes == 1, "single port, A then B: one pass");
+
+    // port-B write driver stuck at 0 on bit 2: w1 of element 3 is lost and
+    // element 4 reads it on port A
+    m = tiny_two_port();
+    m.add_fault(make_fault(FK_B_WD, 0, 0, 2, 0, 0, 1'b0, 1'b0, 0));
+    c.port_mode = SM_PORTM_ELEM;
+    m.run(c);
+    expect_recs(m, '{3, 2, 1, 0}, '{2, 2, 2, 2}, '{4, 4, 4, 4}, '{28, 30, 32, 34},
+                '{0, 0, 0, 0}, "port-B write driver");
+    check(recs_on_port(m, 1'b0), "port-B write driver: caught by port A reads");
+
+    // port-B decoder, word 1 reaches word 2: r1 at word 2 in element 2 (op
+    // 16) and r0 at word 1 in element 3 (op 24), every bit
+    m = tiny_two_port();
+    m.add_fault(make_fault(FK_B_AF, 0, 1, 0, 2, 0, 1'b0, 1'b0, 0));
+    m.run(c);
+    expect_recs(m, '{2, 1}, '{0, 0}, '{2, 3}, '{16, 24}, '{0, 0}, "port-B decoder");
+    check(m.recs.size() == 2 && m.recs[0].multi && recs_on_port(m, 1'b1), "port-B decoder: multi-bit on port B");
+
+    // in-field run on slot 9 against a port-B read path stuck at 1 on bit 5
+    tc = new();
+    tc.slots = 16'h0200;
+    tc.log_en = 1'b1;
+    for (int port = 0; port < 3; port++) begin
+      int     expected;
+      fault_t f;
+      te = new();
+      for (int a = 0; a < te.g_words[9]; a++) te.mem[9].load(a, word_t'(a * 32'h9E37));
+      te.mem[9].add_fault(make_fault(FK_B_RD, 9, 0, 5, 0, 0, 1'b1, 1'b0, 0));
+      tc.port = port;
+      te.run(tc);
+      expected = (port == 0) ? 0 : (port == 1) ? 100 : 50;
+      check(te.ops.size() == 400 && te.mismatches == expected && te.recs.size() == expected,
+            $sformatf("in-field port %0d: %0d operations, %0d mismatches", port, te.ops.size(),
+                      te.mismatches));
+      if (port == 1)
+        check(te.fail_addr == {1'b1, 5'd0, 1'b1, 4'd9, 7'd5, 14'd0} && te.ops[2].port &&
+              te.recs[0].elem == 15 && te.recs[0].phase == 2,
+              $sformatf("in-field port B: TE_FAIL_ADDR %08h", te.fail_addr));
+      if (port == 2)
+        check(te.fail_addr[13:0] == 1 && te.fail_addr[25] && !te.ops[0].port && te.ops[4].port,
+              $sformatf("in-field alternating: TE_FAIL_ADDR %08h", te.fail_addr));
+      if (port == 0)
+        check(te.mem[9].peek(7) == word_t'(7 * 32'h9E37) && te.te_fail == 0,
+              "in-field port A: word restored, no fail");
+    end
+
+    // share window
+    begin
+      sm_te_window w;
+      w = new(2, 4);
+      void'(w.add(0, 1));
+      void'(w.add(3, 1));
+      void'(w.add(6, 1));
+      check(w.add(7, 1) == 2 && w.violations == 0, "share window of 2 in 4: 2 after ops at 0, 3, 6, 7");
+      check(w.add(8, 1) == 3 && w.violations == 1, "share window of 2 in 4: third op in 4 cycles");
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatcher
   // ==========================================================================
   initial begin
@@ -403,12 +532,14 @@ module tb;
       "ref_backgrounds": test_backgrounds();
       "ref_sched":       test_sched();
       "ref_encoding":    test_encoding();
+      "ref_ports":       test_ports();
       "all": begin
         test_faults();
         test_sweeps();
         test_backgrounds();
         test_sched();
         test_encoding();
+        test_ports();
       end
       default: begin
         failed++;
