@@ -752,12 +752,12 @@ endtask
 task automatic march_test_time();
   bit [31:0] mixed[$];
   bit [31:0] rom[$];
-  mixed.push_back(uc("up col w0"));
-  mixed.push_back(uc("up row r0 w1"));
-  mixed.push_back(uc("up cpl r1 w0"));
-  mixed.push_back(uc("down row r0 w1"));
-  mixed.push_back(uc("down cpl r1 w0"));
-  mixed.push_back(uc("up col r0"));
+  mixed.push_back(uc("up col w0 A"));
+  mixed.push_back(uc("up row r0 w1 A"));
+  mixed.push_back(uc("up cpl r1 w0 B"));
+  mixed.push_back(uc("down row r0 w1 B"));
+  mixed.push_back(uc("down cpl r1 w0 A"));
+  mixed.push_back(uc("up col r0 B"));
   sm_ref_pkg::rom_program(SM_ALGO_MARCHC, rom);
 
   for (int s = 0; s < S; s++) begin
