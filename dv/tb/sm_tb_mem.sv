@@ -24,6 +24,9 @@ package sm_tb_mem_pkg;
     fault_t     faults[$];
     longint     drf_written[$];       // last write cycle of each DRF victim
     int         af_target[int];       // address decoder remap
+    int         b_af_target[int];     // port B's own decoder remap
+    fault_t     b_read[$];            // port B sense path, stuck bits
+    fault_t     b_write[$];           // port B write drivers, stuck bits
     int         by_victim[int][$];    // fault indices with this victim address
     int         by_aggressor[int][$]; // coupling indices with this aggressor address
 
@@ -103,6 +106,9 @@ package sm_tb_mem_pkg;
       faults.delete();
       drf_written.delete();
       af_target.delete();
+      b_af_target.delete();
+      b_read.delete();
+      b_write.delete();
       by_victim.delete();
       by_aggressor.delete();
     endfunction
@@ -117,6 +123,29 @@ package sm_tb_mem_pkg;
         tb_error($sformatf("mem%0d fault outside the array: %s", slot, fault_name(f)));
         return;
       end
+      if (f.kind inside {FK_B_AF, FK_B_RD, FK_B_WD} && !two_port) begin
+        tb_error($sformatf("mem%0d port-B fault on a single-port macro: %s", slot, fault_name(f)));
+        return;
+      end
+      case (f.kind)
+        FK_B_AF: begin
+          if (f.aggr_addr < 0 || f.aggr_addr >= words) begin
+            tb_error($sformatf("mem%0d fault outside the array: %s", slot, fault_name(f)));
+            return;
+          end
+          b_af_target[f.addr] = f.aggr_addr;
+          return;
+        end
+        FK_B_RD: begin
+          b_read.push_back(f);
+          return;
+        end
+        FK_B_WD: begin
+          b_write.push_back(f);
+          return;
+        end
+        default: ;
+      endcase
       index = faults.size();
       faults.push_back(f);
       drf_written.push_back(cycle);
@@ -130,8 +159,10 @@ package sm_tb_mem_pkg;
       endcase
     endfunction
 
-    function int map_address(int addr);
-      if (af_target.exists(addr)) return af_target[addr];
+    // port B's decoder first, then the array's own
+    function int map_address(int addr, bit port_b = 1'b0);
+      if (port_b && b_af_target.exists(addr)) addr = b_af_target[addr];
+      else if (af_target.exists(addr)) return af_target[addr];
       return addr;
     endfunction
 
@@ -162,18 +193,24 @@ package sm_tb_mem_pkg;
     // ------------------------------------------------------------------------
     // Macro accesses
     // ------------------------------------------------------------------------
-    function phys_word_t read(int addr);
-      int target = map_address(addr);
+    function phys_word_t read(int addr, bit port_b = 1'b0);
+      int         target = map_address(addr, port_b);
+      phys_word_t value;
       last_access_cycle = cycle;
       decay(target);
-      return stuck(target, cells[target]);
+      value = stuck(target, cells[target]);
+      if (port_b) foreach (b_read[i]) value[b_read[i].bit_idx] = b_read[i].value;
+      return value;
     endfunction
 
-    function void write(int addr, phys_word_t data, phys_word_t mask);
-      int         target = map_address(addr);
+    function void write(int addr, phys_word_t data, phys_word_t mask, bit port_b = 1'b0);
+      int         target = map_address(addr, port_b);
       phys_word_t old_word;
       phys_word_t new_word;
       int         list[$];
+
+      if (port_b)
+        foreach (b_write[i]) if (mask[b_write[i].bit_idx]) data[b_write[i].bit_idx] = b_write[i].value;
 
       last_access_cycle = cycle;
       last_write_cycle  = cycle;

@@ -311,6 +311,31 @@ task automatic test_env_mem_faults();
   store.write(20, 13'h0AAA, 13'h00F0);
   tb_check_eq(store.read(20), 13'h15A5, "masked write");
   store.clear_faults();
+
+  // port faults of a two-port macro (slot 14, 18 bits and the spare column)
+  store = mem[14];
+  full  = slot_phys_mask(14);
+  store.clear_faults();
+  store.write(3, '0, full);
+  store.write(4, '0, full);
+  store.add_fault(make_fault(FK_B_AF, 14, 3, 0, .aggr_addr(4)));
+  store.write(3, 19'h1_2345, full, 1'b1);
+  tb_check_eq(store.read(4), 19'h1_2345, "port-B decoder write target");
+  tb_check_eq(store.read(3), 19'h0_0000, "port-B decoder leaves port A alone");
+  tb_check_eq(store.read(3, 1'b1), 19'h1_2345, "port-B decoder read target");
+  store.add_fault(make_fault(FK_B_RD, 14, 0, 7, .value(1'b1)));
+  store.write(5, '0, full);
+  tb_check_eq(store.read(5, 1'b1), 19'h0_0080, "port-B read path stuck at 1");
+  tb_check_eq(store.read(5), 19'h0_0000, "port-A read path unaffected");
+  store.add_fault(make_fault(FK_B_WD, 14, 0, 18, .value(1'b0)));
+  store.write(6, full, full, 1'b1);
+  tb_check_eq(store.read(6), 19'h3_FFFF, "port-B write driver stuck at 0 on the spare column");
+  store.write(6, '0, 19'h0_00FF, 1'b1);
+  store.write(6, full, 19'h0_00FF);
+  tb_check_eq(store.read(6), 19'h3_FFFF, "port-B write driver outside the mask");
+  store.write(7, full, full);
+  tb_check_eq(store.read(7), full, "port-A write driver unaffected");
+  store.clear_faults();
 endtask
 
 // ----------------------------------------------------------------------------
