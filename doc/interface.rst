@@ -1003,9 +1003,13 @@ holds:
 * TE_SHARE.N is 0 or above 16, or TE_SHARE.W is below N;
 * PORT is 3.
 
-An accepted START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
+The PORT value of the write that carries START applies to the run. An
+accepted START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
 while busy lets the word in flight finish through its restore and then ends
-the session and the run with DONE and ABORTED.
+the session and the run with DONE and ABORTED. The March registers (STATUS,
+QTIMED, SLOT_FAIL, FAIL_CNT) are never changed by an in-field run, and a core
+reset returns every TE register to 0 except TE_SHARE, which returns to its
+reset value.
 
 TE_SHARE holds the share: at most N test operations (1 to 16) in any W
 consecutive cycles (W from N to 1,023). Its reset value is 8 in 64.
@@ -1032,19 +1036,24 @@ lowest failing logical bit, [24:21] memory, [25] port and [31] valid.
 The memories of TE_SLOTS are tested one at a time in increasing order, each in
 its own transparent session (sections 7.2 and 7.3). A memory whose owner does
 not acknowledge within QTIMEOUT is set in TE_QTIMED and skipped, and the
-others go on. In a session the words 0 to ``N_m-1`` are taken in increasing
+others go on. Such a timeout raises no interrupt of its own. In a session the
+words 0 to ``N_m-1`` are taken in increasing
 order, and each word gets four operations on the engine's port:
 
 #. ARM reads the current value v and arms the record of the word in flight.
-#. CPL writes the complement of v to the logical word.
-#. CHECK reads the word and compares it with the complement of v.
+#. CPL writes the complement of v to the logical word, with every data bit
+   0 to ``D_m-1`` enabled and nothing else written, like a functional write
+   with every byte enabled.
+#. CHECK reads the word and compares its data bits with the complement of v.
 #. RESTORE writes the saved value (section 15.4).
 
 A CHECK that differs in a data bit sets the memory's TE_FAIL bit and TE_FAIL
 and TE_FAIL_ADDR in TE_STATUS, raises the TE_FAIL interrupt and
 ``infield_alarm``, and with MODE.LOG_EN writes a fail record: word 0 holds the
 address, bit, multi-bit flag, memory, element 15 and the port, and word 1 has
-phase 2 and every other field 0. The word is restored all the same. When the
+phase 2 and every other field 0. The word is restored all the same. The record
+is offered after the restore, and the engine starts no further word until the
+fail FIFO has taken it, so no record is lost while the FIFO is full. When the
 last memory is done the session ends, DONE is set and the TE_DONE interrupt is
 raised.
 
