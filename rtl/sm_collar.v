@@ -28,19 +28,26 @@ module sm_collar (
     func_ready,
     func_rvalid,
     func_rdata,
-    func_rd_req,
-    func_rd_addr,
-    func_rd_ready,
-    func_rd_rvalid,
-    func_rd_rdata,
+    func_b_req,
+    func_b_we,
+    func_b_addr,
+    func_b_wdata,
+    func_b_be,
+    func_b_ready,
+    func_b_rvalid,
+    func_b_rdata,
     mem_en,
     mem_we,
     mem_addr,
     mem_wdata,
     mem_wmask,
-    mem_rd_en,
-    mem_rd_addr,
     mem_rdata,
+    mem_b_en,
+    mem_b_we,
+    mem_b_addr,
+    mem_b_wdata,
+    mem_b_wmask,
+    mem_b_rdata,
     dir_req,
     dir_we,
     dir_addr,
@@ -99,14 +106,12 @@ module sm_collar (
   input  wire [SM_BGK_W-1:0]    bus_bg_kind;
   input  wire [SM_BGIDX_W-1:0]  bus_bg_idx;
   input  wire                   bus_pol;
-  /* verilator lint_off UNUSEDSIGNAL */
   input  wire                   bus_port;
-  /* verilator lint_on UNUSEDSIGNAL */
   input  wire [SM_TAG_W-1:0]    bus_tag;
 
-  // functional port A and read port B
-  // Byte enables above the width and the read port of a single-port slot
-  // are not used.
+  // functional ports A and B
+  // Byte enables above the width and port B of a single-port slot are not
+  // used.
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire                   func_req;
   input  wire                   func_we;
@@ -116,22 +121,29 @@ module sm_collar (
   output wire                   func_ready;
   output wire                   func_rvalid;
   output wire [SM_DATA_W-1:0]   func_rdata;
-  input  wire                   func_rd_req;
-  input  wire [SM_ADDR_W-1:0]   func_rd_addr;
-  output wire                   func_rd_ready;
-  output wire                   func_rd_rvalid;
-  output wire [SM_DATA_W-1:0]   func_rd_rdata;
+  input  wire                   func_b_req;
+  input  wire                   func_b_we;
+  input  wire [SM_ADDR_W-1:0]   func_b_addr;
+  input  wire [SM_DATA_W-1:0]   func_b_wdata;
+  input  wire [SM_BE_W-1:0]     func_b_be;
+  output wire                   func_b_ready;
+  output wire                   func_b_rvalid;
+  output wire [SM_DATA_W-1:0]   func_b_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // macro
+  // macro ports A and B
   output wire                   mem_en;
   output wire                   mem_we;
   output wire [SM_ADDR_W-1:0]   mem_addr;
   output wire [SM_PHYS_W-1:0]   mem_wdata;
   output wire [SM_PHYS_W-1:0]   mem_wmask;
-  output wire                   mem_rd_en;
-  output wire [SM_ADDR_W-1:0]   mem_rd_addr;
   input  wire [SM_PHYS_W-1:0]   mem_rdata;
+  output wire                   mem_b_en;
+  output wire                   mem_b_we;
+  output wire [SM_ADDR_W-1:0]   mem_b_addr;
+  output wire [SM_PHYS_W-1:0]   mem_b_wdata;
+  output wire [SM_PHYS_W-1:0]   mem_b_wmask;
+  input  wire [SM_PHYS_W-1:0]   mem_b_rdata;
 
   // direct access
   input  wire                   dir_req;
@@ -186,69 +198,66 @@ module sm_collar (
     end
   end
 
-  wire                 col_port_open = col_live_q && !core_block;
+  wire col_open = col_live_q && !core_block;
 
   // ==========================================================================
-  // Functional path
+  // Functional ports
   // ==========================================================================
-  wire                 col_func_take;
-  wire                 col_func_write;
-  wire                 col_func_read;
-  wire                 col_func_rd_take;
-  wire [SM_PHYS_W-1:0] col_func_mask;
-  wire [SM_PHYS_W-1:0] col_func_data;
+  wire                 col_func_a_take;
+  wire                 col_func_b_take;
+  wire [SM_PHYS_W-1:0] col_func_a_mask;
+  wire [SM_PHYS_W-1:0] col_func_b_mask;
+  wire [SM_PHYS_W-1:0] col_func_a_data;
+  wire [SM_PHYS_W-1:0] col_func_b_data;
 
-  assign func_ready    = col_port_open && !test_mode;
-  assign func_rd_ready = IS_TWO_PORT && col_port_open && !test_mode;
+  assign func_ready      = col_open && !test_mode;
+  assign func_b_ready    = IS_TWO_PORT && col_open && !test_mode;
 
-  // A read request on port A of a two-port slot is accepted and dropped.
-  assign col_func_take     = func_req && func_ready;
-  assign col_func_write    = col_func_take && func_we;
-  assign col_func_read     = col_func_take && !func_we && !IS_TWO_PORT;
-  assign col_func_rd_take  = func_rd_req && func_rd_ready;
-  assign col_func_data     = {1'b0, func_wdata & DATA_MASK};
+  assign col_func_a_take = func_req && func_ready;
+  assign col_func_b_take = func_b_req && func_b_ready;
+  assign col_func_a_data = {1'b0, func_wdata & DATA_MASK};
+  assign col_func_b_data = {1'b0, func_b_wdata & DATA_MASK};
 
-  // byte enables to bit mask
+  // byte enables to bit masks
   genvar b;
   generate
     for (b = 0; b < SM_PHYS_W; b = b + 1) begin : g_func_mask
       if (b < WIDTH) begin : g_data_bit
-        assign col_func_mask[b] = func_be[b/8];
+        assign col_func_a_mask[b] = func_be[b/8];
+        assign col_func_b_mask[b] = func_b_be[b/8];
       end else begin : g_spare_bit
-        assign col_func_mask[b] = 1'b0;
+        assign col_func_a_mask[b] = 1'b0;
+        assign col_func_b_mask[b] = 1'b0;
       end
     end
   endgenerate
 
   // read valid after the macro latency
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [1:0] col_func_rd_q;
-  reg [1:0] col_func_rd_b_q;
+  reg [1:0] col_func_a_rd_q;
+  reg [1:0] col_func_b_rd_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_func_rd_q   <= 2'b00;
-      col_func_rd_b_q <= 2'b00;
+      col_func_a_rd_q <= 2'b00;
+      col_func_b_rd_q <= 2'b00;
     end else begin
-      col_func_rd_q   <= {col_func_rd_q[0], col_func_read};
-      col_func_rd_b_q <= {col_func_rd_b_q[0], col_func_rd_take};
+      col_func_a_rd_q <= {col_func_a_rd_q[0], col_func_a_take && !func_we};
+      col_func_b_rd_q <= {col_func_b_rd_q[0], col_func_b_take && !func_b_we};
     end
   end
 
-  wire [SM_DATA_W-1:0] col_mem_word = mem_rdata[SM_DATA_W-1:0] & DATA_MASK;
+  assign func_rvalid = col_func_a_rd_q[RD_LAT-1];
+  assign func_rdata  = mem_rdata[SM_DATA_W-1:0] & DATA_MASK;
 
   generate
-    if (TWO_PORT != 0) begin : g_two_port_read
-      assign func_rvalid    = 1'b0;
-      assign func_rdata     = {SM_DATA_W{1'b0}};
-      assign func_rd_rvalid = col_func_rd_b_q[RD_LAT-1];
-      assign func_rd_rdata  = col_mem_word;
-    end else begin : g_single_port_read
-      assign func_rvalid    = col_func_rd_q[RD_LAT-1];
-      assign func_rdata     = col_mem_word;
-      assign func_rd_rvalid = 1'b0;
-      assign func_rd_rdata  = {SM_DATA_W{1'b0}};
+    if (TWO_PORT != 0) begin : g_port_b_read
+      assign func_b_rvalid = col_func_b_rd_q[RD_LAT-1];
+      assign func_b_rdata  = mem_b_rdata[SM_DATA_W-1:0] & DATA_MASK;
+    end else begin : g_no_port_b_read
+      assign func_b_rvalid = 1'b0;
+      assign func_b_rdata  = {SM_DATA_W{1'b0}};
     end
   endgenerate
 
@@ -268,6 +277,7 @@ module sm_collar (
   reg  [  SM_BGK_W-1:0] col_bg_kind_s1;
   reg  [SM_BGIDX_W-1:0] col_bg_idx_s1;
   reg                   col_pol_s1;
+  reg                   col_port_s1;
   reg  [  SM_TAG_W-1:0] col_tag_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -287,6 +297,7 @@ module sm_collar (
       col_bg_kind_s1    <= bus_bg_kind;
       col_bg_idx_s1     <= bus_bg_idx;
       col_pol_s1        <= bus_pol;
+      col_port_s1       <= bus_port;
       col_tag_s1        <= bus_tag;
     end
   end
@@ -325,12 +336,14 @@ module sm_collar (
       .data   (col_pattern_s1)
   );
 
+  // A single-port slot runs every operation on port A.
   wire col_test_take_s1 = col_valid_s1 && sel && test_mode && col_range_s1;
   wire col_test_write_s1 = col_test_take_s1 && (col_op_s1 == SM_BOP_WRITE);
   wire col_test_cmp_s1 = col_test_take_s1 && (col_op_s1 == SM_BOP_READ);
   wire col_test_read_s1 = col_test_take_s1 && ((col_op_s1 == SM_BOP_READ) || (col_op_s1 == SM_BOP_READNC));
+  wire col_test_port_s1 = IS_TWO_PORT && col_port_s1;
 
-  assign dir_ready = col_port_open && test_mode && !sel;
+  assign dir_ready = col_open && test_mode && !sel;
 
   wire                  col_dir_take = dir_req && dir_ready;
   wire                  col_dir_write = col_dir_take && dir_we;
@@ -341,11 +354,11 @@ module sm_collar (
   // ==========================================================================
   reg                   col_mac_en_s2;
   reg                   col_mac_we_s2;
+  reg                   col_mac_port_s2;
   reg                   col_mac_dir_s2;
   reg  [ SM_ADDR_W-1:0] col_mac_addr_s2;
   reg  [ SM_PHYS_W-1:0] col_mac_wdata_s2;
   /* verilator lint_off UNUSEDSIGNAL */
-  reg                   col_mac_rd_s2;
   reg  [   SM_BE_W-1:0] col_mac_be_s2;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -361,19 +374,20 @@ module sm_collar (
 
   wire                  col_any_read_s1 = col_test_read_s1 || col_dir_read;
 
+  // The backdoor uses port A.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       col_mac_en_s2   <= 1'b0;
       col_mac_we_s2   <= 1'b0;
-      col_mac_rd_s2   <= 1'b0;
+      col_mac_port_s2 <= 1'b0;
       col_mac_dir_s2  <= 1'b0;
       col_read_s2     <= 1'b0;
       col_cmp_s2      <= 1'b0;
       col_dir_read_s2 <= 1'b0;
     end else begin
-      col_mac_en_s2   <= col_test_write_s1 || col_dir_write || (col_any_read_s1 && !IS_TWO_PORT);
+      col_mac_en_s2   <= col_test_write_s1 || col_dir_write || col_any_read_s1;
       col_mac_we_s2   <= col_test_write_s1 || col_dir_write;
-      col_mac_rd_s2   <= col_any_read_s1 && IS_TWO_PORT;
+      col_mac_port_s2 <= col_test_port_s1 && !col_dir_take;
       col_mac_dir_s2  <= col_dir_take;
       col_read_s2     <= col_any_read_s1;
       col_cmp_s2      <= col_test_cmp_s1;
@@ -394,12 +408,12 @@ module sm_collar (
 
   always @(posedge clk) begin
     if (col_test_take_s1) begin
-      col_bg_kind_s2 <= col_bg_kind_s1;
-      col_bg_idx_s2  <= col_bg_idx_s1;
-      col_pol_s2     <= col_pol_s1;
-      col_row_odd_s2 <= col_row_odd_s1;
+      col_bg_kind_s2    <= col_bg_kind_s1;
+      col_bg_idx_s2     <= col_bg_idx_s1;
+      col_pol_s2        <= col_pol_s1;
+      col_row_odd_s2    <= col_row_odd_s1;
       col_column_odd_s2 <= col_column_odd_s1;
-      col_tag_s2     <= col_tag_s1;
+      col_tag_s2        <= col_tag_s1;
     end
   end
 
@@ -423,21 +437,25 @@ module sm_collar (
   // ==========================================================================
   // Test mode selects the registered test path, mission mode the functional
   // path, so no test or direct write can reach the macro in mission mode.
-  assign mem_en    = !core_block && (test_mode ? col_mac_en_s2 : (col_func_write || col_func_read));
-  assign mem_we    = !core_block && (test_mode ? col_mac_we_s2 : col_func_write);
-  assign mem_addr  = test_mode ? col_mac_addr_s2 : func_addr;
-  assign mem_wdata = test_mode ? col_mac_wdata_s2 : col_func_data;
-  assign mem_wmask = test_mode ? col_test_mask_s2 : col_func_mask;
+  wire col_test_a_s2 = col_mac_en_s2 && !col_mac_port_s2;
+  wire col_test_b_s2 = col_mac_en_s2 && col_mac_port_s2;
 
-  generate
-    if (TWO_PORT != 0) begin : g_read_port
-      assign mem_rd_en   = !core_block && (test_mode ? col_mac_rd_s2 : col_func_rd_take);
-      assign mem_rd_addr = test_mode ? col_mac_addr_s2 : func_rd_addr;
-    end else begin : g_no_read_port
-      assign mem_rd_en   = 1'b0;
-      assign mem_rd_addr = {SM_ADDR_W{1'b0}};
-    end
-  endgenerate
+  assign mem_en    = !core_block && (test_mode ? col_test_a_s2 : col_func_a_take);
+  assign mem_we    = !core_block && (test_mode ? (col_test_a_s2 && col_mac_we_s2) :
+                                                 (col_func_a_take && func_we));
+  assign mem_addr  = test_mode ? col_mac_addr_s2 : func_addr;
+  assign mem_wdata = test_mode ? col_mac_wdata_s2 : col_func_a_data;
+  assign mem_wmask = test_mode ? col_test_mask_s2 : col_func_a_mask;
+
+  // port B of a single-port slot stays at 0
+  wire col_b_live = IS_TWO_PORT && !core_block;
+
+  assign mem_b_en    = col_b_live && (test_mode ? col_test_b_s2 : col_func_b_take);
+  assign mem_b_we    = col_b_live && (test_mode ? (col_test_b_s2 && col_mac_we_s2) :
+                                                  (col_func_b_take && func_b_we));
+  assign mem_b_addr  = !IS_TWO_PORT ? {SM_ADDR_W{1'b0}} : test_mode ? col_mac_addr_s2 : func_b_addr;
+  assign mem_b_wdata = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_mac_wdata_s2 : col_func_b_data;
+  assign mem_b_wmask = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_test_mask_s2 : col_func_b_mask;
 
   // ==========================================================================
   // Stages 3 to 5: read capture and alignment
@@ -448,6 +466,10 @@ module sm_collar (
 
   reg  col_read_s3;
   reg  col_read_s4;
+  reg  col_rport_s3;
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  col_rport_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg  col_cmp_s3;
   reg  col_cmp_s4;
   reg  col_cmp_s5;
@@ -462,6 +484,8 @@ module sm_collar (
     if (!rst_n) begin
       col_read_s3     <= 1'b0;
       col_read_s4     <= 1'b0;
+      col_rport_s3    <= 1'b0;
+      col_rport_s4    <= 1'b0;
       col_cmp_s3      <= 1'b0;
       col_cmp_s4      <= 1'b0;
       col_cmp_s5      <= 1'b0;
@@ -474,6 +498,8 @@ module sm_collar (
     end else begin
       col_read_s3     <= col_read_s2 && col_issued_s2;
       col_read_s4     <= col_read_s3;
+      col_rport_s3    <= col_mac_port_s2;
+      col_rport_s4    <= col_rport_s3;
       col_cmp_s3      <= col_cmp_s2 && col_issued_s2;
       col_cmp_s4      <= col_cmp_s3;
       col_cmp_s5      <= col_cmp_s4;
@@ -494,7 +520,7 @@ module sm_collar (
 
       always @(posedge clk) begin
         if (col_read_s3) begin
-          col_rdata_s4 <= mem_rdata;
+          col_rdata_s4 <= col_rport_s3 ? mem_b_rdata : mem_rdata;
         end
       end
 
@@ -506,7 +532,7 @@ module sm_collar (
     end else begin : g_lat2
       always @(posedge clk) begin
         if (col_read_s4) begin
-          col_rdata_s5 <= mem_rdata;
+          col_rdata_s5 <= col_rport_s4 ? mem_b_rdata : mem_rdata;
         end
       end
     end
@@ -516,7 +542,13 @@ module sm_collar (
   localparam DESC_W = SM_BGK_W + SM_BGIDX_W + 3 + SM_TAG_W + SM_ADDR_W;
 
   wire [DESC_W-1:0] col_desc_s2 = {
-    col_bg_kind_s2, col_bg_idx_s2, col_pol_s2, col_row_odd_s2, col_column_odd_s2, col_tag_s2, col_mac_addr_s2
+    col_bg_kind_s2,
+    col_bg_idx_s2,
+    col_pol_s2,
+    col_row_odd_s2,
+    col_column_odd_s2,
+    col_tag_s2,
+    col_mac_addr_s2
   };
   reg [DESC_W-1:0] col_desc_s3;
   reg [DESC_W-1:0] col_desc_s4;
@@ -542,7 +574,8 @@ module sm_collar (
     end
   end
 
-  assign {col_bg_kind_s5, col_bg_idx_s5, col_pol_s5, col_row_odd_s5, col_column_odd_s5, col_tag_s5, col_addr_s5} = col_desc_s5;
+  assign {col_bg_kind_s5, col_bg_idx_s5, col_pol_s5, col_row_odd_s5, col_column_odd_s5,
+          col_tag_s5, col_addr_s5} = col_desc_s5;
 
   assign dir_rvalid = col_dir_s5;
   assign dir_rdata = col_dir_read_s5 ? (col_rdata_s5[SM_DATA_W-1:0] & DATA_MASK) : {SM_DATA_W{1'b0}};
@@ -586,11 +619,11 @@ module sm_collar (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_tag_s6    <= {SM_TAG_W{1'b0}};
-      bira_addr <= {SM_ADDR_W{1'b0}};
+      col_tag_s6 <= {SM_TAG_W{1'b0}};
+      bira_addr  <= {SM_ADDR_W{1'b0}};
     end else if (col_cmp_s5) begin
-      col_tag_s6    <= col_tag_s5;
-      bira_addr <= col_addr_s5;
+      col_tag_s6 <= col_tag_s5;
+      bira_addr  <= col_addr_s5;
     end
   end
 

@@ -29,19 +29,26 @@ module sm_top (
     func_ready,
     func_rvalid,
     func_rdata,
-    func_rd_req,
-    func_rd_addr,
-    func_rd_ready,
-    func_rd_rvalid,
-    func_rd_rdata,
+    func_b_req,
+    func_b_we,
+    func_b_addr,
+    func_b_wdata,
+    func_b_be,
+    func_b_ready,
+    func_b_rvalid,
+    func_b_rdata,
     mem_en,
     mem_we,
     mem_addr,
     mem_wdata,
     mem_wmask,
-    mem_rd_en,
-    mem_rd_addr,
     mem_rdata,
+    mem_b_en,
+    mem_b_we,
+    mem_b_addr,
+    mem_b_wdata,
+    mem_b_wmask,
+    mem_b_rdata,
     quiesce_req,
     quiesce_mode,
     quiesce_ack,
@@ -106,22 +113,31 @@ module sm_top (
   output wire [S-1:0]                  func_rvalid;
   output wire [S*SM_DATA_W-1:0]        func_rdata;
 
-  // functional read port B, two-port slots
-  input  wire [S-1:0]                  func_rd_req;
-  input  wire [S*SM_ADDR_W-1:0]        func_rd_addr;
-  output wire [S-1:0]                  func_rd_ready;
-  output wire [S-1:0]                  func_rd_rvalid;
-  output wire [S*SM_DATA_W-1:0]        func_rd_rdata;
+  // functional port B, two-port slots
+  input  wire [S-1:0]                  func_b_req;
+  input  wire [S-1:0]                  func_b_we;
+  input  wire [S*SM_ADDR_W-1:0]        func_b_addr;
+  input  wire [S*SM_DATA_W-1:0]        func_b_wdata;
+  input  wire [S*SM_BE_W-1:0]          func_b_be;
+  output wire [S-1:0]                  func_b_ready;
+  output wire [S-1:0]                  func_b_rvalid;
+  output wire [S*SM_DATA_W-1:0]        func_b_rdata;
 
-  // macro port, per slot
+  // macro port A, per slot
   output wire [S-1:0]                  mem_en;
   output wire [S-1:0]                  mem_we;
   output wire [S*SM_ADDR_W-1:0]        mem_addr;
   output wire [S*SM_PHYS_W-1:0]        mem_wdata;
   output wire [S*SM_PHYS_W-1:0]        mem_wmask;
-  output wire [S-1:0]                  mem_rd_en;
-  output wire [S*SM_ADDR_W-1:0]        mem_rd_addr;
   input  wire [S*SM_PHYS_W-1:0]        mem_rdata;
+
+  // macro port B, two-port slots
+  output wire [S-1:0]                  mem_b_en;
+  output wire [S-1:0]                  mem_b_we;
+  output wire [S*SM_ADDR_W-1:0]        mem_b_addr;
+  output wire [S*SM_PHYS_W-1:0]        mem_b_wdata;
+  output wire [S*SM_PHYS_W-1:0]        mem_b_wmask;
+  input  wire [S*SM_PHYS_W-1:0]        mem_b_rdata;
 
   // quiesce, per slot
   output wire [S-1:0]                  quiesce_req;
@@ -568,19 +584,26 @@ module sm_top (
           .func_ready   (func_ready[slot]),
           .func_rvalid  (func_rvalid[slot]),
           .func_rdata   (func_rdata[slot*SM_DATA_W+:SM_DATA_W]),
-          .func_rd_req  (func_rd_req[slot]),
-          .func_rd_addr (func_rd_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
-          .func_rd_ready(func_rd_ready[slot]),
-          .func_rd_rvalid(func_rd_rvalid[slot]),
-          .func_rd_rdata(func_rd_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_b_req   (func_b_req[slot]),
+          .func_b_we    (func_b_we[slot]),
+          .func_b_addr  (func_b_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
+          .func_b_wdata (func_b_wdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_b_be    (func_b_be[slot*SM_BE_W+:SM_BE_W]),
+          .func_b_ready (func_b_ready[slot]),
+          .func_b_rvalid(func_b_rvalid[slot]),
+          .func_b_rdata (func_b_rdata[slot*SM_DATA_W+:SM_DATA_W]),
           .mem_en       (mem_en[slot]),
           .mem_we       (mem_we[slot]),
           .mem_addr     (mem_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
           .mem_wdata    (mem_wdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_wmask    (mem_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
-          .mem_rd_en    (mem_rd_en[slot]),
-          .mem_rd_addr  (mem_rd_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
           .mem_rdata    (mem_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .mem_b_en     (mem_b_en[slot]),
+          .mem_b_we     (mem_b_we[slot]),
+          .mem_b_addr   (mem_b_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
+          .mem_b_wdata  (mem_b_wdata[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .mem_b_wmask  (mem_b_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .mem_b_rdata  (mem_b_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .dir_req      (acc_dir_req[slot]),
           .dir_we       (acc_dir_we),
           .dir_addr     (acc_dir_addr),

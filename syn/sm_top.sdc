@@ -34,11 +34,11 @@ set clk_in_min  0.30
 set clk_out_min 0.30
 
 set clk_inputs [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot*
-                           func_* mem_rdata* quiesce_ack* pwr_grant
+                           func_* mem_rdata* mem_b_rdata* quiesce_ack* pwr_grant
                            fuse_rd_data* fuse_rd_valid fuse_pgm_done}]
 set clk_outputs [get_ports {prdata* pready pslverr func_ready* func_rvalid*
-                            func_rdata* func_rd_ready* func_rd_rvalid*
-                            func_rd_rdata* mem_* quiesce_req* quiesce_mode*
+                            func_rdata* func_b_ready* func_b_rvalid*
+                            func_b_rdata* mem_* quiesce_req* quiesce_mode*
                             pwr_req pwr_req_count* pwr_rel pwr_rel_count*
                             fuse_rd_req fuse_rd_addr* fuse_pgm_req
                             fuse_pgm_addr* fuse_pgm_data* irq run_done run_pass

@@ -13,14 +13,19 @@ module sm_collar_chk (
     func_addr,
     func_ready,
     func_rvalid,
-    func_rd_req,
-    func_rd_ready,
-    func_rd_rvalid,
+    func_b_req,
+    func_b_we,
+    func_b_addr,
+    func_b_ready,
+    func_b_rvalid,
     mem_en,
     mem_we,
     mem_addr,
     mem_wmask,
-    mem_rd_en,
+    mem_b_en,
+    mem_b_we,
+    mem_b_addr,
+    mem_b_wmask,
     dir_req,
     dir_we,
     dir_addr,
@@ -58,14 +63,19 @@ module sm_collar_chk (
   input logic [SM_ADDR_W-1:0]     func_addr;
   input logic                     func_ready;
   input logic                     func_rvalid;
-  input logic                     func_rd_req;
-  input logic                     func_rd_ready;
-  input logic                     func_rd_rvalid;
+  input logic                     func_b_req;
+  input logic                     func_b_we;
+  input logic [SM_ADDR_W-1:0]     func_b_addr;
+  input logic                     func_b_ready;
+  input logic                     func_b_rvalid;
   input logic                     mem_en;
   input logic                     mem_we;
   input logic [SM_ADDR_W-1:0]     mem_addr;
   input logic [SM_PHYS_W-1:0]     mem_wmask;
-  input logic                     mem_rd_en;
+  input logic                     mem_b_en;
+  input logic                     mem_b_we;
+  input logic [SM_ADDR_W-1:0]     mem_b_addr;
+  input logic [SM_PHYS_W-1:0]     mem_b_wmask;
   input logic                     dir_req;
   input logic                     dir_we;
   input logic [SM_ADDR_W-1:0]     dir_addr;
@@ -99,18 +109,28 @@ module sm_collar_chk (
   a_no_test_write_in_mission :
   assert property (p_no_test_write_in_mission);
 
+  property p_no_test_write_in_mission_b;
+    @(posedge clk) !(mem_b_en && mem_b_we && !test_mode &&
+                     !(func_b_req && func_b_ready && func_b_we && (mem_b_addr == func_b_addr)));
+  endproperty
+  a_no_test_write_in_mission_b :
+  assert property (p_no_test_write_in_mission_b);
+
   a_mission_spare_untouched :
   assert property (@(posedge clk) !(mem_en && mem_we && !test_mode && mem_wmask[WIDTH]));
 
+  a_mission_spare_untouched_b :
+  assert property (@(posedge clk) !(mem_b_en && mem_b_we && !test_mode && mem_b_wmask[WIDTH]));
+
   a_block_pins :
-  assert property (@(posedge clk) core_block |-> !mem_en && !mem_we && !mem_rd_en);
+  assert property (@(posedge clk) core_block |-> !mem_en && !mem_we && !mem_b_en && !mem_b_we);
 
   a_func_ready_mode :
   assert property (@(posedge clk) func_ready |-> !test_mode && !core_block && rst_n);
 
-  a_func_rd_ready_mode :
+  a_func_b_ready_mode :
   assert property (
-    @(posedge clk) func_rd_ready |-> (TWO_PORT != 0) && !test_mode && !core_block && rst_n);
+    @(posedge clk) func_b_ready |-> (TWO_PORT != 0) && !test_mode && !core_block && rst_n);
 
   a_dir_ready_mode :
   assert property (@(posedge clk) dir_ready |-> test_mode && !sel && !core_block && rst_n);
@@ -142,30 +162,30 @@ module sm_collar_chk (
   // ==========================================================================
   // Functional read latency
   // ==========================================================================
+  a_func_rvalid_latency :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    func_req && func_ready && !func_we |-> ##RD_LAT func_rvalid);
+
+  a_func_rvalid_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) func_rvalid |-> $past(
+      func_req && func_ready && !func_we, RD_LAT
+  ));
+
   generate
     if (TWO_PORT != 0) begin : g_two_port
-      a_func_rd_rvalid_latency :
+      a_func_b_rvalid_latency :
       assert property (
         @(posedge clk) disable iff (!rst_n)
-        func_rd_req && func_rd_ready |-> ##RD_LAT func_rd_rvalid);
-      a_func_rd_rvalid_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) func_rd_rvalid |-> $past(
-          func_rd_req && func_rd_ready, RD_LAT
+        func_b_req && func_b_ready && !func_b_we |-> ##RD_LAT func_b_rvalid);
+      a_func_b_rvalid_cause :
+      assert property (@(posedge clk) disable iff (!rst_n) func_b_rvalid |-> $past(
+          func_b_req && func_b_ready && !func_b_we, RD_LAT
       ));
-      a_no_port_a_read :
-      assert property (@(posedge clk) disable iff (!rst_n) !func_rvalid);
     end else begin : g_single_port
-      a_func_rvalid_latency :
+      a_no_port_b :
       assert property (
-        @(posedge clk) disable iff (!rst_n)
-        func_req && func_ready && !func_we |-> ##RD_LAT func_rvalid);
-      a_func_rvalid_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) func_rvalid |-> $past(
-          func_req && func_ready && !func_we, RD_LAT
-      ));
-      a_no_read_port :
-      assert property (
-        @(posedge clk) disable iff (!rst_n) !func_rd_ready && !func_rd_rvalid && !mem_rd_en);
+        @(posedge clk) !func_b_ready && !func_b_rvalid && !mem_b_en && !mem_b_we);
     end
   endgenerate
 
@@ -216,14 +236,19 @@ bind sm_collar sm_collar_chk #(
     .func_addr     (func_addr),
     .func_ready    (func_ready),
     .func_rvalid   (func_rvalid),
-    .func_rd_req   (func_rd_req),
-    .func_rd_ready (func_rd_ready),
-    .func_rd_rvalid(func_rd_rvalid),
+    .func_b_req    (func_b_req),
+    .func_b_we     (func_b_we),
+    .func_b_addr   (func_b_addr),
+    .func_b_ready  (func_b_ready),
+    .func_b_rvalid (func_b_rvalid),
     .mem_en        (mem_en),
     .mem_we        (mem_we),
     .mem_addr      (mem_addr),
     .mem_wmask     (mem_wmask),
-    .mem_rd_en     (mem_rd_en),
+    .mem_b_en      (mem_b_en),
+    .mem_b_we      (mem_b_we),
+    .mem_b_addr    (mem_b_addr),
+    .mem_b_wmask   (mem_b_wmask),
     .dir_req       (dir_req),
     .dir_we        (dir_we),
     .dir_addr      (dir_addr),

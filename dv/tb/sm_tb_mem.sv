@@ -28,9 +28,9 @@ package sm_tb_mem_pkg;
     int         by_aggressor[int][$]; // coupling indices with this aggressor address
 
     // access counters
-    int unsigned writes;
-    int unsigned reads;               // port A reads (single-port)
-    int unsigned reads_b;             // read port of two-port macros
+    int unsigned writes;              // both ports
+    int unsigned reads;               // port A reads
+    int unsigned reads_b;             // port B reads of two-port macros
     longint      last_access_cycle;
     longint      last_write_cycle;
     int unsigned bad_accesses;        // X enables or out-of-range addresses
@@ -235,9 +235,13 @@ module sm_tb_mem
     input  logic [SM_ADDR_W-1:0] mem_addr,
     input  logic [SM_PHYS_W-1:0] mem_wdata,
     input  logic [SM_PHYS_W-1:0] mem_wmask,
-    input  logic                 mem_rd_en,
-    input  logic [SM_ADDR_W-1:0] mem_rd_addr,
-    output logic [SM_PHYS_W-1:0] mem_rdata
+    output logic [SM_PHYS_W-1:0] mem_rdata,
+    input  logic                 mem_b_en,
+    input  logic                 mem_b_we,
+    input  logic [SM_ADDR_W-1:0] mem_b_addr,
+    input  logic [SM_PHYS_W-1:0] mem_b_wdata,
+    input  logic [SM_PHYS_W-1:0] mem_b_wmask,
+    output logic [SM_PHYS_W-1:0] mem_b_rdata
 );
   localparam int WORDS    = sm_cfg_words(SLOT);
   localparam bit TWO_PORT = (sm_cfg_two_port(SLOT) != 0);
@@ -247,8 +251,8 @@ module sm_tb_mem
 
   bit         glitch_check = 1'b1;
   bit         rdata_x_when_idle;
-  phys_word_t stage_data;
-  bit         stage_valid;
+  phys_word_t stage_data   [2];
+  bit         stage_valid  [2];
   realtime    edge_time     = -1.0;
   realtime    por_fall_time = -1.0;
 
@@ -264,8 +268,9 @@ module sm_tb_mem
   // --------------------------------------------------------------------------
   function automatic bit enables_known();
     if (mem_en === 1'bx || mem_en === 1'bz) return 1'b0;
-    if (TWO_PORT && (mem_rd_en === 1'bx || mem_rd_en === 1'bz)) return 1'b0;
     if (mem_en === 1'b1 && (mem_we === 1'bx || mem_we === 1'bz)) return 1'b0;
+    if (mem_b_en === 1'bx || mem_b_en === 1'bz) return 1'b0;
+    if (mem_b_en === 1'b1 && (mem_b_we === 1'bx || mem_b_we === 1'bz)) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -282,59 +287,93 @@ module sm_tb_mem
     return 1'b1;
   endfunction
 
+  function automatic bit write_ok(logic [SM_ADDR_W-1:0] addr, logic [SM_PHYS_W-1:0] wdata,
+                                  logic [SM_PHYS_W-1:0] wmask, string port);
+    if ($isunknown(wmask)) begin
+      tb_error($sformatf("mem%0d %s write with unknown bit mask", SLOT, port));
+      return 1'b0;
+    end
+    if ($isunknown(wdata & wmask)) begin
+      tb_error($sformatf("mem%0d %s write with unknown data under the mask at %0d", SLOT, port,
+                         addr));
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   // --------------------------------------------------------------------------
   // Access at the edge
   // --------------------------------------------------------------------------
+  // Both ports read before either writes, so a read and a write of one
+  // address in one cycle return the old data.
   always @(posedge clk) begin
-    phys_word_t read_data;
-    bit         read_now;
+    phys_word_t read_data[2];
+    bit         read_now [2];
+    bit         write_a;
+    bit         write_b;
 
     edge_time = $realtime;
-    read_now  = 1'b0;
-    read_data = '0;
+    read_now  = '{1'b0, 1'b0};
+    read_data = '{'0, '0};
+    write_a   = 1'b0;
+    write_b   = 1'b0;
 
     if (armed && !enables_known()) begin
-      tb_error($sformatf("mem%0d enable unknown: en=%b we=%b rd_en=%b", SLOT, mem_en, mem_we,
-                         mem_rd_en));
+      tb_error($sformatf("mem%0d enable unknown: en=%b we=%b b_en=%b b_we=%b", SLOT, mem_en,
+                         mem_we, mem_b_en, mem_b_we));
       store.bad_accesses++;
     end else if (store != null && armed) begin
-      // two-port read first, so a same-address write returns old data
-      if (TWO_PORT && mem_rd_en === 1'b1) begin
-        if (address_ok(mem_rd_addr, "read port")) begin
-          read_data = store.read(int'(mem_rd_addr));
-          read_now  = 1'b1;
-          store.reads_b++;
-        end else store.bad_accesses++;
+      if (!TWO_PORT && (mem_b_en === 1'b1 || mem_b_we === 1'b1)) begin
+        tb_error($sformatf("mem%0d port B driven on a single-port macro", SLOT));
+        store.bad_accesses++;
       end
 
       if (mem_en === 1'b1) begin
         if (!address_ok(mem_addr, "port A")) store.bad_accesses++;
-        else if (mem_we === 1'b1) begin
-          if ($isunknown(mem_wmask))
-            tb_error($sformatf("mem%0d write with unknown bit mask", SLOT));
-          else if ($isunknown(mem_wdata & mem_wmask))
-            tb_error($sformatf("mem%0d write with unknown data under the mask at %0d", SLOT,
-                               mem_addr));
-          store.write(int'(mem_addr), phys_word_t'(mem_wdata), phys_word_t'(mem_wmask));
-          store.writes++;
-        end else if (TWO_PORT) begin
-          tb_error($sformatf("mem%0d read on the write port of a two-port macro", SLOT));
-          store.bad_accesses++;
-        end else begin
-          read_data = store.read(int'(mem_addr));
-          read_now  = 1'b1;
+        else if (mem_we === 1'b1) write_a = write_ok(mem_addr, mem_wdata, mem_wmask, "port A");
+        else begin
+          read_data[0] = store.read(int'(mem_addr));
+          read_now[0]  = 1'b1;
           store.reads++;
         end
+      end
+
+      if (TWO_PORT && mem_b_en === 1'b1) begin
+        if (!address_ok(mem_b_addr, "port B")) store.bad_accesses++;
+        else if (mem_b_we === 1'b1)
+          write_b = write_ok(mem_b_addr, mem_b_wdata, mem_b_wmask, "port B");
+        else begin
+          read_data[1] = store.read(int'(mem_b_addr));
+          read_now[1]  = 1'b1;
+          store.reads_b++;
+        end
+      end
+
+      if (write_a && write_b && mem_addr == mem_b_addr) begin
+        tb_error($sformatf("mem%0d both ports write word %0d in one cycle", SLOT, mem_addr));
+        store.bad_accesses++;
+      end
+      if (write_a) begin
+        store.write(int'(mem_addr), phys_word_t'(mem_wdata), phys_word_t'(mem_wmask));
+        store.writes++;
+      end
+      if (write_b) begin
+        store.write(int'(mem_b_addr), phys_word_t'(mem_b_wdata), phys_word_t'(mem_b_wmask));
+        store.writes++;
       end
     end
 
     // read data after the macro latency
     if (RD_LAT == 1) begin
-      if (read_now) mem_rdata <= read_data;
+      if (read_now[0]) mem_rdata <= read_data[0];
       else if (rdata_x_when_idle) mem_rdata <= 'x;
+      if (read_now[1]) mem_b_rdata <= read_data[1];
+      else if (rdata_x_when_idle || !TWO_PORT) mem_b_rdata <= 'x;
     end else begin
-      if (stage_valid) mem_rdata <= stage_data;
+      if (stage_valid[0]) mem_rdata <= stage_data[0];
       else if (rdata_x_when_idle) mem_rdata <= 'x;
+      if (stage_valid[1]) mem_b_rdata <= stage_data[1];
+      else if (rdata_x_when_idle || !TWO_PORT) mem_b_rdata <= 'x;
       stage_valid <= read_now;
       stage_data  <= read_data;
     end
@@ -348,16 +387,17 @@ module sm_tb_mem
   // The asynchronous assertion of por_n is the one exception.
   always @(negedge por_n) por_fall_time = $realtime;
 
-  always @(mem_en or mem_we or mem_addr or mem_rd_en or mem_rd_addr) begin
+  always @(mem_en or mem_we or mem_addr or mem_b_en or mem_b_we or mem_b_addr) begin
     if (armed && glitch_check && por_n === 1'b1 && $realtime != edge_time &&
         $realtime != por_fall_time)
-      tb_error($sformatf("mem%0d pins changed between clock edges: en=%b we=%b addr=%0d rd_en=%b",
-                         SLOT, mem_en, mem_we, mem_addr, mem_rd_en));
+      tb_error($sformatf(
+               "mem%0d pins changed between clock edges: en=%b we=%b addr=%0d b_en=%b b_we=%b b_addr=%0d",
+               SLOT, mem_en, mem_we, mem_addr, mem_b_en, mem_b_we, mem_b_addr));
   end
 
-  always @(mem_wdata or mem_wmask) begin
-    if (armed && glitch_check && por_n === 1'b1 && mem_en === 1'b1 && $realtime != edge_time &&
-        $realtime != por_fall_time)
+  always @(mem_wdata or mem_wmask or mem_b_wdata or mem_b_wmask) begin
+    if (armed && glitch_check && por_n === 1'b1 && (mem_en === 1'b1 || mem_b_en === 1'b1) &&
+        $realtime != edge_time && $realtime != por_fall_time)
       tb_error($sformatf("mem%0d write data changed between clock edges", SLOT));
   end
 

@@ -12,7 +12,7 @@ package sm_tb_owner_pkg;
   typedef bit [SM_DATA_W-1:0] data_word_t;
 
   typedef struct {
-    bit           port_b;     // read port of a two-port slot
+    bit           port_b;     // port B of a two-port slot
     bit           we;
     int           addr;
     data_word_t   data;
@@ -184,7 +184,7 @@ package sm_tb_owner_pkg;
     function owner_req_t random_request(bit port_b);
       owner_req_t r;
       r.port_b  = port_b;
-      r.we      = port_b ? 1'b0 : (two_port != 0) ? 1'b1 : ($urandom_range(99) < write_pct);
+      r.we      = ($urandom_range(99) < write_pct);
       r.addr    = $urandom_range(addr_hi, addr_lo);
       r.be      = 9'($urandom);
       r.anytime = 1'b0;
@@ -218,11 +218,14 @@ module sm_tb_owner
     input  logic                 func_ready,
     input  logic                 func_rvalid,
     input  logic [SM_DATA_W-1:0] func_rdata,
-    output logic                 func_rd_req,
-    output logic [SM_ADDR_W-1:0] func_rd_addr,
-    input  logic                 func_rd_ready,
-    input  logic                 func_rd_rvalid,
-    input  logic [SM_DATA_W-1:0] func_rd_rdata,
+    output logic                 func_b_req,
+    output logic                 func_b_we,
+    output logic [SM_ADDR_W-1:0] func_b_addr,
+    output logic [SM_DATA_W-1:0] func_b_wdata,
+    output logic [SM_BE_W-1:0]   func_b_be,
+    input  logic                 func_b_ready,
+    input  logic                 func_b_rvalid,
+    input  logic [SM_DATA_W-1:0] func_b_rdata,
     input  logic                 quiesce_req,
     input  logic                 quiesce_mode,
     output logic                 quiesce_ack
@@ -231,7 +234,8 @@ module sm_tb_owner
   localparam int RD_LAT   = sm_cfg_rd_lat(SLOT);
 
   sm_owner     h;
-  owner_read_t pending_reads[$];
+  owner_read_t pending_a[$];
+  owner_read_t pending_b[$];
 
   logic        req_a;
   logic        we_a;
@@ -239,7 +243,10 @@ module sm_tb_owner
   logic [71:0] wdata_a;
   logic [8:0]  be_a;
   logic        req_b;
+  logic        we_b;
   logic [13:0] addr_b;
+  logic [71:0] wdata_b;
+  logic [8:0]  be_b;
   logic        ack;
   bit          dir_a;           // current port A request came from the directed queue
   bit          dir_b;
@@ -260,8 +267,11 @@ module sm_tb_owner
   assign func_addr    = addr_a;
   assign func_wdata   = wdata_a;
   assign func_be      = be_a;
-  assign func_rd_req  = req_b;
-  assign func_rd_addr = addr_b;
+  assign func_b_req   = req_b;
+  assign func_b_we    = we_b;
+  assign func_b_addr  = addr_b;
+  assign func_b_wdata = wdata_b;
+  assign func_b_be    = be_b;
   assign quiesce_ack  = ack;
 
   initial begin
@@ -273,7 +283,10 @@ module sm_tb_owner
     wdata_a     = '0;
     be_a        = '0;
     req_b       = 1'b0;
+    we_b        = 1'b0;
     addr_b      = '0;
+    wdata_b     = '0;
+    be_b        = '0;
     ack         = 1'b0;
     edge_index  = 0;
     qfall_edge  = -100;
@@ -293,14 +306,56 @@ module sm_tb_owner
     return -1;
   endfunction
 
+  // Read data of one port against the oldest read due
+  task automatic read_return(ref owner_read_t pending[$], input bit valid,
+                             input logic [SM_DATA_W-1:0] data, input string port);
+    owner_read_t entry;
+    while (pending.size() > 0 && pending[0].due < edge_index) begin
+      if (!pending[0].optional)
+        tb_error($sformatf("owner%0d port %s read of %0d lost", SLOT, port, pending[0].addr));
+      void'(pending.pop_front());
+    end
+    if (pending.size() > 0 && pending[0].due == edge_index) begin
+      entry = pending.pop_front();
+      if (valid) h.check_read(entry, data);
+      else if (!entry.optional)
+        tb_error($sformatf("owner%0d port %s rvalid missing %0d cycles after the read of %0d",
+                           SLOT, port, RD_LAT, entry.addr));
+    end else if (valid && edge_index > tolerate_until)
+      tb_error($sformatf("owner%0d port %s rvalid without a read", SLOT, port));
+  endtask
+
+  // Next request of one port. A write never meets a write of the other port
+  // to the same word in one cycle, which is a mission-side error.
+  task automatic next_request(input bit port_b, input bit other_we, input logic [13:0] other_addr,
+                              output bit go, output owner_req_t r, output bit directed);
+    int index;
+    go       = 1'b0;
+    directed = 1'b0;
+    index    = directed_index(port_b);
+    if (index >= 0 && may_issue(h.directed[index].anytime)) begin
+      r = h.directed[index];
+      if (!(r.we && other_we && r.addr == int'(other_addr))) begin
+        go       = 1'b1;
+        directed = 1'b1;
+      end
+    end else if (index < 0 && h.traffic_en && may_issue(1'b0) &&
+                 $urandom_range(99) < h.rate_pct) begin
+      r  = h.random_request(port_b);
+      go = 1'b1;
+      if (r.we && other_we && r.addr == int'(other_addr)) r.we = 1'b0;
+    end
+  endtask
+
   always @(posedge clk) begin
     bit          in_reset;
     bit          acc_a;
     bit          acc_b;
-    bit          read_valid;
-    logic [71:0] read_data;
-    owner_read_t entry;
     int          index;
+    bit          hold_a;
+    bit          hold_b;
+    bit          next_we_a;
+    logic [13:0] next_addr_a;
 
     edge_index++;
     in_reset = (por_n !== 1'b1) || (rst_n !== 1'b1);
@@ -308,51 +363,43 @@ module sm_tb_owner
     // reset tracking
     if (in_reset) begin
       quiet = 0;
-      foreach (pending_reads[i]) pending_reads[i].optional = 1'b1;
+      foreach (pending_a[i]) pending_a[i].optional = 1'b1;
+      foreach (pending_b[i]) pending_b[i].optional = 1'b1;
       tolerate_until = edge_index + 8;
     end else if (quiet < 1000) quiet++;
 
     // read data returns
-    read_valid = TWO_PORT ? (func_rd_rvalid === 1'b1) : (func_rvalid === 1'b1);
-    read_data  = TWO_PORT ? func_rd_rdata : func_rdata;
-    if (armed && TWO_PORT && func_rvalid === 1'b1)
-      tb_error($sformatf("owner%0d rvalid on the write port of a two-port slot", SLOT));
-    if (armed && (func_rvalid === 1'bx || (TWO_PORT && func_rd_rvalid === 1'bx)))
+    if (armed && (func_rvalid === 1'bx || (TWO_PORT && func_b_rvalid === 1'bx)))
       tb_error($sformatf("owner%0d rvalid unknown", SLOT));
-    while (pending_reads.size() > 0 && pending_reads[0].due < edge_index) begin
-      if (!pending_reads[0].optional)
-        tb_error($sformatf("owner%0d read of %0d lost", SLOT, pending_reads[0].addr));
-      void'(pending_reads.pop_front());
-    end
-    if (pending_reads.size() > 0 && pending_reads[0].due == edge_index) begin
-      entry = pending_reads.pop_front();
-      if (read_valid) h.check_read(entry, read_data);
-      else if (!entry.optional)
-        tb_error($sformatf("owner%0d rvalid missing %0d cycles after the read of %0d", SLOT,
-                           RD_LAT, entry.addr));
-    end else if (read_valid && edge_index > tolerate_until)
-      tb_error($sformatf("owner%0d rvalid without a read", SLOT));
+    if (armed && !TWO_PORT && func_b_rvalid === 1'b1)
+      tb_error($sformatf("owner%0d port B rvalid on a single-port slot", SLOT));
+    read_return(pending_a, func_rvalid === 1'b1, func_rdata, "A");
+    if (TWO_PORT) read_return(pending_b, func_b_rvalid === 1'b1, func_b_rdata, "B");
 
-    // acceptance of the requests driven in the cycle that ended
+    // acceptance of the requests driven in the cycle that ended, reads of
+    // both ports ahead of the writes
     acc_a = (req_a === 1'b1) && (func_ready === 1'b1);
-    acc_b = TWO_PORT && (req_b === 1'b1) && (func_rd_ready === 1'b1);
+    acc_b = TWO_PORT && (req_b === 1'b1) && (func_b_ready === 1'b1);
     if (armed && func_ready === 1'bx) tb_error($sformatf("owner%0d func_ready unknown", SLOT));
-    if (armed && !TWO_PORT && func_rd_ready === 1'b1)
-      tb_error($sformatf("owner%0d func_rd_ready high on a single-port slot", SLOT));
-    if (acc_b) begin
-      pending_reads.push_back(h.expect_read(int'(addr_b), edge_index + longint'(RD_LAT)));
-      if (wait_b > h.max_wait) h.max_wait = wait_b;
-      if (dir_b) begin
-        index = directed_index(1'b1);
-        if (index >= 0) h.directed.delete(index);
-      end
-    end
+    if (armed && !TWO_PORT && func_b_ready === 1'b1)
+      tb_error($sformatf("owner%0d func_b_ready high on a single-port slot", SLOT));
+    if (acc_a && !we_a)
+      pending_a.push_back(h.expect_read(int'(addr_a), edge_index + longint'(RD_LAT)));
+    if (acc_b && !we_b)
+      pending_b.push_back(h.expect_read(int'(addr_b), edge_index + longint'(RD_LAT)));
+    if (acc_a && we_a) h.note_write(int'(addr_a), wdata_a, be_a);
+    if (acc_b && we_b) h.note_write(int'(addr_b), wdata_b, be_b);
     if (acc_a) begin
-      if (we_a) h.note_write(int'(addr_a), wdata_a, be_a);
-      else pending_reads.push_back(h.expect_read(int'(addr_a), edge_index + longint'(RD_LAT)));
       if (wait_a > h.max_wait) h.max_wait = wait_a;
       if (dir_a) begin
         index = directed_index(1'b0);
+        if (index >= 0) h.directed.delete(index);
+      end
+    end
+    if (acc_b) begin
+      if (wait_b > h.max_wait) h.max_wait = wait_b;
+      if (dir_b) begin
+        index = directed_index(1'b1);
         if (index >= 0) h.directed.delete(index);
       end
     end
@@ -362,7 +409,7 @@ module sm_tb_owner
     end
     if (req_a === 1'b1 && !acc_a) wait_a++;
     if (req_b === 1'b1 && !acc_b) wait_b++;
-    h.outstanding = pending_reads.size();
+    h.outstanding = pending_a.size() + pending_b.size();
 
     // quiesce handshake
     if (armed && (quiesce_req === 1'bx || (quiesce_req === 1'b1 && quiesce_mode === 1'bx)))
@@ -389,7 +436,7 @@ module sm_tb_owner
     case (h.qstate)
       Q_STOPPING:
         if (req_mode || (!(req_a === 1'b1 && !acc_a) && !(req_b === 1'b1 && !acc_b) &&
-                         pending_reads.size() == 0)) begin
+                         h.outstanding == 0)) begin
           delay_count = h.ack_delay;
           h.qstate    = Q_DELAY;
         end
@@ -412,41 +459,36 @@ module sm_tb_owner
     if (h.qstate == Q_ACKED && !req_mode && edge_index >= ack_edge + 3) begin
       if (func_ready !== 1'b0)
         tb_error($sformatf("owner%0d func_ready high in test mode", SLOT));
-      if (TWO_PORT && func_rd_ready !== 1'b0)
-        tb_error($sformatf("owner%0d func_rd_ready high in test mode", SLOT));
+      if (TWO_PORT && func_b_ready !== 1'b0)
+        tb_error($sformatf("owner%0d func_b_ready high in test mode", SLOT));
     end
 
     // ports ready in mission mode
     if (armed && h.check_ready && quiet >= 8 && h.qstate inside {Q_IDLE, Q_IGNORE} &&
         edge_index >= qfall_edge + 4) begin
       if (func_ready !== 1'b1) tb_error($sformatf("owner%0d func_ready low in mission mode", SLOT));
-      if (TWO_PORT && func_rd_ready !== 1'b1)
-        tb_error($sformatf("owner%0d func_rd_ready low in mission mode", SLOT));
+      if (TWO_PORT && func_b_ready !== 1'b1)
+        tb_error($sformatf("owner%0d func_b_ready low in mission mode", SLOT));
     end
 
-    // next requests
-    if (!(req_a === 1'b1 && !acc_a)) begin
+    // next requests, a held one stays as it is
+    hold_a      = (req_a === 1'b1 && !acc_a);
+    hold_b      = TWO_PORT && (req_b === 1'b1 && !acc_b);
+    next_we_a   = hold_a && we_a;
+    next_addr_a = addr_a;
+    if (!hold_a) begin
       owner_req_t r;
       bit         go;
-      go    = 1'b0;
-      index = directed_index(1'b0);
-      dir_a = 1'b0;
-      if (index >= 0 && may_issue(h.directed[index].anytime)) begin
-        r     = h.directed[index];
-        go    = 1'b1;
-        dir_a = 1'b1;
-      end else if (index < 0 && h.traffic_en && may_issue(1'b0) &&
-                   $urandom_range(99) < h.rate_pct) begin
-        r  = h.random_request(1'b0);
-        go = 1'b1;
-      end
+      next_request(1'b0, hold_b && we_b, addr_b, go, r, dir_a);
       if (go) begin
-        req_a   <= 1'b1;
-        we_a    <= r.we;
-        addr_a  <= 14'(r.addr);
-        wdata_a <= r.data;
-        be_a    <= r.be;
-        wait_a   = 0;
+        req_a       <= 1'b1;
+        we_a        <= r.we;
+        addr_a      <= 14'(r.addr);
+        wdata_a     <= r.data;
+        be_a        <= r.be;
+        wait_a       = 0;
+        next_we_a    = r.we;
+        next_addr_a  = 14'(r.addr);
       end else begin
         req_a   <= 1'b0;
         we_a    <= 1'($urandom);
@@ -455,28 +497,23 @@ module sm_tb_owner
         be_a    <= 9'($urandom);
       end
     end
-    if (TWO_PORT && !(req_b === 1'b1 && !acc_b)) begin
+    if (TWO_PORT && !hold_b) begin
       owner_req_t r;
       bit         go;
-      go    = 1'b0;
-      index = directed_index(1'b1);
-      dir_b = 1'b0;
-      if (index >= 0 && may_issue(h.directed[index].anytime)) begin
-        r     = h.directed[index];
-        go    = 1'b1;
-        dir_b = 1'b1;
-      end else if (index < 0 && h.traffic_en && may_issue(1'b0) &&
-                   $urandom_range(99) < h.rate_pct) begin
-        r  = h.random_request(1'b1);
-        go = 1'b1;
-      end
+      next_request(1'b1, next_we_a, next_addr_a, go, r, dir_b);
       if (go) begin
-        req_b  <= 1'b1;
-        addr_b <= 14'(r.addr);
-        wait_b  = 0;
+        req_b   <= 1'b1;
+        we_b    <= r.we;
+        addr_b  <= 14'(r.addr);
+        wdata_b <= r.data;
+        be_b    <= r.be;
+        wait_b   = 0;
       end else begin
-        req_b  <= 1'b0;
-        addr_b <= 14'($urandom);
+        req_b   <= 1'b0;
+        we_b    <= 1'($urandom);
+        addr_b  <= 14'($urandom);
+        wdata_b <= 72'({$urandom, $urandom, $urandom});
+        be_b    <= 9'($urandom);
       end
     end
   end

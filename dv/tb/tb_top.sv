@@ -59,20 +59,27 @@ module tb;
   wire  [S-1:0]             func_ready;
   wire  [S-1:0]             func_rvalid;
   wire  [S*SM_DATA_W-1:0]   func_rdata;
-  wire  [S-1:0]             func_rd_req;
-  wire  [S*SM_ADDR_W-1:0]   func_rd_addr;
-  wire  [S-1:0]             func_rd_ready;
-  wire  [S-1:0]             func_rd_rvalid;
-  wire  [S*SM_DATA_W-1:0]   func_rd_rdata;
+  wire  [S-1:0]             func_b_req;
+  wire  [S-1:0]             func_b_we;
+  wire  [S*SM_ADDR_W-1:0]   func_b_addr;
+  wire  [S*SM_DATA_W-1:0]   func_b_wdata;
+  wire  [S*SM_BE_W-1:0]     func_b_be;
+  wire  [S-1:0]             func_b_ready;
+  wire  [S-1:0]             func_b_rvalid;
+  wire  [S*SM_DATA_W-1:0]   func_b_rdata;
 
   wire  [S-1:0]             mem_en;
   wire  [S-1:0]             mem_we;
   wire  [S*SM_ADDR_W-1:0]   mem_addr;
   wire  [S*SM_PHYS_W-1:0]   mem_wdata;
   wire  [S*SM_PHYS_W-1:0]   mem_wmask;
-  wire  [S-1:0]             mem_rd_en;
-  wire  [S*SM_ADDR_W-1:0]   mem_rd_addr;
   wire  [S*SM_PHYS_W-1:0]   mem_rdata;
+  wire  [S-1:0]             mem_b_en;
+  wire  [S-1:0]             mem_b_we;
+  wire  [S*SM_ADDR_W-1:0]   mem_b_addr;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_wdata;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_wmask;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_rdata;
 
   wire  [S-1:0]             quiesce_req;
   wire  [S-1:0]             quiesce_mode;
@@ -126,19 +133,26 @@ module tb;
       .func_ready    (func_ready),
       .func_rvalid   (func_rvalid),
       .func_rdata    (func_rdata),
-      .func_rd_req   (func_rd_req),
-      .func_rd_addr  (func_rd_addr),
-      .func_rd_ready (func_rd_ready),
-      .func_rd_rvalid(func_rd_rvalid),
-      .func_rd_rdata (func_rd_rdata),
+      .func_b_req    (func_b_req),
+      .func_b_we     (func_b_we),
+      .func_b_addr   (func_b_addr),
+      .func_b_wdata  (func_b_wdata),
+      .func_b_be     (func_b_be),
+      .func_b_ready  (func_b_ready),
+      .func_b_rvalid (func_b_rvalid),
+      .func_b_rdata  (func_b_rdata),
       .mem_en        (mem_en),
       .mem_we        (mem_we),
       .mem_addr      (mem_addr),
       .mem_wdata     (mem_wdata),
       .mem_wmask     (mem_wmask),
-      .mem_rd_en     (mem_rd_en),
-      .mem_rd_addr   (mem_rd_addr),
       .mem_rdata     (mem_rdata),
+      .mem_b_en      (mem_b_en),
+      .mem_b_we      (mem_b_we),
+      .mem_b_addr    (mem_b_addr),
+      .mem_b_wdata   (mem_b_wdata),
+      .mem_b_wmask   (mem_b_wmask),
+      .mem_b_rdata   (mem_b_rdata),
       .quiesce_req   (quiesce_req),
       .quiesce_mode  (quiesce_mode),
       .quiesce_ack   (quiesce_ack),
@@ -164,6 +178,27 @@ module tb;
   // ==========================================================================
   // Slot models
   // ==========================================================================
+  // In mission mode every macro access of a port is the functional request
+  // of the same port in the same cycle, with the byte enables expanded to
+  // the bit mask.
+  task automatic mission_port_check(int s, string port, logic en, logic we,
+                                    logic [SM_ADDR_W-1:0] addr, logic [SM_PHYS_W-1:0] wdata,
+                                    logic [SM_PHYS_W-1:0] mask, logic req, logic ready,
+                                    logic f_we, logic [SM_ADDR_W-1:0] f_addr,
+                                    logic [SM_DATA_W-1:0] f_wdata, logic [SM_BE_W-1:0] f_be);
+    if (en !== 1'b1) return;
+    if (!(req === 1'b1 && ready === 1'b1 && addr === f_addr && we === f_we))
+      tb_error($sformatf("mem%0d port %s access in mission mode not from the owner", s, port));
+    else if (we === 1'b1) begin
+      if (mask !== be_to_mask(s, f_be))
+        tb_error($sformatf("mem%0d port %s mission write mask %h for byte enables %h", s, port,
+                           mask, f_be));
+      else if ((wdata & mask) !== (SM_PHYS_W'(f_wdata) & mask))
+        tb_error($sformatf("mem%0d port %s mission write data differs from the owner's", s,
+                           port));
+    end
+  endtask
+
   for (genvar s = 0; s < S; s++) begin : g_slot
     sm_tb_mem #(
         .SLOT(s)
@@ -175,9 +210,13 @@ module tb;
         .mem_addr   (mem_addr[s*SM_ADDR_W +: SM_ADDR_W]),
         .mem_wdata  (mem_wdata[s*SM_PHYS_W +: SM_PHYS_W]),
         .mem_wmask  (mem_wmask[s*SM_PHYS_W +: SM_PHYS_W]),
-        .mem_rd_en  (mem_rd_en[s]),
-        .mem_rd_addr(mem_rd_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .mem_rdata  (mem_rdata[s*SM_PHYS_W +: SM_PHYS_W])
+        .mem_rdata  (mem_rdata[s*SM_PHYS_W +: SM_PHYS_W]),
+        .mem_b_en   (mem_b_en[s]),
+        .mem_b_we   (mem_b_we[s]),
+        .mem_b_addr (mem_b_addr[s*SM_ADDR_W +: SM_ADDR_W]),
+        .mem_b_wdata(mem_b_wdata[s*SM_PHYS_W +: SM_PHYS_W]),
+        .mem_b_wmask(mem_b_wmask[s*SM_PHYS_W +: SM_PHYS_W]),
+        .mem_b_rdata(mem_b_rdata[s*SM_PHYS_W +: SM_PHYS_W])
     );
 
     sm_tb_owner #(
@@ -194,11 +233,14 @@ module tb;
         .func_ready    (func_ready[s]),
         .func_rvalid   (func_rvalid[s]),
         .func_rdata    (func_rdata[s*SM_DATA_W +: SM_DATA_W]),
-        .func_rd_req   (func_rd_req[s]),
-        .func_rd_addr  (func_rd_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .func_rd_ready (func_rd_ready[s]),
-        .func_rd_rvalid(func_rd_rvalid[s]),
-        .func_rd_rdata (func_rd_rdata[s*SM_DATA_W +: SM_DATA_W]),
+        .func_b_req    (func_b_req[s]),
+        .func_b_we     (func_b_we[s]),
+        .func_b_addr   (func_b_addr[s*SM_ADDR_W +: SM_ADDR_W]),
+        .func_b_wdata  (func_b_wdata[s*SM_DATA_W +: SM_DATA_W]),
+        .func_b_be     (func_b_be[s*SM_BE_W +: SM_BE_W]),
+        .func_b_ready  (func_b_ready[s]),
+        .func_b_rvalid (func_b_rvalid[s]),
+        .func_b_rdata  (func_b_rdata[s*SM_DATA_W +: SM_DATA_W]),
         .quiesce_req   (quiesce_req[s]),
         .quiesce_mode  (quiesce_mode[s]),
         .quiesce_ack   (quiesce_ack[s])
@@ -209,28 +251,19 @@ module tb;
     localparam bit TWO_PORT = (sm_cfg_two_port(s) != 0);
 
     always @(posedge clk) begin
-      logic [SM_PHYS_W-1:0] mask;
-      logic [SM_PHYS_W-1:0] wdata;
       if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1) begin
-        mask  = mem_wmask[s*SM_PHYS_W +: SM_PHYS_W];
-        wdata = mem_wdata[s*SM_PHYS_W +: SM_PHYS_W];
-        if (mem_en[s] === 1'b1) begin
-          if (!(func_req[s] === 1'b1 && func_ready[s] === 1'b1 &&
-                mem_addr[s*SM_ADDR_W +: SM_ADDR_W] === func_addr[s*SM_ADDR_W +: SM_ADDR_W] &&
-                mem_we[s] === func_we[s]))
-            tb_error($sformatf("mem%0d port A access in mission mode not from the owner", s));
-          else if (mem_we[s] === 1'b1) begin
-            if (mask !== be_to_mask(s, func_be[s*SM_BE_W +: SM_BE_W]))
-              tb_error($sformatf("mem%0d mission write mask %h for byte enables %h", s, mask,
-                                 func_be[s*SM_BE_W +: SM_BE_W]));
-            else if ((wdata & mask) !== (SM_PHYS_W'(func_wdata[s*SM_DATA_W +: SM_DATA_W]) & mask))
-              tb_error($sformatf("mem%0d mission write data differs from the owner's", s));
-          end
-        end
-        if (TWO_PORT && mem_rd_en[s] === 1'b1 &&
-            !(func_rd_req[s] === 1'b1 && func_rd_ready[s] === 1'b1 &&
-              mem_rd_addr[s*SM_ADDR_W +: SM_ADDR_W] === func_rd_addr[s*SM_ADDR_W +: SM_ADDR_W]))
-          tb_error($sformatf("mem%0d read port access in mission mode not from the owner", s));
+        mission_port_check(s, "A", mem_en[s], mem_we[s], mem_addr[s*SM_ADDR_W +: SM_ADDR_W],
+                           mem_wdata[s*SM_PHYS_W +: SM_PHYS_W],
+                           mem_wmask[s*SM_PHYS_W +: SM_PHYS_W], func_req[s], func_ready[s],
+                           func_we[s], func_addr[s*SM_ADDR_W +: SM_ADDR_W],
+                           func_wdata[s*SM_DATA_W +: SM_DATA_W], func_be[s*SM_BE_W +: SM_BE_W]);
+        mission_port_check(s, "B", mem_b_en[s], mem_b_we[s],
+                           mem_b_addr[s*SM_ADDR_W +: SM_ADDR_W],
+                           mem_b_wdata[s*SM_PHYS_W +: SM_PHYS_W],
+                           mem_b_wmask[s*SM_PHYS_W +: SM_PHYS_W], func_b_req[s], func_b_ready[s],
+                           func_b_we[s], func_b_addr[s*SM_ADDR_W +: SM_ADDR_W],
+                           func_b_wdata[s*SM_DATA_W +: SM_DATA_W],
+                           func_b_be[s*SM_BE_W +: SM_BE_W]);
       end
     end
   end
@@ -464,7 +497,7 @@ module tb;
     do begin
       busy = 1'b0;
       for (int s = 0; s < S; s++)
-        if (!owner[s].idle() || func_req[s] === 1'b1 || func_rd_req[s] === 1'b1) busy = 1'b1;
+        if (!owner[s].idle() || func_req[s] === 1'b1 || func_b_req[s] === 1'b1) busy = 1'b1;
       if (busy) @(posedge clk);
       count++;
     end while (busy && count < max_cycles);

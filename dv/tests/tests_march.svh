@@ -140,18 +140,18 @@ always @(posedge clk) begin
   if (march_mon_en)
     for (int s = 0; s < S; s++) begin
       march_access_t a;
-      if (slot_two_port(s) && mem_rd_en[s] === 1'b1) begin
-        a.we   = 1'b0;
-        a.addr = int'(mem_rd_addr[s*SM_ADDR_W+:SM_ADDR_W]);
-        a.data = '0;
-        a.mask = '0;
-        march_mon[s].push_back(a);
-      end
       if (mem_en[s] === 1'b1) begin
         a.we   = mem_we[s];
         a.addr = int'(mem_addr[s*SM_ADDR_W+:SM_ADDR_W]);
         a.data = mem_wdata[s*SM_PHYS_W+:SM_PHYS_W];
         a.mask = mem_wmask[s*SM_PHYS_W+:SM_PHYS_W];
+        march_mon[s].push_back(a);
+      end
+      if (slot_two_port(s) && mem_b_en[s] === 1'b1) begin
+        a.we   = mem_b_we[s];
+        a.addr = int'(mem_b_addr[s*SM_ADDR_W+:SM_ADDR_W]);
+        a.data = mem_b_wdata[s*SM_PHYS_W+:SM_PHYS_W];
+        a.mask = mem_b_wmask[s*SM_PHYS_W+:SM_PHYS_W];
         march_mon[s].push_back(a);
       end
     end

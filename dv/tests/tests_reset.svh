@@ -74,10 +74,10 @@ task automatic reset_hold(reset_kind_e kind, int cycles, output int writes_in_re
     if (edge_count == 4) writes_at_block = total_macro_writes();
     // the macro block comes at the third edge, seen from the fourth on
     if (edge_count >= 4) begin
-      if (mem_en !== '0 || mem_rd_en !== '0)
-        tb_error($sformatf("macro enabled %0d cycles into reset: en %h rd_en %h", edge_count,
-                           mem_en, mem_rd_en));
-      if (func_ready !== '0 || func_rd_ready !== '0)
+      if (mem_en !== '0 || mem_b_en !== '0)
+        tb_error($sformatf("macro enabled %0d cycles into reset: en %h b_en %h", edge_count,
+                           mem_en, mem_b_en));
+      if (func_ready !== '0 || func_b_ready !== '0)
         tb_error($sformatf("functional port ready %0d cycles into reset", edge_count));
       if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready !== 1'b0)
         tb_error($sformatf("APB pready %b %0d cycles into reset", apb_bus.pready, edge_count));

@@ -42,20 +42,27 @@ module sm_sys_node
   wire  [S-1:0]             func_ready;
   wire  [S-1:0]             func_rvalid;
   wire  [S*SM_DATA_W-1:0]   func_rdata;
-  wire  [S-1:0]             func_rd_req;
-  wire  [S*SM_ADDR_W-1:0]   func_rd_addr;
-  wire  [S-1:0]             func_rd_ready;
-  wire  [S-1:0]             func_rd_rvalid;
-  wire  [S*SM_DATA_W-1:0]   func_rd_rdata;
+  wire  [S-1:0]             func_b_req;
+  wire  [S-1:0]             func_b_we;
+  wire  [S*SM_ADDR_W-1:0]   func_b_addr;
+  wire  [S*SM_DATA_W-1:0]   func_b_wdata;
+  wire  [S*SM_BE_W-1:0]     func_b_be;
+  wire  [S-1:0]             func_b_ready;
+  wire  [S-1:0]             func_b_rvalid;
+  wire  [S*SM_DATA_W-1:0]   func_b_rdata;
 
   wire  [S-1:0]             mem_en;
   wire  [S-1:0]             mem_we;
   wire  [S*SM_ADDR_W-1:0]   mem_addr;
   wire  [S*SM_PHYS_W-1:0]   mem_wdata;
   wire  [S*SM_PHYS_W-1:0]   mem_wmask;
-  wire  [S-1:0]             mem_rd_en;
-  wire  [S*SM_ADDR_W-1:0]   mem_rd_addr;
   wire  [S*SM_PHYS_W-1:0]   mem_rdata;
+  wire  [S-1:0]             mem_b_en;
+  wire  [S-1:0]             mem_b_we;
+  wire  [S*SM_ADDR_W-1:0]   mem_b_addr;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_wdata;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_wmask;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_rdata;
 
   wire  [S-1:0]             quiesce_mode;
   wire  [S-1:0]             quiesce_ack;
@@ -109,19 +116,26 @@ module sm_sys_node
       .func_ready    (func_ready),
       .func_rvalid   (func_rvalid),
       .func_rdata    (func_rdata),
-      .func_rd_req   (func_rd_req),
-      .func_rd_addr  (func_rd_addr),
-      .func_rd_ready (func_rd_ready),
-      .func_rd_rvalid(func_rd_rvalid),
-      .func_rd_rdata (func_rd_rdata),
+      .func_b_req    (func_b_req),
+      .func_b_we     (func_b_we),
+      .func_b_addr   (func_b_addr),
+      .func_b_wdata  (func_b_wdata),
+      .func_b_be     (func_b_be),
+      .func_b_ready  (func_b_ready),
+      .func_b_rvalid (func_b_rvalid),
+      .func_b_rdata  (func_b_rdata),
       .mem_en        (mem_en),
       .mem_we        (mem_we),
       .mem_addr      (mem_addr),
       .mem_wdata     (mem_wdata),
       .mem_wmask     (mem_wmask),
-      .mem_rd_en     (mem_rd_en),
-      .mem_rd_addr   (mem_rd_addr),
       .mem_rdata     (mem_rdata),
+      .mem_b_en      (mem_b_en),
+      .mem_b_we      (mem_b_we),
+      .mem_b_addr    (mem_b_addr),
+      .mem_b_wdata   (mem_b_wdata),
+      .mem_b_wmask   (mem_b_wmask),
+      .mem_b_rdata   (mem_b_rdata),
       .quiesce_req   (quiesce_req),
       .quiesce_mode  (quiesce_mode),
       .quiesce_ack   (quiesce_ack),
@@ -164,9 +178,13 @@ module sm_sys_node
         .mem_addr   (mem_addr[s*SM_ADDR_W +: SM_ADDR_W]),
         .mem_wdata  (mem_wdata[s*SM_PHYS_W +: SM_PHYS_W]),
         .mem_wmask  (mem_wmask[s*SM_PHYS_W +: SM_PHYS_W]),
-        .mem_rd_en  (mem_rd_en[s]),
-        .mem_rd_addr(mem_rd_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .mem_rdata  (mem_rdata[s*SM_PHYS_W +: SM_PHYS_W])
+        .mem_rdata  (mem_rdata[s*SM_PHYS_W +: SM_PHYS_W]),
+        .mem_b_en   (mem_b_en[s]),
+        .mem_b_we   (mem_b_we[s]),
+        .mem_b_addr (mem_b_addr[s*SM_ADDR_W +: SM_ADDR_W]),
+        .mem_b_wdata(mem_b_wdata[s*SM_PHYS_W +: SM_PHYS_W]),
+        .mem_b_wmask(mem_b_wmask[s*SM_PHYS_W +: SM_PHYS_W]),
+        .mem_b_rdata(mem_b_rdata[s*SM_PHYS_W +: SM_PHYS_W])
     );
 
     sm_tb_owner #(
@@ -183,11 +201,14 @@ module sm_sys_node
         .func_ready    (func_ready[s]),
         .func_rvalid   (func_rvalid[s]),
         .func_rdata    (func_rdata[s*SM_DATA_W +: SM_DATA_W]),
-        .func_rd_req   (func_rd_req[s]),
-        .func_rd_addr  (func_rd_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .func_rd_ready (func_rd_ready[s]),
-        .func_rd_rvalid(func_rd_rvalid[s]),
-        .func_rd_rdata (func_rd_rdata[s*SM_DATA_W +: SM_DATA_W]),
+        .func_b_req    (func_b_req[s]),
+        .func_b_we     (func_b_we[s]),
+        .func_b_addr   (func_b_addr[s*SM_ADDR_W +: SM_ADDR_W]),
+        .func_b_wdata  (func_b_wdata[s*SM_DATA_W +: SM_DATA_W]),
+        .func_b_be     (func_b_be[s*SM_BE_W +: SM_BE_W]),
+        .func_b_ready  (func_b_ready[s]),
+        .func_b_rvalid (func_b_rvalid[s]),
+        .func_b_rdata  (func_b_rdata[s*SM_DATA_W +: SM_DATA_W]),
         .quiesce_req   (quiesce_req[s]),
         .quiesce_mode  (quiesce_mode[s]),
         .quiesce_ack   (quiesce_ack[s])

@@ -13,15 +13,20 @@ module collar_macro #(
     input  logic [13:0] mem_addr,
     input  logic [72:0] mem_wdata,
     input  logic [72:0] mem_wmask,
-    input  logic        mem_rd_en,
-    input  logic [13:0] mem_rd_addr,
-    output logic [72:0] mem_rdata
+    output logic [72:0] mem_rdata,
+    input  logic        mem_b_en,
+    input  logic        mem_b_we,
+    input  logic [13:0] mem_b_addr,
+    input  logic [72:0] mem_b_wdata,
+    input  logic [72:0] mem_b_wmask,
+    output logic [72:0] mem_b_rdata
 );
 
   logic [72:0] store               [WORDS];
   logic [72:0] stuck_mask          [int];
   logic [72:0] stuck_value         [int];
-  logic [72:0] read_pipe;
+  logic [72:0] read_pipe_a;
+  logic [72:0] read_pipe_b;
   int          protocol_errors = 0;
 
   function automatic logic [72:0] cell_read(int a);
@@ -31,25 +36,27 @@ module collar_macro #(
     return v;
   endfunction
 
-  // Reads sample the array before a write of the same edge.
+  // Reads of both ports sample the array before the writes of the same edge.
   always @(posedge clk) begin
-    logic        rd;
-    logic [13:0] ra;
-    logic [72:0] rv;
-    rd = TWO_PORT ? mem_rd_en : (mem_en && !mem_we);
-    ra = TWO_PORT ? mem_rd_addr : mem_addr;
-    if (TWO_PORT && mem_en && !mem_we) protocol_errors++;
-    if (!TWO_PORT && mem_rd_en) protocol_errors++;
-    if ((rd && ra >= WORDS) || (mem_en && mem_we && mem_addr >= WORDS)) protocol_errors++;
-    rv = (rd && ra < WORDS) ? cell_read(ra) : 73'bx;
-    if (mem_en && mem_we && mem_addr < WORDS) begin
-      store[mem_addr] <= (store[mem_addr] & ~mem_wmask) | (mem_wdata & mem_wmask);
-    end
+    logic [72:0] ra;
+    logic [72:0] rb;
+    if (!TWO_PORT && (mem_b_en || mem_b_we)) protocol_errors++;
+    if ((mem_en && mem_addr >= WORDS) || (mem_b_en && mem_b_addr >= WORDS)) protocol_errors++;
+    if (mem_en && mem_we && mem_b_en && mem_b_we && mem_addr == mem_b_addr) protocol_errors++;
+    ra = (mem_en && !mem_we && mem_addr < WORDS) ? cell_read(mem_addr) : 73'bx;
+    rb = (mem_b_en && !mem_b_we && mem_b_addr < WORDS) ? cell_read(mem_b_addr) : 73'bx;
+    if (mem_en && mem_we && mem_addr < WORDS)
+      store[mem_addr] = (store[mem_addr] & ~mem_wmask) | (mem_wdata & mem_wmask);
+    if (mem_b_en && mem_b_we && mem_b_addr < WORDS)
+      store[mem_b_addr] = (store[mem_b_addr] & ~mem_b_wmask) | (mem_b_wdata & mem_b_wmask);
     if (RD_LAT == 1) begin
-      if (rd) mem_rdata <= rv;
+      if (mem_en && !mem_we) mem_rdata <= ra;
+      if (mem_b_en && !mem_b_we) mem_b_rdata <= rb;
     end else begin
-      if (rd) read_pipe <= rv;
-      mem_rdata <= read_pipe;
+      if (mem_en && !mem_we) read_pipe_a <= ra;
+      if (mem_b_en && !mem_b_we) read_pipe_b <= rb;
+      mem_rdata   <= read_pipe_a;
+      mem_b_rdata <= read_pipe_b;
     end
   end
 

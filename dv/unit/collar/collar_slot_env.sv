@@ -21,6 +21,7 @@ module collar_slot_env #(
     input  logic [ 2:0] bus_bg_kind,
     input  logic [ 6:0] bus_bg_idx,
     input  logic        bus_pol,
+    input  logic        bus_port,
     input  logic [ 5:0] bus_tag,
     input  logic        fq_flush,
     input  int          func_rate,
@@ -54,19 +55,26 @@ module collar_slot_env #(
   logic         func_ready;
   logic         func_rvalid;
   logic  [71:0] func_rdata;
-  logic         func_rd_req;
-  logic  [13:0] func_rd_addr;
-  logic         func_rd_ready;
-  logic         func_rd_rvalid;
-  logic  [71:0] func_rd_rdata;
+  logic         func_b_req;
+  logic         func_b_we;
+  logic  [13:0] func_b_addr;
+  logic  [71:0] func_b_wdata;
+  logic  [ 8:0] func_b_be;
+  logic         func_b_ready;
+  logic         func_b_rvalid;
+  logic  [71:0] func_b_rdata;
   logic         mem_en;
   logic         mem_we;
   logic  [13:0] mem_addr;
   logic  [72:0] mem_wdata;
   logic  [72:0] mem_wmask;
-  logic         mem_rd_en;
-  logic  [13:0] mem_rd_addr;
   logic  [72:0] mem_rdata;
+  logic         mem_b_en;
+  logic         mem_b_we;
+  logic  [13:0] mem_b_addr;
+  logic  [72:0] mem_b_wdata;
+  logic  [72:0] mem_b_wmask;
+  logic  [72:0] mem_b_rdata;
   logic         dir_req;
   logic         dir_we;
   logic  [13:0] dir_addr;
@@ -103,7 +111,7 @@ module collar_slot_env #(
       .bus_bg_kind   (bus_bg_kind),
       .bus_bg_idx    (bus_bg_idx),
       .bus_pol       (bus_pol),
-      .bus_port      (1'b0),
+      .bus_port      (bus_port),
       .bus_tag       (bus_tag),
       .func_req      (func_req),
       .func_we       (func_we),
@@ -113,19 +121,26 @@ module collar_slot_env #(
       .func_ready    (func_ready),
       .func_rvalid   (func_rvalid),
       .func_rdata    (func_rdata),
-      .func_rd_req   (func_rd_req),
-      .func_rd_addr  (func_rd_addr),
-      .func_rd_ready (func_rd_ready),
-      .func_rd_rvalid(func_rd_rvalid),
-      .func_rd_rdata (func_rd_rdata),
+      .func_b_req    (func_b_req),
+      .func_b_we     (func_b_we),
+      .func_b_addr   (func_b_addr),
+      .func_b_wdata  (func_b_wdata),
+      .func_b_be     (func_b_be),
+      .func_b_ready  (func_b_ready),
+      .func_b_rvalid (func_b_rvalid),
+      .func_b_rdata  (func_b_rdata),
       .mem_en        (mem_en),
       .mem_we        (mem_we),
       .mem_addr      (mem_addr),
       .mem_wdata     (mem_wdata),
       .mem_wmask     (mem_wmask),
-      .mem_rd_en     (mem_rd_en),
-      .mem_rd_addr   (mem_rd_addr),
       .mem_rdata     (mem_rdata),
+      .mem_b_en      (mem_b_en),
+      .mem_b_we      (mem_b_we),
+      .mem_b_addr    (mem_b_addr),
+      .mem_b_wdata   (mem_b_wdata),
+      .mem_b_wmask   (mem_b_wmask),
+      .mem_b_rdata   (mem_b_rdata),
       .dir_req       (dir_req),
       .dir_we        (dir_we),
       .dir_addr      (dir_addr),
@@ -157,9 +172,13 @@ module collar_slot_env #(
       .mem_addr   (mem_addr),
       .mem_wdata  (mem_wdata),
       .mem_wmask  (mem_wmask),
-      .mem_rd_en  (mem_rd_en),
-      .mem_rd_addr(mem_rd_addr),
-      .mem_rdata  (mem_rdata)
+      .mem_rdata  (mem_rdata),
+      .mem_b_en   (mem_b_en),
+      .mem_b_we   (mem_b_we),
+      .mem_b_addr (mem_b_addr),
+      .mem_b_wdata(mem_b_wdata),
+      .mem_b_wmask(mem_b_wmask),
+      .mem_b_rdata(mem_b_rdata)
   );
 
   assign hiwater = fq_hiwater;
@@ -233,8 +252,11 @@ module collar_slot_env #(
     func_addr    = '0;
     func_wdata   = '0;
     func_be      = '0;
-    func_rd_req  = 1'b0;
-    func_rd_addr = '0;
+    func_b_req   = 1'b0;
+    func_b_we    = 1'b0;
+    func_b_addr  = '0;
+    func_b_wdata = '0;
+    func_b_be    = '0;
     dir_req      = 1'b0;
     dir_we       = 1'b0;
     dir_addr     = '0;
@@ -243,15 +265,29 @@ module collar_slot_env #(
     fq_pop       = 1'b0;
   end
 
+  // Both ports never write one address in the same cycle.
   always @(negedge clk) begin
+    logic        a_we;
+    logic [13:0] a_addr;
+    logic        b_we;
+    logic [13:0] b_addr;
+    a_we       = $urandom_range(1);
+    a_addr     = (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
     func_req   <= ($urandom_range(99) < func_rate);
-    func_we    <= $urandom_range(1);
-    func_addr  <= (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
+    func_we    <= a_we;
+    func_addr  <= a_addr;
     func_wdata <= {$urandom, $urandom, $urandom};
     func_be    <= $urandom;
     if (TWO_PORT) begin
-      func_rd_req  <= ($urandom_range(99) < func_rate);
-      func_rd_addr <= (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
+      b_we   = $urandom_range(1);
+      b_addr = (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
+      if ($urandom_range(99) < 10) b_addr = a_addr;
+      if (a_we && b_addr == a_addr) b_we = 1'b0;
+      func_b_req   <= ($urandom_range(99) < func_rate);
+      func_b_we    <= b_we;
+      func_b_addr  <= b_addr;
+      func_b_wdata <= {$urandom, $urandom, $urandom};
+      func_b_be    <= $urandom;
     end
 
     // a request is held with its fields until it is taken
@@ -273,6 +309,7 @@ module collar_slot_env #(
   // ==========================================================================
   typedef struct {
     bit          write;
+    bit          port;
     bit          is_dir;
     bit          cmp;
     int          addr;
@@ -302,6 +339,7 @@ module collar_slot_env #(
     int         kind;
     int         idx;
     bit         pol;
+    bit         port;
     int         tag;
   } bus_t;
 
@@ -316,6 +354,8 @@ module collar_slot_env #(
   int              n_func_read = 0;
   int              n_func_write = 0;
   int              n_qual_skip = 0;
+  int              n_test_b = 0;
+  int              n_func_b = 0;
 
   access_t         exp_pin          [int];
   fail_t           exp_fail         [int];
@@ -341,88 +381,115 @@ module collar_slot_env #(
   task automatic check_pins(int c, bit port_open);
     access_t        p;
     logic    [72:0] r;
+    logic    [72:0] r_b;
     logic    [72:0] lanes;
-    bit             a_write;
-    bit             a_read;
-    bit             b_read;
+    logic    [72:0] lanes_b;
+    logic           en;
+    logic           we;
+    logic    [13:0] addr;
+    logic    [72:0] wdata;
+    logic    [72:0] wmask;
+    logic           other_en;
+    bit             a_take;
+    bit             b_take;
     if (test_mode) begin
       if (exp_pin.exists(c) && !core_block) begin
-        p = exp_pin[c];
+        p        = exp_pin[c];
+        en       = p.port ? mem_b_en : mem_en;
+        we       = p.port ? mem_b_we : mem_we;
+        addr     = p.port ? mem_b_addr : mem_addr;
+        wdata    = p.port ? mem_b_wdata : mem_wdata;
+        wmask    = p.port ? mem_b_wmask : mem_wmask;
+        other_en = p.port ? (mem_en || mem_we) : (mem_b_en || mem_b_we);
+        check(!other_en, tagline($sformatf("port %s idle during a port %s access",
+                                           p.port ? "A" : "B", p.port ? "B" : "A")));
         if (p.write) begin
           check(
-              mem_en && mem_we && !mem_rd_en && mem_addr == p.addr && mem_wmask == p.mask &&
-                ((mem_wdata & p.mask) == (p.data & p.mask)),
+              en && we && addr == p.addr && wmask == p.mask &&
+                ((wdata & p.mask) == (p.data & p.mask)),
               tagline(
               $sformatf(
-                  "%s write a=%0d pins en%0b we%0b a=%0d d=%h m=%h exp d=%h m=%h",
+                  "%s write port %0d a=%0d pins en%0b we%0b a=%0d d=%h m=%h exp d=%h m=%h",
                   p.is_dir ? "direct" : "test",
+                  p.port,
                   p.addr,
-                  mem_en,
-                  mem_we,
-                  mem_addr,
-                  mem_wdata,
-                  mem_wmask,
+                  en,
+                  we,
+                  addr,
+                  wdata,
+                  wmask,
                   p.data,
                   p.mask)
               ));
-          if (!p.is_dir) check(mem_wdata == p.data, tagline("test write data above the width"));
+          if (!p.is_dir) check(wdata == p.data, tagline("test write data above the width"));
           shadow[p.addr] = (shadow[p.addr] & ~p.mask) | (p.data & p.mask);
           if (p.is_dir) n_dir_write++;
           else n_test_write++;
           if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b0, known: 1'b1, data: '0};
         end else begin
-          if (TWO_PORT)
-            check(mem_rd_en && !mem_en && !mem_we && mem_rd_addr == p.addr, tagline(
-                  $sformatf("read a=%0d on the read port", p.addr)));
-          else
-            check(mem_en && !mem_we && !mem_rd_en && mem_addr == p.addr, tagline(
-                  $sformatf("read a=%0d pins en%0b we%0b a=%0d", p.addr, mem_en, mem_we, mem_addr)
-                  ));
+          check(en && !we && addr == p.addr, tagline(
+                $sformatf("read port %0d a=%0d pins en%0b we%0b a=%0d", p.port, p.addr, en, we,
+                          addr)));
           r = model_read(p.addr);
           if (p.is_dir) n_dir_read++;
           else if (p.cmp) n_test_cmp++;
+          if (p.port) n_test_b++;
           if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b1, known: 1'b1, data: r[71:0] & dmask};
           else if (p.cmp) exp_fail[c+4] = '{vec: (r ^ p.data) & pmask, addr: p.addr, tag: p.tag};
         end
       end else begin
-        check(!mem_en && !mem_we && !mem_rd_en, tagline("macro idle in test mode"));
+        check(!mem_en && !mem_we && !mem_b_en && !mem_b_we, tagline("macro idle in test mode"));
         if (exp_pin.exists(c) && exp_pin[c].is_dir)
           exp_dir[c+3] = '{is_read: !exp_pin[c].write, known: 1'b0, data: '0};
       end
     end else begin
-      a_write = func_req && port_open && func_we;
-      a_read  = func_req && port_open && !func_we && !TWO_PORT;
-      b_read  = TWO_PORT && func_rd_req && port_open;
+      a_take  = func_req && port_open;
+      b_take  = TWO_PORT && func_b_req && port_open;
       lanes   = lane_mask(g, func_be);
-      check(mem_en == (a_write || a_read) && mem_we == a_write && mem_rd_en == b_read, tagline(
+      lanes_b = lane_mask(g, func_b_be);
+      check(mem_en == a_take && mem_we == (a_take && func_we) && mem_b_en == b_take &&
+              mem_b_we == (b_take && func_b_we), tagline(
             $sformatf(
-                "functional pins en%0b we%0b rd%0b exp %0b%0b%0b",
+                "functional pins en%0b we%0b b_en%0b b_we%0b exp %0b%0b%0b%0b",
                 mem_en,
                 mem_we,
-                mem_rd_en,
-                a_write || a_read,
-                a_write,
-                b_read)
+                mem_b_en,
+                mem_b_we,
+                a_take,
+                a_take && func_we,
+                b_take,
+                b_take && func_b_we)
             ));
-      if (a_write) begin
-        check(
-            mem_addr == func_addr && mem_wmask == lanes &&
-              ((mem_wdata & lanes) == ({1'b0, func_wdata} & lanes)),
-            tagline("functional write pins"));
+      if (a_take) begin
+        check(mem_addr == func_addr, tagline("functional port A address"));
+        if (func_we)
+          check(mem_wmask == lanes && ((mem_wdata & lanes) == ({1'b0, func_wdata} & lanes)),
+                tagline("functional port A write pins"));
       end
-      if (a_read) begin
-        check(mem_addr == func_addr, tagline("functional read address"));
+      if (b_take) begin
+        check(mem_b_addr == func_b_addr, tagline("functional port B address"));
+        if (func_b_we)
+          check(mem_b_wmask == lanes_b &&
+                  ((mem_b_wdata & lanes_b) == ({1'b0, func_b_wdata} & lanes_b)),
+                tagline("functional port B write pins"));
+      end
+
+      // both reads see the word before the writes of the same cycle
+      if (a_take && !func_we) begin
         r                     = model_read(func_addr);
         exp_func_rd[c+RD_LAT] = r[71:0] & dmask;
       end
-      if (b_read) begin
-        check(mem_rd_addr == func_rd_addr, tagline("functional port B address"));
-        r                       = model_read(func_rd_addr);
-        exp_port_b_rd[c+RD_LAT] = r[71:0] & dmask;
+      if (b_take && !func_b_we) begin
+        r_b                     = model_read(func_b_addr);
+        exp_port_b_rd[c+RD_LAT] = r_b[71:0] & dmask;
       end
-      n_func_read += a_read + b_read;
-      n_func_write += a_write;
-      if (a_write) shadow[func_addr] = (shadow[func_addr] & ~lanes) | ({1'b0, func_wdata} & lanes);
+      if (a_take && func_we)
+        shadow[func_addr] = (shadow[func_addr] & ~lanes) | ({1'b0, func_wdata} & lanes);
+      if (b_take && func_b_we)
+        shadow[func_b_addr] = (shadow[func_b_addr] & ~lanes_b) | ({1'b0, func_b_wdata} & lanes_b);
+      n_func_read += (a_take && !func_we) + (b_take && !func_b_we);
+      n_func_write += (a_take && func_we) + (b_take && func_b_we);
+      n_func_b += b_take;
       if (exp_pin.exists(c) && exp_pin[c].is_dir)
         exp_dir[c+3] = '{is_read: !exp_pin[c].write, known: 1'b0, data: '0};
     end
@@ -455,10 +522,11 @@ module collar_slot_env #(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
     exp_func_rd.delete(c);
 
-    check(func_rd_rvalid == exp_port_b_rd.exists(c), tagline("func_rd_rvalid"));
+    check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
     if (exp_port_b_rd.exists(c))
-      check(func_rd_rdata == exp_port_b_rd[c], tagline(
-            $sformatf("port B read %h expected %h", func_rd_rdata, exp_port_b_rd[c])));
+      check(func_b_rdata == exp_port_b_rd[c], tagline(
+            $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
+    if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
     exp_port_b_rd.delete(c);
   endtask
 
@@ -491,8 +559,9 @@ module collar_slot_env #(
     c = cycle;
     if (!rst_n) begin
       check(
-          !fail_valid && !fq_valid && !dir_rvalid && !func_rvalid && !func_rd_rvalid &&
-            !func_ready && !func_rd_ready && !dir_ready && !mem_en && !mem_we && !mem_rd_en,
+          !fail_valid && !fq_valid && !dir_rvalid && !func_rvalid && !func_b_rvalid &&
+            !func_ready && !func_b_ready && !dir_ready && !mem_en && !mem_we && !mem_b_en &&
+            !mem_b_we,
           tagline("outputs idle in reset"));
       exp_pin.delete();
       exp_fail.delete();
@@ -506,10 +575,11 @@ module collar_slot_env #(
       port_open = live && !core_block;
       check(func_ready == (port_open && !test_mode), tagline($sformatf("func_ready %0b", func_ready)
             ));
-      check(func_rd_ready == (TWO_PORT && port_open && !test_mode), tagline("func_rd_ready"));
+      check(func_b_ready == (TWO_PORT && port_open && !test_mode), tagline("func_b_ready"));
       check(dir_ready == (port_open && test_mode && !sel), tagline(
             $sformatf("dir_ready %0b", dir_ready)));
-      if (core_block) check(!mem_en && !mem_we && !mem_rd_en, tagline("macro blocked"));
+      if (core_block)
+        check(!mem_en && !mem_we && !mem_b_en && !mem_b_we, tagline("macro blocked"));
 
       check_pins(c, port_open);
       check_outputs(c, failed, f);
@@ -523,6 +593,7 @@ module collar_slot_env #(
         if (a >= 0 && prev_op.op != 2'd3) begin
           exp_pin[c+1] = '{
               write: prev_op.op == 2'd0,
+              port: TWO_PORT && prev_op.port,
               is_dir: 1'b0,
               cmp: prev_op.op == 2'd1,
               addr: a,
@@ -536,6 +607,7 @@ module collar_slot_env #(
         check(!exp_pin.exists(c + 1), tagline("direct access meets a test access"));
         exp_pin[c+1] = '{
             write: dir_we,
+            port: 1'b0,
             is_dir: 1'b1,
             cmp: 1'b0,
             addr: dir_addr,
@@ -555,6 +627,7 @@ module collar_slot_env #(
           kind: bus_bg_kind,
           idx: bus_bg_idx,
           pol: bus_pol,
+          port: bus_port,
           tag: bus_tag
       };
     end
@@ -562,9 +635,10 @@ module collar_slot_env #(
 
   final begin
     $display(
-        "slot%0d: %0d test writes, %0d compares, %0d fails (%0d multi-bit), %0d queued, %0d pair halves, %0d skipped, direct %0d/%0d, functional %0d/%0d (read/write)",
+        "slot%0d: %0d test writes, %0d compares, %0d fails (%0d multi-bit), %0d queued, %0d pair halves, %0d skipped, direct %0d/%0d, functional %0d/%0d (read/write), port B %0d test reads, %0d functional",
         SLOT, n_test_write, n_test_cmp, n_fails, n_multi, n_pushes, n_pair, n_qual_skip,
-        n_dir_read, n_dir_write, n_func_read, n_func_write);
+        n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b);
+    if (TWO_PORT) check(n_test_b > 0 && n_func_b > 0, tagline("port B never used"));
     check(u_macro.protocol_errors == 0, tagline("macro protocol errors"));
   end
 

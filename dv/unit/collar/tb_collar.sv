@@ -36,6 +36,7 @@ module tb;
   logic [   2:0] bus_bg_kind;
   logic [   6:0] bus_bg_idx;
   logic          bus_pol;
+  logic          bus_port;
   logic [   5:0] bus_tag;
   int            func_rate      [NS];
   int            func_bank;
@@ -68,6 +69,7 @@ module tb;
           .bus_bg_kind   (bus_bg_kind),
           .bus_bg_idx    (bus_bg_idx),
           .bus_pol       (bus_pol),
+          .bus_port      (bus_port),
           .bus_tag       (bus_tag),
           .fq_flush      (fq_flush),
           .func_rate     (func_rate[s]),
@@ -115,6 +117,7 @@ module tb;
     bus_bg_kind    = kind[2:0];
     bus_bg_idx     = idx[6:0];
     bus_pol        = pol;
+    bus_port       = $urandom_range(1);
     bus_tag        = next_tag;
     next_tag       = next_tag + 1'b1;
     @(negedge clk);
@@ -264,6 +267,7 @@ module tb;
     bus_bg_kind    = 0;
     bus_bg_idx     = 0;
     bus_pol        = 0;
+    bus_port       = 0;
     bus_tag        = 0;
     next_tag       = 0;
     func_bank      = 0;
