@@ -380,7 +380,7 @@ module sm_tb_mem
         else if (mem_b_we === 1'b1)
           write_b = write_ok(mem_b_addr, mem_b_wdata, mem_b_wmask, "port B");
         else begin
-          read_data[1] = store.read(int'(mem_b_addr));
+          read_data[1] = store.read(int'(mem_b_addr), 1'b1);
           read_now[1]  = 1'b1;
           store.reads_b++;
         end
@@ -395,7 +395,7 @@ module sm_tb_mem
         store.writes++;
       end
       if (write_b) begin
-        store.write(int'(mem_b_addr), phys_word_t'(mem_b_wdata), phys_word_t'(mem_b_wmask));
+        store.write(int'(mem_b_addr), phys_word_t'(mem_b_wdata), phys_word_t'(mem_b_wmask), 1'b1);
         store.writes++;
       end
     end
