@@ -5,6 +5,8 @@ rtl/sm_ram_2p.v
 rtl/sm_reset_ctrl.v
 rtl/sm_apb.v
 rtl/sm_access.v
+rtl/sm_tap.v
+rtl/sm_tap_cdc.v
 rtl/sm_rom.v
 rtl/sm_regfile.v
 rtl/sm_token.v

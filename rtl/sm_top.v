@@ -199,11 +199,11 @@ module sm_top (
   wire [S-1:0]                         col_dir_rvalid;
   wire [S*SM_DATA_W-1:0]               col_dir_rdata;
 
-  // TAP crossing, idle until the TAP is built
-  wire                                 tap_req_valid = 1'b0;
-  wire                                 tap_req_write = 1'b0;
-  wire [SM_PADDR_W-1:0]                tap_req_addr = {SM_PADDR_W{1'b0}};
-  wire [31:0]                          tap_req_wdata = 32'd0;
+  // TAP crossing
+  wire                                 tap_req_valid;
+  wire                                 tap_req_write;
+  wire [SM_PADDR_W-1:0]                tap_req_addr;
+  wire [31:0]                          tap_req_wdata;
   wire                                 acc_tap_rsp_valid;
   wire [31:0]                          acc_tap_rsp_rdata;
   wire                                 acc_tap_rsp_err;
@@ -633,10 +633,74 @@ module sm_top (
   );
 
   // ==========================================================================
-  // Units not yet built: TAP, repair and fuse interface, transparent engine
+  // TAP and its crossing
   // ==========================================================================
-  assign tdo           = 1'b0;
-  assign tdo_en        = 1'b0;
+  wire                                 tap_por_n;
+  wire                                 tap_post;
+  wire                                 tap_post_write;
+  wire [SM_PADDR_W-1:0]                tap_post_addr;
+  wire [31:0]                          tap_post_wdata;
+  wire                                 tap_status_capture;
+  wire                                 tap_acc_done;
+  wire [1:0]                           tap_acc_status;
+  wire [31:0]                          tap_acc_rdata;
+  wire                                 tap_pending;
+  wire                                 tap_core_reset;
+
+  sm_reset_sync u_tap_por_sync (
+      .clk      (tck),
+      .arst_n   (por_n),
+      .rst_n_out(tap_por_n)
+  );
+
+  sm_tap u_tap (
+      .tck           (tck),
+      .trst_n        (trst_n),
+      .por_n         (tap_por_n),
+      .tms           (tms),
+      .tdi           (tdi),
+      .tdo           (tdo),
+      .tdo_en        (tdo_en),
+      .post          (tap_post),
+      .post_write    (tap_post_write),
+      .post_addr     (tap_post_addr),
+      .post_wdata    (tap_post_wdata),
+      .status_capture(tap_status_capture),
+      .acc_done      (tap_acc_done),
+      .acc_status    (tap_acc_status),
+      .acc_rdata     (tap_acc_rdata),
+      .pending       (tap_pending),
+      .core_reset    (tap_core_reset)
+  );
+
+  sm_tap_cdc u_tap_cdc (
+      .tck           (tck),
+      .tck_rst_n     (tap_por_n),
+      .post          (tap_post),
+      .post_write    (tap_post_write),
+      .post_addr     (tap_post_addr),
+      .post_wdata    (tap_post_wdata),
+      .status_capture(tap_status_capture),
+      .acc_done      (tap_acc_done),
+      .acc_status    (tap_acc_status),
+      .acc_rdata     (tap_acc_rdata),
+      .pending       (tap_pending),
+      .core_reset    (tap_core_reset),
+      .clk           (clk),
+      .por_rst_n     (rst_por_n),
+      .core_rst_n    (rst_core_n),
+      .tap_valid     (tap_req_valid),
+      .tap_write     (tap_req_write),
+      .tap_addr      (tap_req_addr),
+      .tap_wdata     (tap_req_wdata),
+      .tap_rsp_valid (acc_tap_rsp_valid),
+      .tap_rsp_rdata (acc_tap_rsp_rdata),
+      .tap_rsp_err   (acc_tap_rsp_err)
+  );
+
+  // ==========================================================================
+  // Units not yet built: repair and fuse interface, transparent engine
+  // ==========================================================================
   assign fuse_rd_req   = 1'b0;
   assign fuse_rd_addr  = 7'd0;
   assign fuse_pgm_req  = 1'b0;
@@ -648,16 +712,9 @@ module sm_top (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    tck,
-    trst_n,
-    tms,
-    tdi,
     fuse_rd_data,
     fuse_rd_valid,
-    fuse_pgm_done,
-    acc_tap_rsp_valid,
-    acc_tap_rsp_rdata,
-    acc_tap_rsp_err
+    fuse_pgm_done
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -172,6 +172,25 @@ localparam [3:0] SM_IR_ACCESS   = 4'h8;
 localparam [3:0] SM_IR_STATUS   = 4'h9;
 localparam [3:0] SM_IR_BYPASS   = 4'hF;
 localparam [31:0] SM_TAP_IDCODE = 32'h1534_D001;
+localparam [3:0] SM_TAP_IR_CAPTURE = 4'b0101;
+
+// data register lengths
+localparam SM_TAP_IDCODE_W  = 32;
+localparam SM_TAP_ACCESS_W  = 46;
+localparam SM_TAP_STATUS_W  = 8;
+localparam SM_TAP_BYPASS_W  = 1;
+
+// access register fields
+localparam SM_TAP_ACC_GO      = 0;
+localparam SM_TAP_ACC_WRITE   = 1;
+localparam SM_TAP_ACC_ADDR_LO = 2;    // [13:2] byte address, [3:2] status
+localparam SM_TAP_ACC_DATA_LO = 14;   // [45:14] write or read data
+
+// access status codes
+localparam [1:0] SM_TAP_OK     = 2'd0;
+localparam [1:0] SM_TAP_ERROR  = 2'd1;
+localparam [1:0] SM_TAP_BUSY   = 2'd2;
+localparam [1:0] SM_TAP_RESET  = 2'd3;
 
 // ----------------------------------------------------------------------------
 // Register map (byte offsets, 4 KiB window)
