@@ -17,3 +17,5 @@ dv/checkers/sm_regfile_chk.sv
 dv/checkers/sm_reset_ctrl_chk.sv
 dv/checkers/sm_sched_chk.sv
 dv/checkers/sm_seq_chk.sv
+dv/checkers/sm_tap_chk.sv
+dv/checkers/sm_tap_ctrl_chk.sv
