@@ -28,11 +28,21 @@ module sm_reset_ctrl_chk (
   a_block_after_release :
   assert property (@(posedge clk) disable iff (!por_seen) $fell(core_block) |-> $past(core_rst_n));
 
-  // A flop whose reset net starts low from a random start sees no reset edge
-  // and takes the reset at the first clock edge, so the check looks one edge
-  // after the power-on reset is seen.
+  // A falling edge of the power-on reset resets the sequencer at once. A
+  // flop whose reset net starts low from a random start sees no edge and
+  // takes the reset at the first clock edge, so only that case is checked
+  // one edge late.
+  bit por_fell;
+
+  always @(negedge por_rst_n) por_fell <= 1'b1;
+
   a_por_resets_core :
-  assert property (@(posedge clk) disable iff (!por_seen) !por_rst_n |=> (!core_rst_n && core_block));
+  assert property (@(posedge clk) disable iff (!por_seen)
+    por_fell && !por_rst_n |-> (!core_rst_n && core_block));
+
+  a_por_resets_core_at_start :
+  assert property (@(posedge clk) disable iff (!por_seen)
+    !por_fell && !por_rst_n |=> (!core_rst_n && core_block));
 
 endmodule
 
