@@ -25,7 +25,10 @@ module sm_fail_cap (
     fifo_level,
     fifo_overflow,
     slot_fail,
-    fail_count
+    fail_count,
+    infield_valid,
+    infield_data,
+    infield_ready
 );
 
 `include "sm_defs.vh"
@@ -92,6 +95,12 @@ module sm_fail_cap (
   output wire                     fifo_overflow;
   output wire [S-1:0]             slot_fail;
   output wire [S*CNT_W-1:0]       fail_count;
+  input  wire                     infield_valid;
+  // bit 31 of a record is rebuilt at the read side
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [SM_REC_W-1:0]      infield_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire                     infield_ready;
 
   genvar slot_index;
   genvar node;
@@ -216,11 +225,14 @@ module sm_fail_cap (
 
   // last word address per slot, for pair halves
   wire [SM_ADDR_W-1:0] fc_last_addr[0:S-1];
+  wire [S-1:0]         fc_two_port;
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_last
-      localparam integer LAST = sm_cfg_words(slot_index) - 1;
+      localparam integer LAST     = sm_cfg_words(slot_index) - 1;
+      localparam integer TWO_PORT = sm_cfg_two_port(slot_index);
       assign fc_last_addr[slot_index] = LAST[SM_ADDR_W-1:0];
+      assign fc_two_port[slot_index]  = (TWO_PORT != 0);
     end
   endgenerate
 
@@ -236,6 +248,7 @@ module sm_fail_cap (
                                                           : fc_ring_step_s2;
   wire [SM_BGIDX_W-1:0] fc_rec_bgidx_s2 = (fc_ring_bgk_s2 == SM_BG_WALK) ? fc_ring_bgidx_s2
                                                                          : {SM_BGIDX_W{1'b0}};
+  wire                  fc_rec_port_s2  = fc_ring_port_s2 & fc_two_port[fc_rec_slot_s2];
 
   // stored without the valid bit, which is rebuilt at the read side
   wire [STORE_W-1:0] fc_rec_store_s2 = {
@@ -243,13 +256,45 @@ module sm_fail_cap (
     fc_rec_bgidx_s2,
     fc_ring_bgk_s2,
     fc_ring_phase_s2,
-    fc_ring_port_s2,
+    fc_rec_port_s2,
     fc_ring_elem_s2,
     fc_rec_slot_s2,
     fc_rec_multi_s2,
     fc_rec_bit_s2,
     fc_rec_addr_s2
   };
+
+  // ==========================================================================
+  // In-field record
+  // ==========================================================================
+  // The in-field engine runs only while no March run is busy, so a plain
+  // priority is enough: its record is taken in a cycle without a March
+  // record at the queue heads, when the FIFO has room. One in-field record is
+  // carried at a time, so its data register stays put until stage 2 writes it.
+  reg                fc_te_valid_s1;
+  reg                fc_te_valid_s2;
+  reg  [STORE_W-1:0] fc_te_store_s1;
+
+  wire fc_te_take = infield_valid & ~fc_sel_valid & ~fc_fifo_full_q & ~fc_clear & ~fc_te_valid_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fc_te_valid_s1 <= 1'b0;
+      fc_te_valid_s2 <= 1'b0;
+      fc_te_store_s1 <= {STORE_W{1'b0}};
+    end else begin
+      fc_te_valid_s1 <= fc_te_take;
+      fc_te_valid_s2 <= fc_te_valid_s1 & ~fc_clear;
+      if (fc_te_take) begin
+        fc_te_store_s1 <= {infield_data[SM_REC_W-1:REC_VALID+1], infield_data[REC_VALID-1:0]};
+      end
+    end
+  end
+
+  assign infield_ready = fc_te_take;
+
+  wire               fc_wr_valid_s2 = fc_rec_valid_s2 | fc_te_valid_s2;
+  wire [STORE_W-1:0] fc_wr_data_s2  = fc_te_valid_s2 ? fc_te_store_s1 : fc_rec_store_s2;
 
   // ==========================================================================
   // Fail FIFO
@@ -268,14 +313,14 @@ module sm_fail_cap (
   wire                     fc_fifo_nonempty = (fc_level_q != {SM_FIFO_LVL_W{1'b0}});
   wire                     fc_pop_accept    = fifo_pop & fc_fifo_nonempty & ~fc_clear;
   wire                     fc_stored_full   = ((fc_level_q + {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_commit_q}) == FIFO_FULL);
-  wire                     fc_wr_accept     = fc_rec_valid_s2 & ~fc_clear & ~fc_stored_full;
-  wire                     fc_wr_lost       = fc_rec_valid_s2 & ~fc_clear & fc_stored_full;
+  wire                     fc_wr_accept     = fc_wr_valid_s2 & ~fc_clear & ~fc_stored_full;
+  wire                     fc_wr_lost       = fc_wr_valid_s2 & ~fc_clear & fc_stored_full;
   wire [PTR_W-1:0]         fc_ram_rd_addr   = fc_rd_ptr_q + {{(PTR_W - 1) {1'b0}}, fc_pop_accept};
   wire                     fc_ram_rd_en     = fc_fifo_nonempty | fc_commit_q;
 
   // occupancy counts reserved records in stages 1 and 2 as well
   wire [SM_FIFO_LVL_W-1:0] fc_used_d = fc_used_q
-      + {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_pop_take}
+      + {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_pop_take | fc_te_take}
       - {{(SM_FIFO_LVL_W - 1) {1'b0}}, fc_pop_accept};
 
   always @(posedge clk or negedge rst_n) begin
@@ -318,7 +363,7 @@ module sm_fail_cap (
       .clk    (clk),
       .wr_en  (fc_wr_accept),
       .wr_addr(fc_wr_ptr_q),
-      .wr_data(fc_rec_store_s2),
+      .wr_data(fc_wr_data_s2),
       .rd_en  (fc_ram_rd_en),
       .rd_addr(fc_ram_rd_addr),
       .rd_data(fc_ram_rd_data)

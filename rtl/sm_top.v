@@ -251,6 +251,9 @@ module sm_top (
   wire [SM_REC_W-1:0]                  fc_fifo_rdata;
   wire [SM_FIFO_LVL_W-1:0]             fc_fifo_level;
   wire                                 fc_fifo_overflow;
+  wire                                 te_rec_valid;
+  wire [SM_REC_W-1:0]                  te_rec_data;
+  wire                                 fc_te_rec_ready;
   wire                                 sch_tokens_held;
   wire                                 sch_wait_over;
   wire [31:0]                          sch_wait_cycles;
@@ -629,7 +632,10 @@ module sm_top (
       .fifo_level   (fc_fifo_level),
       .fifo_overflow(fc_fifo_overflow),
       .slot_fail    (fc_slot_fail),
-      .fail_count   (fc_fail_count)
+      .fail_count   (fc_fail_count),
+      .infield_valid(te_rec_valid),
+      .infield_data (te_rec_data),
+      .infield_ready(fc_te_rec_ready)
   );
 
   // ==========================================================================
@@ -643,6 +649,8 @@ module sm_top (
   assign fuse_pgm_addr = 7'd0;
   assign fuse_pgm_data = 32'd0;
   assign infield_alarm = 1'b0;
+  assign te_rec_valid  = 1'b0;
+  assign te_rec_data   = {SM_REC_W{1'b0}};
 
   // their inputs are read once they are built
   /* verilator lint_off UNUSEDSIGNAL */
@@ -657,7 +665,8 @@ module sm_top (
     fuse_pgm_done,
     acc_tap_rsp_valid,
     acc_tap_rsp_rdata,
-    acc_tap_rsp_err
+    acc_tap_rsp_err,
+    fc_te_rec_ready
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

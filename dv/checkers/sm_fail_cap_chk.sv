@@ -21,7 +21,10 @@ module sm_fail_cap_chk (
     fifo_pop,
     fifo_rdata,
     fifo_level,
-    fifo_overflow
+    fifo_overflow,
+    infield_valid,
+    infield_data,
+    infield_ready
 );
 
 `include "sm_defs.vh"
@@ -56,6 +59,9 @@ module sm_fail_cap_chk (
   input logic [SM_REC_W-1:0]          fifo_rdata;
   input logic [SM_FIFO_LVL_W-1:0]     fifo_level;
   input logic                         fifo_overflow;
+  input logic                         infield_valid;
+  input logic [SM_REC_W-1:0]          infield_data;
+  input logic                         infield_ready;
 
   // ==========================================================================
   // Oldest head, recomputed from the ports
@@ -114,7 +120,7 @@ module sm_fail_cap_chk (
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) fc_held_q <= 0;
     else if (fc_clear) fc_held_q <= 0;
-    else fc_held_q <= fc_held_q + int'(fq_pop != 0) - int'(fc_fifo_taken);
+    else fc_held_q <= fc_held_q + int'(fq_pop != 0 || infield_ready) - int'(fc_fifo_taken);
   end
 
   // ==========================================================================
@@ -153,6 +159,24 @@ module sm_fail_cap_chk (
 
   a_flush_no_pop :
   assert property (@(posedge clk) disable iff (!rst_n) fq_flush |-> (fq_pop == 0));
+
+  // ==========================================================================
+  // In-field records
+  // ==========================================================================
+  a_infield_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) infield_ready |-> infield_valid);
+
+  a_infield_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) infield_ready |-> (fq_valid == 0));
+
+  a_infield_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    infield_ready |-> (!fc_clear && fc_held_q < FIFO_DEPTH));
+
+  a_infield_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (infield_valid && fq_valid == 0 && !fc_clear && fc_held_q < FIFO_DEPTH
+     && !$past(infield_ready)) |-> infield_ready);
 
   // ==========================================================================
   // FIFO bounds
@@ -242,5 +266,8 @@ bind sm_fail_cap sm_fail_cap_chk u_sm_fail_cap_chk (
     .fifo_pop     (fifo_pop),
     .fifo_rdata   (fifo_rdata),
     .fifo_level   (fifo_level),
-    .fifo_overflow(fifo_overflow)
+    .fifo_overflow(fifo_overflow),
+    .infield_valid(infield_valid),
+    .infield_data (infield_data),
+    .infield_ready(infield_ready)
 );

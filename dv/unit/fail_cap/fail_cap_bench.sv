@@ -72,6 +72,9 @@ module fail_cap_bench (
   logic                     fifo_overflow;
   logic [S-1:0]             slot_fail;
   logic [S*16-1:0]          fail_count;
+  logic                     infield_valid;
+  logic [SM_REC_W-1:0]      infield_data;
+  logic                     infield_ready;
 
   initial clk = 1'b0;
   always #(PERIOD / 2.0) clk = ~clk;
@@ -100,7 +103,10 @@ module fail_cap_bench (
       .fifo_level   (fifo_level),
       .fifo_overflow(fifo_overflow),
       .slot_fail    (slot_fail),
-      .fail_count   (fail_count)
+      .fail_count   (fail_count),
+      .infield_valid(infield_valid),
+      .infield_data (infield_data),
+      .infield_ready(infield_ready)
   );
 
   // ==========================================================================
@@ -129,6 +135,7 @@ module fail_cap_bench (
   int   req_start;
   int   req_clear;
   int   req_resume;
+  int   infield_pct;
 
   // ==========================================================================
   // Models
@@ -162,6 +169,9 @@ module fail_cap_bench (
   int   cov_records;
   int   cov_clears;
   int   cov_hold_any;
+  int   cov_infield;
+  int   cov_infield_yield;
+  int   cov_infield_full;
 
   function automatic int slot_words(input int slot);
     return sm_cfg_words(slot);
@@ -172,7 +182,7 @@ module fail_cap_bench (
     logic [31:0]          word0;
     logic [13:0]          word1;
     addr  = op.mirror ? SM_ADDR_W'(slot_words(slot) - 1 - int'(op.step)) : op.step;
-    word0 = {1'b1, op.port, op.elem, 4'(slot), op.multi[slot], op.bits[slot*SM_BIT_W+:SM_BIT_W],
+    word0 = {1'b1, op.port & 1'(sm_cfg_two_port(slot)), op.elem, 4'(slot), op.multi[slot], op.bits[slot*SM_BIT_W+:SM_BIT_W],
              addr};
     word1 = {op.mirror, (op.bgk == SM_BG_WALK) ? op.bgidx : 7'd0, op.bgk, op.phase};
     return {word1, word0};
@@ -266,6 +276,8 @@ module fail_cap_bench (
       cmd_start    <= 1'b0;
       cmd_resume   <= 1'b0;
       cmd_fifo_clr <= 1'b0;
+      infield_valid <= 1'b0;
+      infield_data  <= '0;
     end else begin
       automatic logic                clear_now = cmd_start | cmd_fifo_clr;
       automatic logic [S-1:0]        pop_seen  = fq_pop;
@@ -323,7 +335,18 @@ module fail_cap_bench (
         end
         exp_q.delete();
         cov_clears++;
+        if (infield_ready) fail("in-field record taken in a clear cycle");
       end else begin
+        // an in-field record goes behind every record queued before this edge
+        if (infield_ready) begin
+          if (!infield_valid) fail("in-field ready without an offer");
+          if (fq_valid != 0) fail("in-field record taken while a March record waits");
+          exp_q.push_back(infield_data | (SM_REC_W'(1) << 31));
+          cov_infield++;
+        end else if (infield_valid) begin
+          if (fq_valid != 0) cov_infield_yield++;
+          if (fifo_level == SM_FIFO_DEPTH) cov_infield_full++;
+        end
         for (int s = 0; s < S; s++) begin
           if (pop_seen[s]) begin
             if (mq_count[s] == 0) begin
@@ -421,6 +444,17 @@ module fail_cap_bench (
         fq_hiwater[s]               <= (mq_count[s] >= QHIWATER);
       end
 
+      // in-field offers, held until taken
+      if (infield_ready || !infield_valid) begin
+        if ($urandom_range(0, 99) < infield_pct) begin
+          infield_valid <= 1'b1;
+          infield_data  <= SM_REC_W'({$urandom, $urandom});
+        end else begin
+          infield_valid <= 1'b0;
+          infield_data  <= '0;
+        end
+      end
+
       // software and commands for the next cycle
       fifo_pop     <= ($urandom_range(0, 99) < pop_pct);
       cmd_start    <= (req_start != 0);
@@ -449,6 +483,7 @@ module fail_cap_bench (
     resume_delay = 0;
     log_en       = 1'b1;
     stop_n       = 16'd0;
+    infield_pct  = 0;
   endtask
 
   task automatic start_run();
@@ -490,11 +525,12 @@ module fail_cap_bench (
     bit busy;
     issue_en     = 0;
     pop_pct      = 100;
+    infield_pct  = 0;
     resume_delay = 1;
     guard        = 0;
     do begin
       @(negedge clk);
-      busy = (exp_q.size() != 0) || (fifo_level != 0) || (cur_fail.valid);
+      busy = (exp_q.size() != 0) || (fifo_level != 0) || (cur_fail.valid) || infield_valid;
       for (int k = 0; k < FAIL_DELAY; k++) busy |= pend[k].valid;
       for (int s = 0; s < S; s++) busy |= (mq_count[s] != 0);
       guard++;
@@ -700,6 +736,44 @@ module fail_cap_bench (
     run_ops(400);
     drain();
     finish_test("reset_traffic", e0);
+
+    // in-field records alone, with the FIFO filling up
+    e0 = errors;
+    defaults();
+    start_run();
+    infield_pct       = 60;
+    pop_pct           = 25;
+    cov_infield       = 0;
+    cov_infield_full  = 0;
+    repeat (3000) @(negedge clk);
+    drain();
+    require(cov_infield > 300, "many in-field records checked");
+    require(cov_infield_full > 0, "in-field offer while the FIFO is full");
+    finish_test("infield_alone", e0);
+
+    // in-field records among March records and FIFO clears
+    e0 = errors;
+    defaults();
+    start_run();
+    infield_pct       = 30;
+    fail_pct          = 20;
+    slot_pct          = 15;
+    pop_pct           = 50;
+    issue_pct         = 60;
+    cov_infield       = 0;
+    cov_infield_yield = 0;
+    cov_clears        = 0;
+    for (int round = 0; round < 4; round++) begin
+      run_ops(500);
+      @(negedge clk);
+      req_clear = 1;
+    end
+    run_ops(500);
+    drain();
+    require(cov_infield > 100, "in-field records among March records");
+    require(cov_infield_yield > 0, "in-field offer waiting for March records");
+    require(cov_clears >= 4, "clears");
+    finish_test("infield_mixed", e0);
 
     // random mixes
     for (int round = 0; round < 6; round++) begin
