@@ -162,6 +162,35 @@ localparam SM_TE_WIN_W      = 10;   // W, window in cycles, up to 1,023
 localparam [1:0] SM_TE_PORT_A   = 2'd0;
 localparam [1:0] SM_TE_PORT_B   = 2'd1;
 localparam [1:0] SM_TE_PORT_ALT = 2'd2;
+localparam [1:0] SM_TE_PORT_RSVD = 2'd3;
+
+// TE_CTRL fields (START and ABORT write one, read as zero)
+localparam SM_TE_CTRL_START    = 0;
+localparam SM_TE_CTRL_ABORT    = 1;
+localparam SM_TE_CTRL_PORT_LSB = 4;     // [5:4]
+
+// TE_SHARE fields
+localparam SM_TE_SHARE_N_LSB   = 0;     // [4:0]
+localparam SM_TE_SHARE_W_LSB   = 16;    // [25:16]
+localparam [31:0] SM_TE_SHARE_RESET = 32'h0040_0008;
+
+// TE_STATUS bits
+localparam SM_TST_BUSY         = 0;
+localparam SM_TST_DONE         = 1;
+localparam SM_TST_FAIL         = 2;
+localparam SM_TST_ABORTED      = 3;
+localparam SM_TST_SESSION      = 4;
+localparam SM_TST_SLOT_LSB     = 8;     // [11:8]
+
+// TE_FAIL_ADDR fields
+localparam SM_TFA_BIT_LSB      = 14;    // [20:14]
+localparam SM_TFA_SLOT_LSB     = 21;    // [24:21]
+localparam SM_TFA_PORT         = 25;
+localparam SM_TFA_VALID        = 31;
+
+// in-field fail record
+localparam [3:0] SM_TE_REC_ELEM  = 4'd15;
+localparam [2:0] SM_TE_REC_PHASE = 3'd2;
 
 // ----------------------------------------------------------------------------
 // TAP

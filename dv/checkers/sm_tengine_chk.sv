@@ -1,0 +1,229 @@
+// ============================================================================
+// sm_tengine_chk.sv : in-field engine assertions
+// ============================================================================
+module sm_tengine_chk (
+    clk,
+    rst_n,
+    run_start,
+    share_n,
+    share_w,
+    sess_req,
+    sess_grant,
+    sess_hold,
+    word_idle,
+    sess_done,
+    dir_req,
+    dir_op,
+    dir_port,
+    dir_addr,
+    dir_wdata,
+    dir_be,
+    dir_ready,
+    dir_rvalid,
+    rec_valid,
+    rec_data,
+    rec_ready,
+    fifo_clr,
+    busy
+);
+
+`include "sm_defs.vh"
+
+  localparam int SLOTS   = SM_SLOTS;
+  localparam int WIN_MAX = 1 << SM_TE_WIN_W;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input logic                      clk;
+  input logic                      rst_n;
+  input logic                      run_start;
+  input logic [SM_TE_N_W-1:0]      share_n;
+  input logic [SM_TE_WIN_W-1:0]    share_w;
+  input logic                      sess_req;
+  input logic                      sess_grant;
+  input logic                      sess_hold;
+  input logic                      word_idle;
+  input logic                      sess_done;
+  input logic [SLOTS-1:0]          dir_req;
+  input logic [SM_DOP_W-1:0]       dir_op;
+  input logic                      dir_port;
+  input logic [SM_ADDR_W-1:0]      dir_addr;
+  input logic [SM_DATA_W-1:0]      dir_wdata;
+  input logic [SM_BE_W-1:0]        dir_be;
+  input logic [SLOTS-1:0]          dir_ready;
+  input logic [SLOTS-1:0]          dir_rvalid;
+  input logic                      rec_valid;
+  input logic [SM_REC_W-1:0]       rec_data;
+  input logic                      rec_ready;
+  input logic                      fifo_clr;
+  input logic                      busy;
+
+  logic te_take;
+
+  assign te_take = (dir_req & dir_ready) != '0;
+
+  // ==========================================================================
+  // Takes in the last W cycles
+  // ==========================================================================
+  // te_hist_q[k] holds the take of k+1 cycles ago, so the count of the window
+  // ending in this cycle drops the take of W cycles ago. Both restart with
+  // the run, as the engine's share does.
+  logic [WIN_MAX-1:0] te_hist_q;
+  int                 te_win_count_q;
+  int                 te_win_count;
+  int                 te_since_take_q;
+
+  assign te_win_count = te_win_count_q + int'(te_take)
+                      - ((share_w == 0) ? 0 : int'(te_hist_q[share_w-1]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_hist_q       <= '0;
+      te_win_count_q  <= 0;
+      te_since_take_q <= WIN_MAX;
+    end else if (run_start) begin
+      te_hist_q       <= '0;
+      te_win_count_q  <= 0;
+      te_since_take_q <= WIN_MAX;
+    end else begin
+      te_hist_q       <= {te_hist_q[WIN_MAX-2:0], te_take};
+      te_win_count_q  <= te_win_count;
+      te_since_take_q <= te_take ? 1 : (te_since_take_q < WIN_MAX ? te_since_take_q + 1 : WIN_MAX);
+    end
+  end
+
+  a_share_window :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    te_take |-> (te_win_count <= int'(share_n)));
+
+  a_no_consecutive_takes :
+  assert property (@(posedge clk) disable iff (!rst_n) te_take |=> !te_take);
+
+  a_one_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dir_req));
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    ((dir_req != '0) && !te_take) |=>
+      (dir_req == $past(dir_req) && dir_op == $past(dir_op) && dir_port == $past(dir_port)
+       && dir_addr == $past(dir_addr) && dir_wdata == $past(dir_wdata) && dir_be == $past(dir_be)));
+
+  // ==========================================================================
+  // Operations of a word
+  // ==========================================================================
+  logic                 te_open_q;
+  logic [SM_DOP_W-1:0]  te_next_op_q;
+  logic [SM_ADDR_W-1:0] te_word_addr_q;
+  logic                 te_word_port_q;
+  logic [SLOTS-1:0]     te_word_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_open_q      <= 1'b0;
+      te_next_op_q   <= SM_DOP_ARM;
+      te_word_addr_q <= '0;
+      te_word_port_q <= 1'b0;
+      te_word_slot_q <= '0;
+    end else if (te_take) begin
+      case (dir_op)
+        SM_DOP_ARM: begin
+          te_open_q      <= 1'b1;
+          te_next_op_q   <= SM_DOP_CPL;
+          te_word_addr_q <= dir_addr;
+          te_word_port_q <= dir_port;
+          te_word_slot_q <= dir_req;
+        end
+        SM_DOP_CPL:   te_next_op_q <= SM_DOP_CHECK;
+        SM_DOP_CHECK: te_next_op_q <= SM_DOP_RESTORE;
+        default: begin
+          te_open_q    <= 1'b0;
+          te_next_op_q <= SM_DOP_ARM;
+        end
+      endcase
+    end
+  end
+
+  a_op_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    te_take |-> (dir_op == te_next_op_q));
+
+  a_same_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (te_take && te_open_q) |->
+      (dir_addr == te_word_addr_q && dir_port == te_word_port_q && dir_req == te_word_slot_q));
+
+  a_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    te_take |-> (te_since_take_q > SM_DIR_LAT));
+
+  a_cpl_full_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (te_take && dir_op == SM_DOP_CPL) |-> (dir_be == '1));
+
+  a_read_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (te_take && (dir_op == SM_DOP_ARM || dir_op == SM_DOP_CHECK)) |->
+      ##SM_DIR_LAT ((dir_rvalid & $past(dir_req, SM_DIR_LAT)) != '0));
+
+  // A word is never left without its RESTORE: an open word holds the engine
+  // busy and in its session, whatever ABORT, HOLD or the grant do.
+  a_open_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) te_open_q |-> !word_idle);
+
+  a_open_in_session :
+  assert property (@(posedge clk) disable iff (!rst_n) te_open_q |-> (sess_req && !sess_done && busy));
+
+  // A word starts only while the session is granted and not held. Its ARM
+  // may wait for the share after that, and the word then runs to its end.
+  a_word_starts_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(word_idle) |-> $past(sess_grant && !sess_hold));
+
+  a_hold_keeps_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sess_hold && word_idle) |=> (word_idle || !$past(sess_hold)));
+
+  // ==========================================================================
+  // Session and record handshakes
+  // ==========================================================================
+  a_done_in_request :
+  assert property (@(posedge clk) disable iff (!rst_n) sess_done |-> sess_req);
+
+  a_request_falls :
+  assert property (@(posedge clk) disable iff (!rst_n) sess_done |=> !sess_req);
+
+  a_record_held :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    (rec_valid && !rec_ready && !fifo_clr) |=> (rec_valid && $stable(rec_data)));
+
+  a_record_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_data[31]);
+
+endmodule
+
+bind sm_tengine sm_tengine_chk u_sm_tengine_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .run_start (te_start),
+    .share_n   (te_share_n_q),
+    .share_w   (te_share_w_q),
+    .sess_req  (sess_req),
+    .sess_grant(sess_grant),
+    .sess_hold (sess_hold),
+    .word_idle (word_idle),
+    .sess_done (sess_done),
+    .dir_req   (dir_req),
+    .dir_op    (dir_op),
+    .dir_port  (dir_port),
+    .dir_addr  (dir_addr),
+    .dir_wdata (dir_wdata),
+    .dir_be    (dir_be),
+    .dir_ready (dir_ready),
+    .dir_rvalid(dir_rvalid),
+    .rec_valid (rec_valid),
+    .rec_data  (rec_data),
+    .rec_ready (rec_ready),
+    .fifo_clr  (fifo_clr),
+    .busy      (busy)
+);

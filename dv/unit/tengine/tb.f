@@ -1,0 +1,7 @@
++incdir+rtl/include
++incdir+dv/unit/tengine
+rtl/sm_te_share.v
+rtl/sm_tengine.v
+dv/checkers/sm_tengine_chk.sv
+dv/unit/tengine/te_collar_model.sv
+dv/unit/tengine/tb.sv

@@ -1,0 +1,600 @@
+// ============================================================================
+// sm_tengine.v : transparent in-field test engine
+// ============================================================================
+module sm_tengine (
+    clk,
+    rst_n,
+    reg_valid,
+    reg_write,
+    reg_addr,
+    reg_wdata,
+    reg_strb,
+    reg_ready,
+    reg_rvalid,
+    reg_rdata,
+    reg_err,
+    march_busy,
+    testmode_en,
+    repair_loading,
+    repair_busy,
+    log_en,
+    fifo_clr,
+    budget,
+    slot_weight,
+    slot_enable,
+    sess_req,
+    sess_slot,
+    sess_grant,
+    sess_qtimed,
+    sess_hold,
+    word_idle,
+    sess_done,
+    dir_req,
+    dir_op,
+    dir_port,
+    dir_addr,
+    dir_wdata,
+    dir_be,
+    dir_ready,
+    dir_rvalid,
+    dir_rdata,
+    rec_valid,
+    rec_data,
+    rec_ready,
+    busy,
+    done_event,
+    fail_event,
+    alarm
+);
+
+`include "sm_defs.vh"
+`include "sm_config.vh"
+
+  // ==========================================================================
+  // Sizes and states
+  // ==========================================================================
+  localparam S         = SM_SLOTS;
+  localparam WAIT_W    = 3;
+  localparam BIT_CNT_W = SM_BIT_W;
+
+  localparam [WAIT_W-1:0] OP_WAIT = SM_DIR_LAT;
+
+  localparam [2:0] ST_IDLE   = 3'd0;
+  localparam [2:0] ST_PICK   = 3'd1;   // choose the next memory
+  localparam [2:0] ST_REQ    = 3'd2;   // session requested, waiting for the grant
+  localparam [2:0] ST_RUN    = 3'd3;   // session live, words in turn
+  localparam [2:0] ST_END    = 3'd4;   // session done pulse
+  localparam [2:0] ST_FINISH = 3'd5;   // last record out, then DONE
+
+  localparam [1:0] OP_ARM     = 2'd0;
+  localparam [1:0] OP_CPL     = 2'd1;
+  localparam [1:0] OP_CHECK   = 2'd2;
+  localparam [1:0] OP_RESTORE = 2'd3;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input  wire                       clk;
+  input  wire                       rst_n;
+
+  // register target
+  input  wire                       reg_valid;
+  input  wire                       reg_write;
+  // byte offset bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [SM_PADDR_W-1:0]      reg_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [31:0]                reg_wdata;
+  input  wire [3:0]                 reg_strb;
+  output wire                       reg_ready;
+  output reg                        reg_rvalid;
+  output reg  [31:0]                reg_rdata;
+  output reg                        reg_err;
+
+  // START checks and logging
+  input  wire                       march_busy;
+  input  wire                       testmode_en;
+  input  wire                       repair_loading;
+  input  wire                       repair_busy;
+  input  wire                       log_en;
+  input  wire                       fifo_clr;
+  input  wire [SM_TOK_W-1:0]        budget;
+  input  wire [S*SM_WEIGHT_W-1:0]   slot_weight;
+  input  wire [S-1:0]               slot_enable;
+
+  // scheduler
+  output wire                       sess_req;
+  output wire [SM_SLOT_W-1:0]       sess_slot;
+  input  wire                       sess_grant;
+  input  wire                       sess_qtimed;
+  input  wire                       sess_hold;
+  output wire                       word_idle;
+  output wire                       sess_done;
+
+  // collar direct-access port
+  output wire [S-1:0]               dir_req;
+  output wire [SM_DOP_W-1:0]        dir_op;
+  output wire                       dir_port;
+  output wire [SM_ADDR_W-1:0]       dir_addr;
+  output wire [SM_DATA_W-1:0]       dir_wdata;
+  output wire [SM_BE_W-1:0]         dir_be;
+  input  wire [S-1:0]               dir_ready;
+  input  wire [S-1:0]               dir_rvalid;
+  input  wire [S*SM_DATA_W-1:0]     dir_rdata;
+
+  // fail record to the fail FIFO
+  output wire                       rec_valid;
+  output wire [SM_REC_W-1:0]        rec_data;
+  input  wire                       rec_ready;
+
+  // status
+  output wire                       busy;
+  output wire                       done_event;
+  output wire                       fail_event;
+  output wire                       alarm;
+
+  genvar slot_index;
+
+  // ==========================================================================
+  // Slot geometry
+  // ==========================================================================
+  wire [SM_ADDR_W-1:0] te_last_addr [0:S-1];
+  wire [SM_DATA_W-1:0] te_data_mask [0:S-1];
+  wire [S-1:0]         te_two_port;
+  wire [S-1:0]         te_heavy;
+
+  generate
+    for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_geom
+      localparam integer LAST     = sm_cfg_words(slot_index) - 1;
+      localparam integer WIDTH    = sm_cfg_width(slot_index);
+      localparam integer TWO_PORT = sm_cfg_two_port(slot_index);
+
+      assign te_last_addr[slot_index] = LAST[SM_ADDR_W-1:0];
+      assign te_data_mask[slot_index] = {SM_DATA_W{1'b1}} >> (SM_DATA_W - WIDTH);
+      assign te_two_port[slot_index]  = (TWO_PORT != 0);
+      assign te_heavy[slot_index]     =
+          ({{(SM_TOK_W - SM_WEIGHT_W) {1'b0}}, slot_weight[slot_index*SM_WEIGHT_W+:SM_WEIGHT_W]} > budget);
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Register state
+  // ==========================================================================
+  reg  [1:0]             te_port_q;
+  reg  [SM_TE_N_W-1:0]   te_share_n_q;
+  reg  [SM_TE_WIN_W-1:0] te_share_w_q;
+  reg  [S-1:0]           te_slots_q;
+  reg                    te_busy_q;
+  reg                    te_done_q;
+  reg                    te_failed_q;
+  reg                    te_aborted_q;
+  reg  [SM_SLOT_W-1:0]   te_slot_q;
+  reg  [S-1:0]           te_fail_q;
+  reg  [31:0]            te_fail_addr_q;
+  reg  [S-1:0]           te_qtimed_q;
+
+  // ==========================================================================
+  // Access decode
+  // ==========================================================================
+  wire [SM_PADDR_W-1:0] te_word     = {reg_addr[SM_PADDR_W-1:2], 2'b00};
+  wire                  te_wr       = reg_valid & reg_write & (|reg_strb);
+  wire                  te_no_lanes = reg_write & ~(|reg_strb);
+  wire [31:0]           te_lanes    = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
+
+  wire [31:0] te_ctrl_view   = {26'd0, te_port_q, 4'd0};
+  wire [31:0] te_share_view  = {6'd0, te_share_w_q, 11'd0, te_share_n_q};
+  wire [31:0] te_slots_view  = {16'd0, te_slots_q};
+  wire [31:0] te_status_view = {20'd0, te_slot_q, 3'd0, sess_req & sess_grant,
+                                te_aborted_q, te_failed_q, te_done_q, te_busy_q};
+
+  // written value under the byte lanes, of which only the fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [31:0] te_ctrl_new  = (te_ctrl_view & ~te_lanes) | (reg_wdata & te_lanes);
+  wire [31:0] te_share_new = (te_share_view & ~te_lanes) | (reg_wdata & te_lanes);
+  wire [31:0] te_slots_new = (te_slots_view & ~te_lanes) | (reg_wdata & te_lanes);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  wire [SM_TE_N_W-1:0]   te_new_n    = te_share_new[SM_TE_SHARE_N_LSB+:SM_TE_N_W];
+  wire [SM_TE_WIN_W-1:0] te_new_w    = te_share_new[SM_TE_SHARE_W_LSB+:SM_TE_WIN_W];
+  wire [1:0]             te_new_port = te_ctrl_new[SM_TE_CTRL_PORT_LSB+:2];
+
+  reg         te_hit;
+  reg         te_read_only;
+  reg         te_locked;
+  reg  [31:0] te_rd_val;
+
+  always @(*) begin
+    te_hit       = 1'b1;
+    te_read_only = 1'b0;
+    te_locked    = 1'b0;
+    te_rd_val    = 32'd0;
+    case (te_word)
+      SM_REG_TE_CTRL: te_rd_val = te_ctrl_view;
+      SM_REG_TE_SHARE: begin
+        te_locked = 1'b1;
+        te_rd_val = te_share_view;
+      end
+      SM_REG_TE_SLOTS: begin
+        te_locked = 1'b1;
+        te_rd_val = te_slots_view;
+      end
+      SM_REG_TE_STATUS: begin
+        te_read_only = 1'b1;
+        te_rd_val    = te_status_view;
+      end
+      SM_REG_TE_FAIL: begin
+        te_read_only = 1'b1;
+        te_rd_val    = {16'd0, te_fail_q};
+      end
+      SM_REG_TE_FAIL_ADDR: begin
+        te_read_only = 1'b1;
+        te_rd_val    = te_fail_addr_q;
+      end
+      SM_REG_TE_QTIMED: begin
+        te_read_only = 1'b1;
+        te_rd_val    = {16'd0, te_qtimed_q};
+      end
+      default: te_hit = 1'b0;
+    endcase
+  end
+
+  // ==========================================================================
+  // Commands and START checks
+  // ==========================================================================
+  // A write with both START and ABORT set is refused, as on CTRL.
+  wire te_ctrl_wr  = te_wr & (te_word == SM_REG_TE_CTRL);
+  wire te_go_start = te_ctrl_wr & reg_wdata[SM_TE_CTRL_START] & reg_strb[0];
+  wire te_go_abort = te_ctrl_wr & reg_wdata[SM_TE_CTRL_ABORT] & reg_strb[0];
+
+  wire te_share_ok = (te_share_n_q != {SM_TE_N_W{1'b0}})
+                   & (te_share_n_q <= SM_TE_SHARE_MAX[SM_TE_N_W-1:0])
+                   & ({{(SM_TE_WIN_W - SM_TE_N_W) {1'b0}}, te_share_n_q} <= te_share_w_q);
+  wire te_slots_ok = (te_slots_q != {S{1'b0}})
+                   & ~(|(te_slots_q & ~slot_enable))
+                   & ~(|(te_slots_q & te_heavy));
+  wire te_start_ok = ~te_busy_q & ~march_busy & ~testmode_en & ~repair_loading & ~repair_busy
+                   & te_share_ok & te_slots_ok & (te_new_port != SM_TE_PORT_RSVD);
+
+  wire te_cmd_refused = te_go_start & (te_go_abort | ~te_start_ok);
+  wire te_access_err  = (~te_hit & ~te_no_lanes)
+                      | (te_wr & (te_read_only | (te_locked & te_busy_q) | te_cmd_refused));
+  wire te_wr_ok       = te_wr & ~te_access_err;
+
+  wire te_start = te_wr_ok & te_go_start;
+  wire te_abort = te_wr_ok & te_go_abort & te_busy_q;
+
+  // ==========================================================================
+  // Register writes and response
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_port_q    <= SM_TE_PORT_A;
+      te_share_n_q <= SM_TE_SHARE_RESET[SM_TE_SHARE_N_LSB+:SM_TE_N_W];
+      te_share_w_q <= SM_TE_SHARE_RESET[SM_TE_SHARE_W_LSB+:SM_TE_WIN_W];
+      te_slots_q   <= {S{1'b0}};
+    end else if (te_wr_ok) begin
+      case (te_word)
+        SM_REG_TE_CTRL: te_port_q <= te_new_port;
+        SM_REG_TE_SHARE: begin
+          te_share_n_q <= te_new_n;
+          te_share_w_q <= te_new_w;
+        end
+        SM_REG_TE_SLOTS: te_slots_q <= te_slots_new[S-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  assign reg_ready = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_rvalid <= 1'b0;
+      reg_rdata  <= 32'd0;
+      reg_err    <= 1'b0;
+    end else begin
+      reg_rvalid <= reg_valid;
+      reg_rdata  <= (reg_valid & ~reg_write & te_hit) ? te_rd_val : 32'd0;
+      reg_err    <= reg_valid & te_access_err;
+    end
+  end
+
+  // ==========================================================================
+  // Run control
+  // ==========================================================================
+  reg  [2:0]           te_state_q;
+  reg  [S-1:0]         te_left_q;
+  reg  [1:0]           te_run_port_q;
+  reg                  te_abort_q;
+  reg                  te_word_q;
+  reg  [1:0]           te_op_q;
+  reg                  te_op_wait_q;
+  reg  [WAIT_W-1:0]    te_wait_q;
+  reg  [SM_ADDR_W-1:0] te_addr_q;
+  reg                  te_last_word_q;
+  reg  [SM_DATA_W-1:0] te_value_q;
+  reg                  te_rec_valid_q;
+  reg  [SM_REC_W-1:0]  te_rec_data_q;
+
+  // lowest memory still to test
+  reg                  te_left_any;
+  reg  [SM_SLOT_W-1:0] te_left_first;
+  integer              slot_scan;
+
+  always @(*) begin
+    te_left_any   = 1'b0;
+    te_left_first = {SM_SLOT_W{1'b0}};
+    for (slot_scan = S - 1; slot_scan >= 0; slot_scan = slot_scan - 1) begin
+      if (te_left_q[slot_scan]) begin
+        te_left_any   = 1'b1;
+        te_left_first = slot_scan[SM_SLOT_W-1:0];
+      end
+    end
+  end
+
+  // port of the current word
+  wire te_slot_two_port = te_two_port[te_slot_q];
+  wire te_word_port     = te_slot_two_port
+                        & ((te_run_port_q == SM_TE_PORT_B)
+                           | ((te_run_port_q == SM_TE_PORT_ALT) & te_addr_q[0]));
+
+  // ==========================================================================
+  // Word operations
+  // ==========================================================================
+  wire te_share_allow;
+  wire te_op_request = (te_state_q == ST_RUN) & te_word_q & ~te_op_wait_q & te_share_allow;
+  wire te_take       = te_op_request & dir_ready[te_slot_q];
+  wire te_op_read    = (te_op_q == OP_ARM) | (te_op_q == OP_CHECK);
+  wire te_op_last    = te_word_q & te_op_wait_q
+                     & (te_op_read ? dir_rvalid[te_slot_q] : (te_wait_q == {{(WAIT_W - 1) {1'b0}}, 1'b1}));
+
+  wire te_word_start = (te_state_q == ST_RUN) & ~te_word_q & ~te_last_word_q & ~te_abort_q
+                     & sess_grant & ~sess_hold & ~te_rec_valid_q;
+  wire te_word_end   = te_op_last & (te_op_q == OP_RESTORE);
+  wire te_sess_over  = (te_state_q == ST_RUN) & ~te_word_q & (te_last_word_q | te_abort_q);
+
+  sm_te_share u_share (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (te_start),
+      .share_n(te_share_n_q),
+      .share_w(te_share_w_q),
+      .take   (te_take),
+      .allow  (te_share_allow)
+  );
+
+  // ==========================================================================
+  // Check compare
+  // ==========================================================================
+  // A read ends with its data, SM_DIR_LAT cycles after the take, and a write
+  // ends after the same wait.
+  wire [SM_DATA_W-1:0] te_rdata     = dir_rdata[te_slot_q*SM_DATA_W+:SM_DATA_W];
+  wire [SM_DATA_W-1:0] te_mask      = te_data_mask[te_slot_q];
+  wire [SM_DATA_W-1:0] te_diff      = (te_rdata ^ ~te_value_q) & te_mask;
+  wire [SM_DATA_W-1:0] te_diff_low  = te_diff & (~te_diff + 1'b1);
+  wire                 te_mismatch  = te_op_last & (te_op_q == OP_CHECK) & (|te_diff);
+  wire                 te_multi     = (te_diff != te_diff_low);
+
+  reg  [BIT_CNT_W-1:0] te_fail_bit;
+  integer              bit_scan;
+
+  always @(*) begin
+    te_fail_bit = {BIT_CNT_W{1'b0}};
+    for (bit_scan = SM_DATA_W - 1; bit_scan >= 0; bit_scan = bit_scan - 1) begin
+      if (te_diff[bit_scan]) te_fail_bit = bit_scan[BIT_CNT_W-1:0];
+    end
+  end
+
+  wire [31:0] te_fail_word0 = {1'b1, te_word_port, SM_TE_REC_ELEM, te_slot_q, te_multi, te_fail_bit,
+                               te_addr_q};
+  wire [SM_REC_W-33:0] te_fail_word1 = {{(SM_REC_W - 32 - SM_PHASE_W) {1'b0}}, SM_TE_REC_PHASE};
+
+  // ==========================================================================
+  // Run state machine
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_state_q     <= ST_IDLE;
+      te_left_q      <= {S{1'b0}};
+      te_run_port_q  <= SM_TE_PORT_A;
+      te_abort_q     <= 1'b0;
+      te_busy_q      <= 1'b0;
+      te_done_q      <= 1'b0;
+      te_aborted_q   <= 1'b0;
+      te_slot_q      <= {SM_SLOT_W{1'b0}};
+      te_qtimed_q    <= {S{1'b0}};
+      te_addr_q      <= {SM_ADDR_W{1'b0}};
+      te_last_word_q <= 1'b0;
+    end else if (te_start) begin
+      te_state_q     <= ST_PICK;
+      te_left_q      <= te_slots_q;
+      te_run_port_q  <= te_new_port;
+      te_abort_q     <= 1'b0;
+      te_busy_q      <= 1'b1;
+      te_done_q      <= 1'b0;
+      te_aborted_q   <= 1'b0;
+      te_qtimed_q    <= {S{1'b0}};
+      te_addr_q      <= {SM_ADDR_W{1'b0}};
+      te_last_word_q <= 1'b0;
+    end else begin
+      if (te_abort) begin
+        te_abort_q <= 1'b1;
+      end
+
+      case (te_state_q)
+        ST_PICK: begin
+          te_addr_q      <= {SM_ADDR_W{1'b0}};
+          te_last_word_q <= 1'b0;
+          if (te_abort_q || !te_left_any) begin
+            te_state_q <= ST_FINISH;
+          end else begin
+            te_slot_q  <= te_left_first;
+            te_state_q <= ST_REQ;
+          end
+        end
+
+        // the scheduler drops a request that timed out, so no done pulse
+        ST_REQ: begin
+          if (sess_qtimed) begin
+            te_qtimed_q[te_slot_q] <= 1'b1;
+            te_left_q[te_slot_q]   <= 1'b0;
+            te_state_q             <= ST_PICK;
+          end else if (te_abort_q) begin
+            te_state_q <= ST_END;
+          end else if (sess_grant) begin
+            te_state_q <= ST_RUN;
+          end
+        end
+
+        ST_RUN: begin
+          if (te_word_end) begin
+            te_addr_q      <= te_addr_q + 1'b1;
+            te_last_word_q <= (te_addr_q == te_last_addr[te_slot_q]);
+          end
+          if (te_sess_over) begin
+            te_state_q <= ST_END;
+          end
+        end
+
+        ST_END: begin
+          te_left_q[te_slot_q] <= 1'b0;
+          te_state_q           <= ST_PICK;
+        end
+
+        ST_FINISH: begin
+          if (!te_rec_valid_q) begin
+            te_state_q   <= ST_IDLE;
+            te_busy_q    <= 1'b0;
+            te_done_q    <= 1'b1;
+            te_aborted_q <= te_abort_q;
+          end
+        end
+
+        default: te_state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Word in flight
+  // ==========================================================================
+  // Every operation waits SM_DIR_LAT cycles after its take, so one operation
+  // of the word is outstanding and the restore has reached the macro before
+  // the word counts as idle.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_word_q    <= 1'b0;
+      te_op_q      <= OP_ARM;
+      te_op_wait_q <= 1'b0;
+      te_wait_q    <= {WAIT_W{1'b0}};
+      te_value_q   <= {SM_DATA_W{1'b0}};
+    end else begin
+      if (te_word_start) begin
+        te_word_q    <= 1'b1;
+        te_op_q      <= OP_ARM;
+        te_op_wait_q <= 1'b0;
+      end else if (te_take) begin
+        te_op_wait_q <= 1'b1;
+        te_wait_q    <= OP_WAIT;
+      end else if (te_op_wait_q) begin
+        te_wait_q <= te_wait_q - 1'b1;
+        if (te_op_last) begin
+          te_op_wait_q <= 1'b0;
+          te_op_q      <= te_op_q + 1'b1;
+          if (te_op_q == OP_ARM) begin
+            te_value_q <= te_rdata & te_mask;
+          end
+          if (te_op_q == OP_RESTORE) begin
+            te_word_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Fail status and record
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_failed_q    <= 1'b0;
+      te_fail_q      <= {S{1'b0}};
+      te_fail_addr_q <= 32'd0;
+      te_rec_valid_q <= 1'b0;
+      te_rec_data_q  <= {SM_REC_W{1'b0}};
+    end else if (te_start) begin
+      te_failed_q    <= 1'b0;
+      te_fail_q      <= {S{1'b0}};
+      te_fail_addr_q <= 32'd0;
+      te_rec_valid_q <= 1'b0;
+    end else begin
+      if (rec_ready || fifo_clr) begin
+        te_rec_valid_q <= 1'b0;
+      end
+      if (te_mismatch) begin
+        te_failed_q          <= 1'b1;
+        te_fail_q[te_slot_q] <= 1'b1;
+        if (!te_fail_addr_q[SM_TFA_VALID]) begin
+          te_fail_addr_q <= {1'b1, 5'd0, te_word_port, te_slot_q, te_fail_bit, te_addr_q};
+        end
+        if (log_en) begin
+          te_rec_valid_q <= 1'b1;
+          te_rec_data_q  <= {te_fail_word1, te_fail_word0};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign sess_req  = (te_state_q == ST_REQ) | (te_state_q == ST_RUN) | (te_state_q == ST_END);
+  assign sess_slot = te_slot_q;
+  assign sess_done = (te_state_q == ST_END);
+  assign word_idle = ~te_word_q;
+
+  generate
+    for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_dir
+      assign dir_req[slot_index] = te_op_request & (te_slot_q == slot_index);
+    end
+  endgenerate
+
+  reg [SM_DOP_W-1:0] te_dir_op;
+
+  always @(*) begin
+    case (te_op_q)
+      OP_ARM:   te_dir_op = SM_DOP_ARM;
+      OP_CPL:   te_dir_op = SM_DOP_CPL;
+      OP_CHECK: te_dir_op = SM_DOP_CHECK;
+      default:  te_dir_op = SM_DOP_RESTORE;
+    endcase
+  end
+
+  wire te_op_cpl = (te_op_q == OP_CPL);
+
+  assign dir_op    = te_dir_op;
+  assign dir_port  = te_word_port;
+  assign dir_addr  = te_addr_q;
+  assign dir_wdata = te_op_cpl ? ~te_value_q : {SM_DATA_W{1'b0}};
+  assign dir_be    = te_op_cpl ? {SM_BE_W{1'b1}} : {SM_BE_W{1'b0}};
+
+  assign rec_valid = te_rec_valid_q;
+  assign rec_data  = te_rec_data_q;
+
+  // the rise of DONE is the end of a run
+  reg te_done_pulse_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_done_pulse_q <= 1'b0;
+    end else begin
+      te_done_pulse_q <= (te_state_q == ST_FINISH) & ~te_rec_valid_q;
+    end
+  end
+
+  assign busy       = te_busy_q;
+  assign done_event = te_done_pulse_q;
+  assign fail_event = te_mismatch;
+  assign alarm      = |te_fail_q;
+
+endmodule
