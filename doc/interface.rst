@@ -1001,11 +1001,17 @@ holds:
 * TE_SLOTS is 0, or names a memory whose ENABLE is clear or whose WEIGHT
   exceeds BUDGET;
 * TE_SHARE.N is 0 or above 16, or TE_SHARE.W is below N;
-* PORT is 3.
+* PORT is 3;
+* ABORT is set in the same write.
+
+START and ABORT act only when byte lane 0 is enabled. The PORT written with an
+accepted START is the port of the whole run, and a later PORT write applies to
+the next run. A refused write leaves PORT unchanged.
 
 An accepted START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
 while busy lets the word in flight finish through its restore and then ends
-the session and the run with DONE and ABORTED.
+the session and the run with DONE and ABORTED. A session that has not been
+granted yet ends at once.
 
 TE_SHARE holds the share: at most N test operations (1 to 16) in any W
 consecutive cycles (W from N to 1,023). Its reset value is 8 in 64.
@@ -1019,8 +1025,9 @@ Bits    Name      Meaning
 1       DONE      the last run has ended
 2       FAIL      a check mismatch was found in the last run
 3       ABORTED   the last run ended on ABORT
-4       SESSION   a transparent session is live
-[11:8]  SLOT      memory under test, or the last one tested
+4       SESSION   a transparent session is live (requested and granted)
+[11:8]  SLOT      memory of the current or last session request, which may
+                  be a memory dropped on a quiesce timeout
 ======= ========= ===========================================================
 
 TE_FAIL_ADDR records the first mismatch of a run: [13:0] address, [20:14]
@@ -1047,6 +1054,18 @@ address, bit, multi-bit flag, memory, element 15 and the port, and word 1 has
 phase 2 and every other field 0. The word is restored all the same. When the
 last memory is done the session ends, DONE is set and the TE_DONE interrupt is
 raised.
+
+The fail record enters the fail FIFO in a cycle in which no March record is
+taken, once the FIFO has room, so no record is lost. While a record waits, the
+engine finishes the word in flight and starts no new word, and DONE is set
+only after the last record has entered the FIFO. FIFO_CLR drops a record that
+waits.
+
+A word is started only while its session is granted and not held
+(``sch_te_hold``), and once started it runs through its RESTORE. The engine
+issues each operation of a word at least ``SM_DIR_LAT + 1`` cycles after the
+previous one, and reports the word idle ``SM_DIR_LAT`` cycles after the
+RESTORE is taken, so the restore has reached the macro when the session ends.
 
 15.3 Share of the port
 ----------------------
