@@ -271,6 +271,8 @@ module tb;
       rec_ready <= 1'b0;
     end else begin
       if (rec_valid && rec_ready) records.push_back(rec_data);
+      if (rec_valid && (dir_req & dir_ready) != '0 && dir_op == SM_DOP_ARM)
+        fail("word started while a fail record waits");
       if (done_event) done_events++;
       if (fail_event) fail_events++;
       rec_ready <= ($urandom_range(0, 99) < rec_pct);

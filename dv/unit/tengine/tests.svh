@@ -98,6 +98,7 @@
 
   task automatic test_fail_stall();
     plant_faults();
+    for (int a = 20; a < 26; a++) u_collar.add_fault(12, a, a - 18, 1'b1);
     rec_pct = 2;
     prepare(0, 16, 16, 100);
     start(SMALL_SLOTS, 0);
@@ -275,21 +276,22 @@
     write_ok(SM_REG_TE_SHARE, 32'hFFFF_FFFF);
     expect_reg(SM_REG_TE_SHARE, 32'h03FF_001F, "TE_SHARE fields");
 
-    // accepted START clears the fail state; T registers refuse writes while busy
+    // accepted START clears the fail state; T registers refuse writes while busy.
+    // Memory 9 weighs exactly BUDGET, which is allowed.
     grant_delay_max = 300;
     prepare(0, 16, 16, 100);
-    write_ok(SM_REG_TE_SLOTS, 32'h1000);
+    write_ok(SM_REG_TE_SLOTS, 32'h1200);
     write_ok(SM_REG_TE_CTRL, 32'h1);
     expect_reg(SM_REG_TE_FAIL, 32'h0, "TE_FAIL after START");
     expect_reg(SM_REG_TE_FAIL_ADDR, 32'h0, "TE_FAIL_ADDR after START");
-    expect_reg(SM_REG_TE_STATUS, 32'h0000_0C01, "TE_STATUS after START");
+    expect_reg(SM_REG_TE_STATUS, 32'h0000_0901, "TE_STATUS after START");
     write_err(SM_REG_TE_SHARE, 32'h0040_0008, 1'b1, "TE_SHARE while busy");
     write_err(SM_REG_TE_SLOTS, 32'h0001, 1'b1, "TE_SLOTS while busy");
     write_err(SM_REG_TE_CTRL, 32'h1, 1'b1, "START while busy");
-    expect_reg(SM_REG_TE_SLOTS, 32'h1000, "TE_SLOTS kept");
+    expect_reg(SM_REG_TE_SLOTS, 32'h1200, "TE_SLOTS kept");
     grant_delay_max = 8;
     wait_idle(100000, "run after refusals");
-    check_run(S'(1) << 12, '0, 1'b1, 1'b0, "run after refusals");
+    check_run(S'(1) << 9 | S'(1) << 12, '0, 1'b1, 1'b0, "run after refusals");
   endtask
 
   // ==========================================================================
