@@ -1004,14 +1004,15 @@ holds:
 * PORT is 3;
 * ABORT is set in the same write.
 
-START and ABORT act only when byte lane 0 is enabled. The PORT written with an
-accepted START is the port of the whole run, and a later PORT write applies to
-the next run. A refused write leaves PORT unchanged.
-
-An accepted START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
+START and ABORT act only when byte lane 0 is enabled. The PORT value of the
+write that carries START applies to the whole run, and a later PORT write
+applies to the next run. A refused write leaves PORT unchanged. An accepted
+START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
 while busy lets the word in flight finish through its restore and then ends
 the session and the run with DONE and ABORTED. A session that has not been
-granted yet ends at once.
+granted yet ends at once. The March registers (STATUS, QTIMED, SLOT_FAIL,
+FAIL_CNT) are never changed by an in-field run, and a core reset returns every
+TE register to 0 except TE_SHARE, which returns to its reset value.
 
 TE_SHARE holds the share: at most N test operations (1 to 16) in any W
 consecutive cycles (W from N to 1,023). Its reset value is 8 in 64.
@@ -1039,27 +1040,30 @@ lowest failing logical bit, [24:21] memory, [25] port and [31] valid.
 The memories of TE_SLOTS are tested one at a time in increasing order, each in
 its own transparent session (sections 7.2 and 7.3). A memory whose owner does
 not acknowledge within QTIMEOUT is set in TE_QTIMED and skipped, and the
-others go on. In a session the words 0 to ``N_m-1`` are taken in increasing
+others go on. Such a timeout raises no interrupt of its own. In a session the
+words 0 to ``N_m-1`` are taken in increasing
 order, and each word gets four operations on the engine's port:
 
 #. ARM reads the current value v and arms the record of the word in flight.
-#. CPL writes the complement of v to the logical word.
-#. CHECK reads the word and compares it with the complement of v.
+#. CPL writes the complement of v to the logical word, with every data bit
+   0 to ``D_m-1`` enabled and nothing else written, like a functional write
+   with every byte enabled.
+#. CHECK reads the word and compares its data bits with the complement of v.
 #. RESTORE writes the saved value (section 15.4).
 
 A CHECK that differs in a data bit sets the memory's TE_FAIL bit and TE_FAIL
 and TE_FAIL_ADDR in TE_STATUS, raises the TE_FAIL interrupt and
 ``infield_alarm``, and with MODE.LOG_EN writes a fail record: word 0 holds the
 address, bit, multi-bit flag, memory, element 15 and the port, and word 1 has
-phase 2 and every other field 0. The word is restored all the same. When the
+phase 2 and every other field 0. The word is restored all the same. The record
+is offered after the restore, and the engine starts no further word until the
+fail FIFO has taken it, so no record is lost while the FIFO is full. When the
 last memory is done the session ends, DONE is set and the TE_DONE interrupt is
 raised.
 
 The fail record enters the fail FIFO in a cycle in which no March record is
-taken, once the FIFO has room, so no record is lost. While a record waits, the
-engine finishes the word in flight and starts no new word, and DONE is set
-only after the last record has entered the FIFO. FIFO_CLR drops a record that
-waits.
+taken. DONE is set only after the last record has entered the FIFO, and
+FIFO_CLR drops a record that waits.
 
 A word is started only while its session is granted and not held
 (``sch_te_hold``), and once started it runs through its RESTORE. The engine
