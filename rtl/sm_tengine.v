@@ -313,6 +313,7 @@ module sm_tengine (
   reg  [SM_ADDR_W-1:0] te_addr_q;
   reg                  te_last_word_q;
   reg  [SM_DATA_W-1:0] te_value_q;
+  reg                  te_rec_hold_q;
   reg                  te_rec_valid_q;
   reg  [SM_REC_W-1:0]  te_rec_data_q;
 
@@ -515,21 +516,32 @@ module sm_tengine (
   // ==========================================================================
   // Fail status and record
   // ==========================================================================
+  // The record is kept back until the word's RESTORE has been issued, and is
+  // offered from then on until the fail FIFO takes it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_failed_q    <= 1'b0;
       te_fail_q      <= {S{1'b0}};
       te_fail_addr_q <= 32'd0;
+      te_rec_hold_q  <= 1'b0;
       te_rec_valid_q <= 1'b0;
       te_rec_data_q  <= {SM_REC_W{1'b0}};
     end else if (te_start) begin
       te_failed_q    <= 1'b0;
       te_fail_q      <= {S{1'b0}};
       te_fail_addr_q <= 32'd0;
+      te_rec_hold_q  <= 1'b0;
+      te_rec_valid_q <= 1'b0;
+    end else if (fifo_clr) begin
+      te_rec_hold_q  <= 1'b0;
       te_rec_valid_q <= 1'b0;
     end else begin
-      if (rec_ready || fifo_clr) begin
+      if (rec_ready) begin
         te_rec_valid_q <= 1'b0;
+      end
+      if (te_word_end && te_rec_hold_q) begin
+        te_rec_hold_q  <= 1'b0;
+        te_rec_valid_q <= 1'b1;
       end
       if (te_mismatch) begin
         te_failed_q          <= 1'b1;
@@ -538,8 +550,8 @@ module sm_tengine (
           te_fail_addr_q <= {1'b1, 5'd0, te_word_port, te_slot_q, te_fail_bit, te_addr_q};
         end
         if (log_en) begin
-          te_rec_valid_q <= 1'b1;
-          te_rec_data_q  <= {te_fail_word1, te_fail_word0};
+          te_rec_hold_q <= 1'b1;
+          te_rec_data_q <= {te_fail_word1, te_fail_word0};
         end
       end
     end

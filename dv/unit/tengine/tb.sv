@@ -265,6 +265,7 @@ module tb;
   // Fail FIFO side and events
   // ==========================================================================
   int rec_pct;
+  bit rec_valid_seen;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -273,6 +274,11 @@ module tb;
       if (rec_valid && rec_ready) records.push_back(rec_data);
       if (rec_valid && (dir_req & dir_ready) != '0 && dir_op == SM_DOP_ARM)
         fail("word started while a fail record waits");
+      if (rec_valid && !rec_valid_seen) begin
+        for (int s = 0; s < S; s++)
+          if (u_collar.next_op[s] != 0) fail($sformatf("record offered before the RESTORE of slot %0d", s));
+      end
+      rec_valid_seen = rec_valid;
       if (done_event) done_events++;
       if (fail_event) fail_events++;
       rec_ready <= ($urandom_range(0, 99) < rec_pct);
