@@ -153,6 +153,34 @@ localparam SM_FR_RSVD_LSB   = 14;
 localparam SM_FR_RSVD_W     = 7;
 localparam SM_FR_ADDR_LSB   = 0;
 
+// REPAIR_CTRL commands (write one, read as zero)
+localparam SM_RCMD_MERGE    = 0;
+localparam SM_RCMD_PROGRAM  = 1;
+localparam SM_RCMD_CLEAR    = 2;
+
+// REPAIR_MODE fields
+localparam SM_RMODE_RAW     = 0;
+localparam SM_RMODE_BIRA_EN = 1;
+
+// REPAIR_STATUS bits
+localparam SM_RSTAT_LOADING  = 0;
+localparam SM_RSTAT_LOADED   = 1;
+localparam SM_RSTAT_BUSY     = 2;
+localparam SM_RSTAT_MERGED   = 3;
+localparam SM_RSTAT_PGM_DONE = 4;
+localparam SM_RSTAT_PGM_FULL = 5;
+localparam SM_RSTAT_PGM_TOUT = 6;
+localparam SM_RSTAT_LOAD_ERR = 7;
+
+// REPAIR[m][k] fields
+localparam SM_REP_VALID     = 16;
+localparam SM_REP_FUSED     = 17;
+localparam SM_REP_ALLOC_V0  = 15;   // ALLOC_WORD: valid of the low address
+localparam SM_REP_ALLOC_HI  = 16;   // ALLOC_WORD: high address
+localparam SM_REP_ALLOC_V1  = 31;   // ALLOC_WORD: valid of the high address
+localparam SM_REP_ENTRIES   = 5;    // spare words 0 .. 3, then the column
+localparam SM_FUSE_USED_FULL = 8;   // FUSE_USED: FULL bit
+
 // ----------------------------------------------------------------------------
 // Transparent in-field engine
 // ----------------------------------------------------------------------------

@@ -1,0 +1,89 @@
+// ============================================================================
+// sm_reg_decode.v : register access routing to the targets
+// ============================================================================
+module sm_reg_decode (
+    reg_valid,
+    reg_addr,
+    reg_ready,
+    reg_rvalid,
+    reg_rdata,
+    reg_err,
+    rf_valid,
+    rf_ready,
+    rf_rvalid,
+    rf_rdata,
+    rf_err,
+    rep_valid,
+    rep_ready,
+    rep_rvalid,
+    rep_rdata,
+    rep_err,
+    te_valid,
+    te_ready,
+    te_rvalid,
+    te_rdata,
+    te_err
+);
+
+  // Without the in-field engine its window goes to the register file, which
+  // answers every offset there with PSLVERR.
+  parameter TE_PRESENT = 0;
+
+  // verilog_format: off
+`include "sm_defs.vh"
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  // access from sm_access
+  input  wire                  reg_valid;
+  input  wire [SM_PADDR_W-1:0] reg_addr;
+  output wire                  reg_ready;
+  output wire                  reg_rvalid;
+  output wire [31:0]           reg_rdata;
+  output wire                  reg_err;
+
+  // register file
+  output wire                  rf_valid;
+  input  wire                  rf_ready;
+  input  wire                  rf_rvalid;
+  input  wire [31:0]           rf_rdata;
+  input  wire                  rf_err;
+
+  // repair unit
+  output wire                  rep_valid;
+  input  wire                  rep_ready;
+  input  wire                  rep_rvalid;
+  input  wire [31:0]           rep_rdata;
+  input  wire                  rep_err;
+
+  // in-field engine
+  output wire                  te_valid;
+  input  wire                  te_ready;
+  input  wire                  te_rvalid;
+  input  wire [31:0]           te_rdata;
+  input  wire                  te_err;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Windows
+  // ==========================================================================
+  wire rd_in_repair = ((reg_addr >= SM_WIN_REPAIR_LO) && (reg_addr <= SM_WIN_REPAIR_HI)) ||
+                      ((reg_addr >= SM_WIN_SLOT_LO) && (reg_addr <= SM_WIN_SLOT_HI));
+  wire rd_in_te = (TE_PRESENT != 0) && (reg_addr >= SM_WIN_TE_LO) && (reg_addr <= SM_WIN_TE_HI);
+
+  assign rep_valid = reg_valid && rd_in_repair;
+  assign te_valid  = reg_valid && rd_in_te;
+  assign rf_valid  = reg_valid && !rd_in_repair && !rd_in_te;
+
+  // ==========================================================================
+  // Responses
+  // ==========================================================================
+  // Every target answers only the access it took, one cycle later, and
+  // returns zeros otherwise, so the answers are merged with an OR.
+  assign reg_ready  = rf_ready && rep_ready && te_ready;
+  assign reg_rvalid = rf_rvalid || rep_rvalid || te_rvalid;
+  assign reg_rdata  = rf_rdata | rep_rdata | te_rdata;
+  assign reg_err    = rf_err || rep_err || te_err;
+
+endmodule

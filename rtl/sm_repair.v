@@ -1,0 +1,511 @@
+// ============================================================================
+// sm_repair.v : repair registers, merge and repair commands
+// ============================================================================
+module sm_repair (
+    clk,
+    por_n,
+    rst_n,
+    reg_valid,
+    reg_write,
+    reg_addr,
+    reg_wdata,
+    reg_strb,
+    reg_ready,
+    reg_rvalid,
+    reg_rdata,
+    reg_err,
+    run_busy,
+    te_busy,
+    start,
+    slot_done,
+    fuse_rd_req,
+    fuse_rd_addr,
+    fuse_rd_data,
+    fuse_rd_valid,
+    fuse_pgm_req,
+    fuse_pgm_addr,
+    fuse_pgm_data,
+    fuse_pgm_done,
+    bira_feasible,
+    bira_col_valid,
+    bira_col_bit,
+    bira_word_valid,
+    bira_word_addr,
+    word_valid,
+    word_addr,
+    col_valid,
+    col_bit,
+    raw,
+    loading,
+    busy,
+    bira_en,
+    bira_clear,
+    repair_event,
+    load_alarm
+);
+
+  // verilog_format: off
+`include "sm_defs.vh"
+
+  localparam S       = SM_SLOTS;
+  localparam W       = SM_SPARE_WORDS;
+  localparam A       = SM_ADDR_W;
+  localparam ENTRY_W = 3;
+
+  // ==========================================================================
+  // Ports
+  // ==========================================================================
+  input  wire                      clk;
+  input  wire                      por_n;
+  input  wire                      rst_n;
+
+  // register access
+  input  wire                      reg_valid;
+  input  wire                      reg_write;
+  // byte offset bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [SM_PADDR_W-1:0]     reg_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  wire [31:0]               reg_wdata;
+  input  wire [3:0]                reg_strb;
+  output wire                      reg_ready;
+  output reg                       reg_rvalid;
+  output reg  [31:0]               reg_rdata;
+  output reg                       reg_err;
+
+  // run state
+  input  wire                      run_busy;
+  input  wire                      te_busy;
+  input  wire                      start;
+  input  wire [S-1:0]              slot_done;
+
+  // fuse macro
+  output wire                      fuse_rd_req;
+  output wire [SM_FUSE_ADDR_W-1:0] fuse_rd_addr;
+  input  wire [31:0]               fuse_rd_data;
+  input  wire                      fuse_rd_valid;
+  output wire                      fuse_pgm_req;
+  output wire [SM_FUSE_ADDR_W-1:0] fuse_pgm_addr;
+  output wire [31:0]               fuse_pgm_data;
+  input  wire                      fuse_pgm_done;
+
+  // analyzers
+  input  wire [S-1:0]              bira_feasible;
+  input  wire [S-1:0]              bira_col_valid;
+  input  wire [S*SM_BIT_W-1:0]     bira_col_bit;
+  input  wire [S*W-1:0]            bira_word_valid;
+  input  wire [S*W*A-1:0]          bira_word_addr;
+
+  // repair configuration
+  output wire [S*W-1:0]            word_valid;
+  output wire [S*W*A-1:0]          word_addr;
+  output wire [S-1:0]              col_valid;
+  output wire [S*SM_BIT_W-1:0]     col_bit;
+  output wire                      raw;
+  output wire                      loading;
+  output wire                      busy;
+  output wire                      bira_en;
+  output reg                       bira_clear;
+
+  // events
+  output reg                       repair_event;
+  output wire                      load_alarm;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Repair entries, on por_n
+  // ==========================================================================
+  // Each entry is a register of its own in the slot loop below.
+  wire [            S*W-1:0] rep_wvalid_q;
+  wire [            S*W-1:0] rep_wfused_q;
+  wire [          S*W*A-1:0] rep_waddr_q;
+  wire [              S-1:0] rep_cvalid_q;
+  wire [              S-1:0] rep_cfused_q;
+  wire [     S*SM_BIT_W-1:0] rep_cbit_q;
+  wire [         S*8*32-1:0] rep_slot_table;
+
+  // fuse sequencers
+  wire                       rep_load_write;
+  wire [      SM_SLOT_W-1:0] rep_load_slot;
+  wire                       rep_load_kind;
+  wire [ SM_SPARE_IDX_W-1:0] rep_load_entry;
+  wire [                A-1:0] rep_load_index;
+  wire [              S-1:0] rep_load_err;
+  wire                       rep_loading;
+  wire                       rep_loaded;
+  wire                       rep_load_event;
+  wire [  SM_FUSE_CNT_W-1:0] rep_fuse_used;
+  wire                       rep_fuse_full;
+  wire                       rep_pgm_start;
+  wire                       rep_pgm_busy;
+  wire                       rep_pgm_mark;
+  wire [      SM_SLOT_W-1:0] rep_pgm_mark_slot;
+  wire [        ENTRY_W-1:0] rep_pgm_mark_entry;
+  wire                       rep_pgm_end;
+  wire                       rep_pgm_end_full;
+  wire                       rep_pgm_end_timeout;
+
+  sm_repair_fuse u_fuse (
+      .clk            (clk),
+      .por_n          (por_n),
+      .rst_n          (rst_n),
+      .fuse_rd_req    (fuse_rd_req),
+      .fuse_rd_addr   (fuse_rd_addr),
+      .fuse_rd_data   (fuse_rd_data),
+      .fuse_rd_valid  (fuse_rd_valid),
+      .fuse_pgm_req   (fuse_pgm_req),
+      .fuse_pgm_addr  (fuse_pgm_addr),
+      .fuse_pgm_data  (fuse_pgm_data),
+      .fuse_pgm_done  (fuse_pgm_done),
+      .word_valid     (rep_wvalid_q),
+      .word_fused     (rep_wfused_q),
+      .word_addr      (rep_waddr_q),
+      .col_valid      (rep_cvalid_q),
+      .col_fused      (rep_cfused_q),
+      .col_bit        (rep_cbit_q),
+      .load_write     (rep_load_write),
+      .load_slot      (rep_load_slot),
+      .load_kind      (rep_load_kind),
+      .load_entry     (rep_load_entry),
+      .load_index     (rep_load_index),
+      .load_err       (rep_load_err),
+      .loading        (rep_loading),
+      .loaded         (rep_loaded),
+      .load_event     (rep_load_event),
+      .fuse_used      (rep_fuse_used),
+      .fuse_full      (rep_fuse_full),
+      .pgm_start      (rep_pgm_start),
+      .pgm_busy       (rep_pgm_busy),
+      .pgm_mark       (rep_pgm_mark),
+      .pgm_mark_slot  (rep_pgm_mark_slot),
+      .pgm_mark_entry (rep_pgm_mark_entry),
+      .pgm_end        (rep_pgm_end),
+      .pgm_end_full   (rep_pgm_end_full),
+      .pgm_end_timeout(rep_pgm_end_timeout)
+  );
+
+  // ==========================================================================
+  // Register access decode
+  // ==========================================================================
+  localparam [SM_PADDR_W-1:0] SLOT_SPAN = SM_REPAIR_SLOT_STRIDE * S;
+  localparam [SM_PADDR_W-1:0] FUSE_USED_W = SM_FUSE_USED_FULL + 1;
+
+  wire                  take = reg_valid;
+  wire [SM_PADDR_W-1:0] word = {reg_addr[SM_PADDR_W-1:2], 2'b00};
+  wire                  wr = take && reg_write && (|reg_strb);
+  wire                  wr_no_lanes = reg_write && !(|reg_strb);
+  wire [          31:0] lane_mask = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
+  wire [          31:0] wr_bits = reg_wdata & lane_mask;
+
+  wire [SM_PADDR_W-1:0] slot_offset = word - SM_REG_REPAIR_SLOT;
+  wire                  in_slot_window = (word >= SM_REG_REPAIR_SLOT) && (slot_offset < SLOT_SPAN);
+  wire [ SM_SLOT_W-1:0] reg_slot = slot_offset[8:5];
+  wire [           2:0] reg_entry = slot_offset[4:2];
+
+  // ==========================================================================
+  // Mode, merge and status state, on the core reset
+  // ==========================================================================
+  reg [1:0] rep_mode_q;
+  reg       rep_merge_busy_q;
+  reg [1:0] rep_merge_count_q;
+  reg       rep_merged_q;
+  reg       rep_pgm_done_q;
+  reg       rep_pgm_full_q;
+  reg       rep_pgm_timeout_q;
+  reg [S-1:0] rep_tested_q;
+  reg       rep_bira_run_q;
+
+  wire rep_busy = rep_merge_busy_q || rep_pgm_busy;
+
+  // ==========================================================================
+  // Verdicts
+  // ==========================================================================
+  wire [S-1:0] rep_repairable = rep_tested_q & bira_feasible;
+  wire [S-1:0] rep_unrepairable = rep_tested_q & ~bira_feasible;
+
+  // ==========================================================================
+  // REPAIR_CTRL commands
+  // ==========================================================================
+  wire ctrl_wr = wr && (word == SM_REG_REPAIR_CTRL);
+  wire cmd_merge = wr_bits[SM_RCMD_MERGE];
+  wire cmd_program = wr_bits[SM_RCMD_PROGRAM];
+  wire cmd_clear = wr_bits[SM_RCMD_CLEAR];
+  wire cmd_any = cmd_merge || cmd_program || cmd_clear;
+  wire cmd_multi = (cmd_merge && cmd_program) || (cmd_merge && cmd_clear) || (cmd_program && cmd_clear);
+  wire cmd_blocked = run_busy || te_busy || rep_loading || rep_busy;
+  wire cmd_refused = ctrl_wr && cmd_any && (cmd_multi || cmd_blocked);
+  wire cmd_taken = ctrl_wr && !cmd_refused;
+
+  wire merge_fire = cmd_taken && cmd_merge;
+  wire clear_fire = cmd_taken && cmd_clear;
+  assign rep_pgm_start = cmd_taken && cmd_program;
+
+  // The analyzer outputs account for fails four cycles old, so the merge
+  // samples them a few cycles after the command.
+  localparam [1:0] MERGE_APPLY = 2'd2;
+  wire merge_apply = rep_merge_busy_q && (rep_merge_count_q == MERGE_APPLY);
+
+  // ==========================================================================
+  // Read mux and access type
+  // ==========================================================================
+  reg        hit;
+  reg        read_only;
+  reg        locked;
+  reg [31:0] rd_val;
+
+  always @(*) begin
+    hit       = 1'b1;
+    read_only = 1'b1;
+    locked    = 1'b0;
+    rd_val    = 32'd0;
+    case (word)
+      SM_REG_REPAIR_CTRL: read_only = 1'b0;
+      SM_REG_REPAIR_MODE: begin
+        read_only = 1'b0;
+        locked    = 1'b1;
+        rd_val    = {30'd0, rep_mode_q};
+      end
+      SM_REG_REPAIR_STATUS: begin
+        rd_val = {
+          24'd0,
+          |rep_load_err,
+          rep_pgm_timeout_q,
+          rep_pgm_full_q,
+          rep_pgm_done_q,
+          rep_merged_q,
+          rep_busy,
+          rep_loaded,
+          rep_loading
+        };
+      end
+      SM_REG_LOAD_ERR: rd_val = {{(32 - S) {1'b0}}, rep_load_err};
+      SM_REG_REPAIRABLE: rd_val = {{(32 - S) {1'b0}}, rep_repairable};
+      SM_REG_UNREPAIRABLE: rd_val = {{(32 - S) {1'b0}}, rep_unrepairable};
+      SM_REG_FUSE_USED: begin
+        rd_val = {{(32 - FUSE_USED_W) {1'b0}}, rep_fuse_full, rep_fuse_used};
+      end
+      default: begin
+        if (in_slot_window) begin
+          rd_val = rep_slot_table[{reg_slot, reg_entry}*32+:32];
+        end else begin
+          hit = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // A write without byte lanes completes without error wherever it points.
+  wire access_err = (!hit && !wr_no_lanes) || (wr && (read_only || (locked && run_busy) || cmd_refused));
+  wire wr_ok = wr && !access_err;
+
+  // ==========================================================================
+  // Response
+  // ==========================================================================
+  assign reg_ready = 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reg_rvalid <= 1'b0;
+      reg_rdata  <= 32'd0;
+      reg_err    <= 1'b0;
+    end else begin
+      reg_rvalid <= take;
+      reg_rdata  <= (take && !reg_write && hit) ? rd_val : 32'd0;
+      reg_err    <= take && access_err;
+    end
+  end
+
+  // ==========================================================================
+  // Mode, merge, status and verdict scope
+  // ==========================================================================
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rep_mode_q        <= 2'd0;
+      rep_merge_busy_q  <= 1'b0;
+      rep_merge_count_q <= 2'd0;
+      rep_merged_q      <= 1'b0;
+      rep_pgm_done_q    <= 1'b0;
+      rep_pgm_full_q    <= 1'b0;
+      rep_pgm_timeout_q <= 1'b0;
+      rep_tested_q      <= {S{1'b0}};
+      rep_bira_run_q    <= 1'b0;
+      bira_clear        <= 1'b0;
+      repair_event      <= 1'b0;
+    end else begin
+      if (wr_ok && (word == SM_REG_REPAIR_MODE)) begin
+        rep_mode_q <= (rep_mode_q & ~lane_mask[1:0]) | wr_bits[1:0];
+      end
+
+      // merge
+      if (merge_fire) begin
+        rep_merge_busy_q  <= 1'b1;
+        rep_merge_count_q <= 2'd0;
+      end else if (merge_apply) begin
+        rep_merge_busy_q <= 1'b0;
+      end else if (rep_merge_busy_q) begin
+        rep_merge_count_q <= rep_merge_count_q + 1'b1;
+      end
+
+      // outcome of the last merge or program
+      if (merge_fire || rep_pgm_start) begin
+        rep_merged_q      <= 1'b0;
+        rep_pgm_done_q    <= 1'b0;
+        rep_pgm_full_q    <= 1'b0;
+        rep_pgm_timeout_q <= 1'b0;
+      end else begin
+        if (merge_apply) rep_merged_q <= 1'b1;
+        if (rep_pgm_end) begin
+          rep_pgm_done_q    <= !rep_pgm_end_full && !rep_pgm_end_timeout;
+          rep_pgm_full_q    <= rep_pgm_end_full;
+          rep_pgm_timeout_q <= rep_pgm_end_timeout;
+        end
+      end
+
+      // memories tested in the last run with the analyzers on
+      // A run without the analyzers keeps the verdicts of the last one that
+      // had them, as the analyzers took no fails in between.
+      if (start) begin
+        rep_bira_run_q <= rep_mode_q[SM_RMODE_BIRA_EN];
+        if (rep_mode_q[SM_RMODE_BIRA_EN]) rep_tested_q <= {S{1'b0}};
+      end else if (clear_fire || merge_apply) begin
+        rep_bira_run_q <= 1'b0;
+        rep_tested_q   <= {S{1'b0}};
+      end else if (rep_bira_run_q) begin
+        rep_tested_q <= rep_tested_q | slot_done;
+      end
+
+      bira_clear   <= (start && rep_mode_q[SM_RMODE_BIRA_EN]) || clear_fire || merge_apply;
+      repair_event <= merge_apply || rep_pgm_end || rep_load_event;
+    end
+  end
+
+  // ==========================================================================
+  // Entry updates: fuse load, merge, program
+  // ==========================================================================
+  genvar m;
+  generate
+    for (m = 0; m < S; m = m + 1) begin : g_slot
+      localparam [SM_SLOT_W-1:0] SLOT = m;
+
+      wire [      W-1:0] valid = rep_wvalid_q[m*W+:W];
+      wire [      W-1:0] new_valid = bira_word_valid[m*W+:W];
+      wire [    W*A-1:0] new_addr = bira_word_addr[m*W*A+:W*A];
+      wire               load_here = rep_load_write && (rep_load_slot == SLOT);
+      wire               merge_here = merge_apply && rep_repairable[m];
+      wire               mark_here = rep_pgm_mark && (rep_pgm_mark_slot == SLOT);
+
+      // rank of each free entry among the free entries below it
+      reg  [2*W-1:0] rank;
+      integer e;
+      integer j;
+
+      always @(*) begin
+        rank = {(2 * W) {1'b0}};
+        for (e = 0; e < W; e = e + 1) begin
+          for (j = 0; j < e; j = j + 1) begin
+            rank[e*2+:2] = rank[e*2+:2] + {1'b0, !valid[j]};
+          end
+        end
+      end
+
+      genvar k;
+      for (k = 0; k < W; k = k + 1) begin : g_word
+        localparam [SM_SPARE_IDX_W-1:0] ENTRY = k;
+        localparam [ENTRY_W-1:0] MARK_ENTRY = k;
+
+        wire [1:0] pick = rank[k*2+:2];
+        wire       load_word = load_here && !rep_load_kind && (rep_load_entry == ENTRY);
+        wire       merge_word = merge_here && !valid[k] && new_valid[pick];
+
+        reg         valid_q;
+        reg         fused_q;
+        reg [A-1:0] addr_q;
+
+        always @(posedge clk or negedge por_n) begin
+          if (!por_n) begin
+            valid_q <= 1'b0;
+            fused_q <= 1'b0;
+            addr_q  <= {A{1'b0}};
+          end else if (load_word) begin
+            valid_q <= 1'b1;
+            fused_q <= 1'b1;
+            addr_q  <= rep_load_index;
+          end else if (merge_word) begin
+            valid_q <= 1'b1;
+            fused_q <= 1'b0;
+            addr_q  <= new_addr[pick*A+:A];
+          end else if (mark_here && (rep_pgm_mark_entry == MARK_ENTRY)) begin
+            fused_q <= 1'b1;
+          end
+        end
+
+        assign rep_wvalid_q[m*W+k]       = valid_q;
+        assign rep_wfused_q[m*W+k]       = fused_q;
+        assign rep_waddr_q[(m*W+k)*A+:A] = addr_q;
+        assign rep_slot_table[(m*8+k)*32+:32] =
+            {14'd0, fused_q, valid_q, {(16 - A) {1'b0}}, addr_q};
+      end
+
+      localparam [ENTRY_W-1:0] COL_ENTRY = W;
+
+      wire load_col = load_here && rep_load_kind;
+      wire merge_col = merge_here && !rep_cvalid_q[m] && bira_col_valid[m];
+
+      reg                col_valid_q;
+      reg                col_fused_q;
+      reg [SM_BIT_W-1:0] col_bit_q;
+
+      always @(posedge clk or negedge por_n) begin
+        if (!por_n) begin
+          col_valid_q <= 1'b0;
+          col_fused_q <= 1'b0;
+          col_bit_q   <= {SM_BIT_W{1'b0}};
+        end else if (load_col) begin
+          col_valid_q <= 1'b1;
+          col_fused_q <= 1'b1;
+          col_bit_q   <= rep_load_index[SM_BIT_W-1:0];
+        end else if (merge_col) begin
+          col_valid_q <= 1'b1;
+          col_fused_q <= 1'b0;
+          col_bit_q   <= bira_col_bit[m*SM_BIT_W+:SM_BIT_W];
+        end else if (mark_here && (rep_pgm_mark_entry == COL_ENTRY)) begin
+          col_fused_q <= 1'b1;
+        end
+      end
+
+      assign rep_cvalid_q[m]                  = col_valid_q;
+      assign rep_cfused_q[m]                  = col_fused_q;
+      assign rep_cbit_q[m*SM_BIT_W+:SM_BIT_W] = col_bit_q;
+
+      // REPAIR[m][4..7]; the analyzer's allocation shows only while repairable
+      wire               alloc = rep_repairable[m];
+      wire [SM_BIT_W-1:0] alloc_col_bit = bira_col_bit[m*SM_BIT_W+:SM_BIT_W] & {SM_BIT_W{alloc}};
+      wire               alloc_col_valid = bira_col_valid[m] && alloc;
+      wire [W-1:0]       alloc_valid = new_valid & {W{alloc}};
+      wire [W*A-1:0]     alloc_addr = new_addr & {(W * A) {alloc}};
+
+      assign rep_slot_table[(m*8+4)*32+:32] =
+          {14'd0, col_fused_q, col_valid_q, {(16 - SM_BIT_W) {1'b0}}, col_bit_q};
+      assign rep_slot_table[(m*8+5)*32+:32] =
+          {15'd0, alloc_col_valid, {(16 - SM_BIT_W) {1'b0}}, alloc_col_bit};
+      assign rep_slot_table[(m*8+6)*32+:32] =
+          {alloc_valid[1], 1'b0, alloc_addr[A+:A], alloc_valid[0], 1'b0, alloc_addr[0+:A]};
+      assign rep_slot_table[(m*8+7)*32+:32] =
+          {alloc_valid[3], 1'b0, alloc_addr[3*A+:A], alloc_valid[2], 1'b0, alloc_addr[2*A+:A]};
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+  assign word_valid = rep_wvalid_q;
+  assign word_addr  = rep_waddr_q;
+  assign col_valid  = rep_cvalid_q;
+  assign col_bit    = rep_cbit_q;
+  assign raw        = rep_mode_q[SM_RMODE_RAW];
+  assign bira_en    = rep_mode_q[SM_RMODE_BIRA_EN];
+  assign loading    = rep_loading;
+  assign busy       = rep_busy;
+  assign load_alarm = |rep_load_err;
+
+endmodule
