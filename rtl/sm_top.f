@@ -5,6 +5,7 @@ rtl/sm_ram_2p.v
 rtl/sm_reset_ctrl.v
 rtl/sm_apb.v
 rtl/sm_access.v
+rtl/sm_reg_decode.v
 rtl/sm_rom.v
 rtl/sm_regfile.v
 rtl/sm_token.v
@@ -17,6 +18,10 @@ rtl/sm_addr_map.v
 rtl/sm_data_expand.v
 rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
+rtl/sm_col_steer.v
+rtl/sm_collar_spare.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
+rtl/sm_repair_fuse.v
+rtl/sm_repair.v
 rtl/sm_top.v

@@ -190,6 +190,19 @@ module sm_top (
   wire [31:0]                          rf_reg_rdata;
   wire                                 rf_reg_err;
 
+  // register targets
+  wire                                 rd_reg_ready;
+  wire                                 rd_reg_rvalid;
+  wire [31:0]                          rd_reg_rdata;
+  wire                                 rd_reg_err;
+  wire                                 rd_rf_valid;
+  wire                                 rd_rep_valid;
+  wire                                 rd_te_valid;
+  wire                                 rep_reg_ready;
+  wire                                 rep_reg_rvalid;
+  wire [31:0]                          rep_reg_rdata;
+  wire                                 rep_reg_err;
+
   wire [S-1:0]                         acc_dir_req;
   wire                                 acc_dir_we;
   wire [SM_ADDR_W-1:0]                 acc_dir_addr;
@@ -307,10 +320,10 @@ module sm_top (
       .reg_addr     (acc_reg_addr),
       .reg_wdata    (acc_reg_wdata),
       .reg_strb     (acc_reg_strb),
-      .reg_ready    (rf_reg_ready),
-      .reg_rvalid   (rf_reg_rvalid),
-      .reg_rdata    (rf_reg_rdata),
-      .reg_err      (rf_reg_err),
+      .reg_ready    (rd_reg_ready),
+      .reg_rvalid   (rd_reg_rvalid),
+      .reg_rdata    (rd_reg_rdata),
+      .reg_err      (rd_reg_err),
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
@@ -324,10 +337,42 @@ module sm_top (
       .dir_rdata    (col_dir_rdata)
   );
 
+  // in-field engine window, answered by the register file until it is built
+  wire                                 te_reg_ready  = 1'b1;
+  wire                                 te_reg_rvalid = 1'b0;
+  wire [31:0]                          te_reg_rdata  = 32'd0;
+  wire                                 te_reg_err    = 1'b0;
+
+  sm_reg_decode #(
+      .TE_PRESENT(0)
+  ) u_reg_decode (
+      .reg_valid    (acc_reg_valid),
+      .reg_addr     (acc_reg_addr),
+      .reg_ready    (rd_reg_ready),
+      .reg_rvalid   (rd_reg_rvalid),
+      .reg_rdata    (rd_reg_rdata),
+      .reg_err      (rd_reg_err),
+      .rf_valid     (rd_rf_valid),
+      .rf_ready     (rf_reg_ready),
+      .rf_rvalid    (rf_reg_rvalid),
+      .rf_rdata     (rf_reg_rdata),
+      .rf_err       (rf_reg_err),
+      .rep_valid    (rd_rep_valid),
+      .rep_ready    (rep_reg_ready),
+      .rep_rvalid   (rep_reg_rvalid),
+      .rep_rdata    (rep_reg_rdata),
+      .rep_err      (rep_reg_err),
+      .te_valid     (rd_te_valid),
+      .te_ready     (te_reg_ready),
+      .te_rvalid    (te_reg_rvalid),
+      .te_rdata     (te_reg_rdata),
+      .te_err       (te_reg_err)
+  );
+
   sm_regfile u_regfile (
       .clk          (clk),
       .rst_n        (rst_core_n),
-      .reg_valid    (acc_reg_valid),
+      .reg_valid    (rd_rf_valid),
       .reg_write    (acc_reg_write),
       .reg_addr     (acc_reg_addr),
       .reg_wdata    (acc_reg_wdata),
@@ -603,6 +648,80 @@ module sm_top (
   endgenerate
 
   // ==========================================================================
+  // Repair registers and fuse interface
+  // ==========================================================================
+  wire [S*SM_SPARE_WORDS-1:0]          rep_word_valid;
+  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] rep_word_addr;
+  wire [S-1:0]                         rep_col_valid;
+  wire [S*SM_BIT_W-1:0]                rep_col_bit;
+  wire                                 rep_raw;
+  wire                                 rep_loading;
+  wire                                 rep_busy;
+  wire                                 rep_bira_en;
+  wire                                 rep_bira_clear;
+  wire                                 rep_event;
+  wire                                 rep_load_alarm;
+
+  // STATUS.BUSY rises with the START pulse and stays up with the sequencer
+  wire                                 rf_status_busy = seq_busy | rf_cmd_start;
+
+  // in-field engine, idle until it is built
+  wire                                 te_busy  = 1'b0;
+  wire                                 te_alarm = 1'b0;
+
+  // analyzers, idle until they are built
+  wire [S-1:0]                         bira_feasible   = {S{1'b0}};
+  wire [S-1:0]                         bira_col_valid  = {S{1'b0}};
+  wire [S*SM_BIT_W-1:0]                bira_col_bit    = {(S * SM_BIT_W) {1'b0}};
+  wire [S*SM_SPARE_WORDS-1:0]          bira_word_valid = {(S * SM_SPARE_WORDS) {1'b0}};
+  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] bira_word_addr = {(S * SM_SPARE_WORDS * SM_ADDR_W) {1'b0}};
+
+  sm_repair u_repair (
+      .clk            (clk),
+      .por_n          (rst_por_n),
+      .rst_n          (rst_core_n),
+      .reg_valid      (rd_rep_valid),
+      .reg_write      (acc_reg_write),
+      .reg_addr       (acc_reg_addr),
+      .reg_wdata      (acc_reg_wdata),
+      .reg_strb       (acc_reg_strb),
+      .reg_ready      (rep_reg_ready),
+      .reg_rvalid     (rep_reg_rvalid),
+      .reg_rdata      (rep_reg_rdata),
+      .reg_err        (rep_reg_err),
+      .run_busy       (rf_status_busy),
+      .te_busy        (te_busy),
+      .start          (rf_cmd_start),
+      .slot_done      (sch_slot_done),
+      .fuse_rd_req    (fuse_rd_req),
+      .fuse_rd_addr   (fuse_rd_addr),
+      .fuse_rd_data   (fuse_rd_data),
+      .fuse_rd_valid  (fuse_rd_valid),
+      .fuse_pgm_req   (fuse_pgm_req),
+      .fuse_pgm_addr  (fuse_pgm_addr),
+      .fuse_pgm_data  (fuse_pgm_data),
+      .fuse_pgm_done  (fuse_pgm_done),
+      .bira_feasible  (bira_feasible),
+      .bira_col_valid (bira_col_valid),
+      .bira_col_bit   (bira_col_bit),
+      .bira_word_valid(bira_word_valid),
+      .bira_word_addr (bira_word_addr),
+      .word_valid     (rep_word_valid),
+      .word_addr      (rep_word_addr),
+      .col_valid      (rep_col_valid),
+      .col_bit        (rep_col_bit),
+      .raw            (rep_raw),
+      .loading        (rep_loading),
+      .busy           (rep_busy),
+      .bira_en        (rep_bira_en),
+      .bira_clear     (rep_bira_clear),
+      .repair_event   (rep_event),
+      .load_alarm     (rep_load_alarm)
+  );
+
+  assign infield_alarm = rep_load_alarm | te_alarm;
+
+  // ==========================================================================
   // Failure capture
   // ==========================================================================
   sm_fail_cap u_fail_cap (
@@ -633,18 +752,12 @@ module sm_top (
   );
 
   // ==========================================================================
-  // Units not yet built: TAP, repair and fuse interface, transparent engine
+  // Units not yet built: TAP and transparent engine
   // ==========================================================================
   assign tdo           = 1'b0;
   assign tdo_en        = 1'b0;
-  assign fuse_rd_req   = 1'b0;
-  assign fuse_rd_addr  = 7'd0;
-  assign fuse_pgm_req  = 1'b0;
-  assign fuse_pgm_addr = 7'd0;
-  assign fuse_pgm_data = 32'd0;
-  assign infield_alarm = 1'b0;
 
-  // their inputs are read once they are built
+  // inputs of unbuilt units, and repair outputs whose readers are unbuilt
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
@@ -652,9 +765,17 @@ module sm_top (
     trst_n,
     tms,
     tdi,
-    fuse_rd_data,
-    fuse_rd_valid,
-    fuse_pgm_done,
+    rd_te_valid,
+    rep_word_valid,
+    rep_word_addr,
+    rep_col_valid,
+    rep_col_bit,
+    rep_raw,
+    rep_loading,
+    rep_busy,
+    rep_bira_en,
+    rep_bira_clear,
+    rep_event,
     acc_tap_rsp_valid,
     acc_tap_rsp_rdata,
     acc_tap_rsp_err

@@ -129,6 +129,12 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
 endtask
 
 // Offsets that hold no register
+// repair and fuse registers, mapped by the repair unit
+function automatic bit is_repair_reg(bit [11:0] addr);
+  return (addr >= SM_REG_REPAIR_CTRL && addr <= SM_REG_FUSE_USED) ||
+         (addr >= SM_REG_REPAIR_SLOT && addr < SM_REG_REPAIR_SLOT + 12'h200);
+endfunction
+
 function automatic bit is_mapped(bit [11:0] addr, ref reg_info_t regs[$]);
   foreach (regs[i]) if (regs[i].addr == {addr[11:2], 2'b00}) return 1'b1;
   return 1'b0;
@@ -280,7 +286,11 @@ task automatic test_regs_pslverr();
 
   // unmapped offsets, reads and writes
   for (int a = 0; a < 12'h200; a += 4) if (!is_mapped(12'(a), regs)) holes.push_back(12'(a));
-  for (int k = 0; k < 24; k++) holes.push_back(12'h200 + 12'(4 * $urandom_range(12'h37F)));
+  for (int k = 0; k < 24; k++) begin
+    bit [11:0] hole;
+    do hole = 12'h200 + 12'(4 * $urandom_range(12'h37F)); while (is_repair_reg(hole));
+    holes.push_back(hole);
+  end
   holes.push_back(12'hFFC);
   foreach (holes[i]) begin
     apb.write(holes[i], $urandom, 4'hF, PROT_PRIV, err);
