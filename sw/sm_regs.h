@@ -61,6 +61,14 @@
 #define SM_SLOT_CFG(n)            (0x140u + 4u * (uint32_t)(n))
 #define SM_UCODE(n)               (0x180u + 4u * (uint32_t)(n))
 #define SM_ROM(n)                 (0x1C0u + 4u * (uint32_t)(n))
+#define SM_REPAIR_CTRL            0x200u
+#define SM_REPAIR_MODE            0x204u
+#define SM_REPAIR_STATUS          0x208u
+#define SM_LOAD_ERR               0x20Cu
+#define SM_REPAIRABLE             0x210u
+#define SM_UNREPAIRABLE           0x214u
+#define SM_FUSE_USED              0x218u
+#define SM_REPAIR(m, k)           (0x300u + 32u * (uint32_t)(m) + 4u * (uint32_t)(k))
 
 #define SM_ID_VALUE               0x534D0100u
 
@@ -243,5 +251,76 @@
   (((((uint32_t)(count) - 1u) << SM_UC_OPCNT_SHIFT) & SM_UC_OPCNT_MASK) | \
    ((down) ? SM_UC_DOWN : 0u) |                                           \
    (((uint32_t)(sweep) << SM_UC_SWEEP_SHIFT) & SM_UC_SWEEP_MASK))
+
+/* ----------------------------------------------------------------------------
+ * Repair and fuse interface
+ * ----------------------------------------------------------------------------
+ */
+#define SM_REPAIR_CTRL_MERGE      (1u << 0)
+#define SM_REPAIR_CTRL_PROGRAM    (1u << 1)
+#define SM_REPAIR_CTRL_CLEAR      (1u << 2)
+
+#define SM_REPAIR_MODE_RAW        (1u << 0)
+#define SM_REPAIR_MODE_BIRA_EN    (1u << 1)
+
+#define SM_REPAIR_STATUS_LOADING     (1u << 0)
+#define SM_REPAIR_STATUS_LOADED      (1u << 1)
+#define SM_REPAIR_STATUS_BUSY        (1u << 2)
+#define SM_REPAIR_STATUS_MERGED      (1u << 3)
+#define SM_REPAIR_STATUS_PGM_DONE    (1u << 4)
+#define SM_REPAIR_STATUS_PGM_FULL    (1u << 5)
+#define SM_REPAIR_STATUS_PGM_TIMEOUT (1u << 6)
+#define SM_REPAIR_STATUS_LOAD_ERR    (1u << 7)
+
+#define SM_FUSE_USED_COUNT_SHIFT  0u
+#define SM_FUSE_USED_COUNT_MASK   0x000000FFu
+#define SM_FUSE_USED_FULL         (1u << 8)
+
+/* REPAIR(m, k): k = 0..3 spare words, 4 spare column, 5 to 7 the analyzer's
+ * new column and new words */
+#define SM_REPAIR_SPARE_WORD(k)   (k)
+#define SM_REPAIR_SPARE_COL       4u
+#define SM_REPAIR_ALLOC_COL       5u
+#define SM_REPAIR_ALLOC_WORD01    6u
+#define SM_REPAIR_ALLOC_WORD23    7u
+
+#define SM_REPAIR_ADDR_SHIFT      0u
+#define SM_REPAIR_ADDR_MASK       0x00003FFFu
+#define SM_REPAIR_BIT_SHIFT       0u
+#define SM_REPAIR_BIT_MASK        0x0000007Fu
+#define SM_REPAIR_VALID           (1u << 16)
+#define SM_REPAIR_FUSED           (1u << 17)
+
+#define SM_ALLOC_ADDR0_SHIFT      0u
+#define SM_ALLOC_ADDR0_MASK       0x00003FFFu
+#define SM_ALLOC_VALID0           (1u << 15)
+#define SM_ALLOC_ADDR1_SHIFT      16u
+#define SM_ALLOC_ADDR1_MASK       0x3FFF0000u
+#define SM_ALLOC_VALID1           (1u << 31)
+
+/* Fuse record; a programmed bit reads 1 */
+#define SM_FUSE_RECORDS           128u
+#define SM_FUSE_COMMIT            (1u << 31)
+#define SM_FUSE_CHECK_SHIFT       26u
+#define SM_FUSE_CHECK_MASK        0x7C000000u
+#define SM_FUSE_SLOT_SHIFT        22u
+#define SM_FUSE_SLOT_MASK         0x03C00000u
+#define SM_FUSE_KIND_COL          (1u << 21)
+#define SM_FUSE_RSVD_MASK         0x001FC000u
+#define SM_FUSE_INDEX_SHIFT       0u
+#define SM_FUSE_INDEX_MASK        0x00003FFFu
+#define SM_FUSE_INFO_MASK         0x03FFFFFFu
+
+/* Record with its check field: the number of zeros in bits 25:0. */
+static inline uint32_t sm_fuse_record(uint32_t slot, uint32_t is_col, uint32_t index)
+{
+  uint32_t info = SM_FIELD_SET(SM_FUSE_SLOT, slot) | (is_col ? SM_FUSE_KIND_COL : 0u) |
+                  SM_FIELD_SET(SM_FUSE_INDEX, index);
+  uint32_t zeros = 0u;
+  for (uint32_t bit = 0u; bit < 26u; bit++) {
+    zeros += ((info >> bit) & 1u) ^ 1u;
+  }
+  return SM_FUSE_COMMIT | SM_FIELD_SET(SM_FUSE_CHECK, zeros) | info;
+}
 
 #endif /* SM_REGS_H */
