@@ -22,6 +22,7 @@ rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
+rtl/sm_bira.v
 rtl/sm_repair_fuse.v
 rtl/sm_repair.v
 rtl/sm_top.v
