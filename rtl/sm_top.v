@@ -574,12 +574,32 @@ module sm_top (
   wire [S-1:0]                         fc_fq_pop;
   wire                                 fc_fq_flush;
 
-  // analyzer feed, consumed once the analyzer is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // analyzer feed
   wire [S-1:0]                         col_bira_valid;
   wire [S*SM_ADDR_W-1:0]               col_bira_addr;
   wire [S*SM_PHYS_W-1:0]               col_bira_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // repair configuration
+  wire [S*SM_SPARE_WORDS-1:0]          rep_word_valid;
+  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] rep_word_addr;
+  wire [S-1:0]                         rep_col_valid;
+  wire [S*SM_BIT_W-1:0]                rep_col_bit;
+  wire                                 rep_raw;
+  wire                                 rep_loading;
+  wire                                 rep_busy;
+  wire                                 rep_bira_en;
+  wire                                 rep_bira_clear;
+  wire                                 rep_event;
+  wire                                 rep_load_alarm;
+
+  // analyzer verdicts and allocations
+  wire [S-1:0]                         bira_feasible;
+  wire [S-1:0]                         bira_col_valid;
+  wire [S*SM_BIT_W-1:0]                bira_col_bit;
+  wire [S*SM_SPARE_WORDS-1:0]          bira_word_valid;
+  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] bira_word_addr;
+
+  localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
   genvar slot;
   generate
@@ -644,23 +664,34 @@ module sm_top (
           .bira_addr    (col_bira_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
           .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W])
       );
+
+      sm_bira #(
+          .SLOT(slot)
+      ) u_bira (
+          .clk             (clk),
+          .rst_n           (rst_core_n),
+          .clear           (rep_bira_clear),
+          .enable          (rep_bira_en),
+          .raw             (rep_raw),
+          .fail_valid      (col_bira_valid[slot]),
+          .fail_addr       (col_bira_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
+          .fail_vec        (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .prior_word_valid(rep_word_valid[slot*SM_SPARE_WORDS+:SM_SPARE_WORDS]),
+          .prior_word_addr (rep_word_addr[slot*SPARE_ADDR_W+:SPARE_ADDR_W]),
+          .prior_col_valid (rep_col_valid[slot]),
+          .prior_col_bit   (rep_col_bit[slot*SM_BIT_W+:SM_BIT_W]),
+          .feasible        (bira_feasible[slot]),
+          .col_valid       (bira_col_valid[slot]),
+          .col_bit         (bira_col_bit[slot*SM_BIT_W+:SM_BIT_W]),
+          .word_valid      (bira_word_valid[slot*SM_SPARE_WORDS+:SM_SPARE_WORDS]),
+          .word_addr       (bira_word_addr[slot*SPARE_ADDR_W+:SPARE_ADDR_W])
+      );
     end
   endgenerate
 
   // ==========================================================================
   // Repair registers and fuse interface
   // ==========================================================================
-  wire [S*SM_SPARE_WORDS-1:0]          rep_word_valid;
-  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] rep_word_addr;
-  wire [S-1:0]                         rep_col_valid;
-  wire [S*SM_BIT_W-1:0]                rep_col_bit;
-  wire                                 rep_raw;
-  wire                                 rep_loading;
-  wire                                 rep_busy;
-  wire                                 rep_bira_en;
-  wire                                 rep_bira_clear;
-  wire                                 rep_event;
-  wire                                 rep_load_alarm;
 
   // STATUS.BUSY rises with the START pulse and stays up with the sequencer
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
@@ -668,13 +699,6 @@ module sm_top (
   // in-field engine, idle until it is built
   wire                                 te_busy  = 1'b0;
   wire                                 te_alarm = 1'b0;
-
-  // analyzers, idle until they are built
-  wire [S-1:0]                         bira_feasible   = {S{1'b0}};
-  wire [S-1:0]                         bira_col_valid  = {S{1'b0}};
-  wire [S*SM_BIT_W-1:0]                bira_col_bit    = {(S * SM_BIT_W) {1'b0}};
-  wire [S*SM_SPARE_WORDS-1:0]          bira_word_valid = {(S * SM_SPARE_WORDS) {1'b0}};
-  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] bira_word_addr = {(S * SM_SPARE_WORDS * SM_ADDR_W) {1'b0}};
 
   sm_repair u_repair (
       .clk            (clk),
@@ -766,15 +790,8 @@ module sm_top (
     tms,
     tdi,
     rd_te_valid,
-    rep_word_valid,
-    rep_word_addr,
-    rep_col_valid,
-    rep_col_bit,
-    rep_raw,
     rep_loading,
     rep_busy,
-    rep_bira_en,
-    rep_bira_clear,
     rep_event,
     acc_tap_rsp_valid,
     acc_tap_rsp_rdata,

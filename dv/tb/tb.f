@@ -14,6 +14,7 @@ dv/tb/sm_tb_fuse.sv
 dv/tb/tb_top.sv
 dv/checkers/sm_access_chk.sv
 dv/checkers/sm_apb_chk.sv
+dv/checkers/sm_bira_chk.sv
 dv/checkers/sm_collar_chk.sv
 dv/checkers/sm_fail_cap_chk.sv
 dv/checkers/sm_regfile_chk.sv

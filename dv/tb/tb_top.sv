@@ -414,6 +414,18 @@ module tb;
                          data, expected, mask));
   endtask
 
+  // Poll REPAIR_STATUS until the fuse load after por_n has ended
+  task automatic wait_fuse_load(int max_cycles = 4000);
+    bit [31:0] status;
+    int        start = cycle;
+    do begin
+      reg_read(SM_REG_REPAIR_STATUS, status);
+      if (status[SM_RSTAT_LOADED]) return;
+    end while (cycle - start < max_cycles);
+    tb_error($sformatf("fuse load not ended after %0d cycles (REPAIR_STATUS 0x%08h)", max_cycles,
+                       status));
+  endtask
+
   function automatic bit [11:0] slot_reg(bit [11:0] base, int slot);
     return base + 12'(4 * slot);
   endfunction

@@ -189,6 +189,7 @@ task automatic check_reset_values(string when);
                                                         regs[i].name));
   tb_check(irq === 1'b0 && run_done === 1'b0 && run_pass === 1'b0 && infield_alarm === 1'b0,
            $sformatf("%s status outputs not low", when));
+  wait_fuse_load();
   tb_check(tdo_en === 1'b0 && fuse_rd_req === 1'b0 && fuse_pgm_req === 1'b0,
            $sformatf("%s TAP or fuse outputs active", when));
   tb_check(pwr_req === 1'b0 && pwr_rel === 1'b0 && quiesce_req === '0,
