@@ -16,8 +16,10 @@ dv/checkers/sm_access_chk.sv
 dv/checkers/sm_apb_chk.sv
 dv/checkers/sm_bira_chk.sv
 dv/checkers/sm_collar_chk.sv
+dv/checkers/sm_collar_spare_chk.sv
 dv/checkers/sm_fail_cap_chk.sv
 dv/checkers/sm_regfile_chk.sv
+dv/checkers/sm_repair_chk.sv
 dv/checkers/sm_reset_ctrl_chk.sv
 dv/checkers/sm_sched_chk.sv
 dv/checkers/sm_seq_chk.sv
