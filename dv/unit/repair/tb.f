@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/sm_repair_fuse.v
+rtl/sm_repair.v
+dv/checkers/sm_repair_chk.sv
+dv/unit/repair/tb.sv
