@@ -374,6 +374,15 @@ module tb;
     bira_word_addr[(2*W+0)*A+:A] = 14'd7;
   endtask
 
+  // slot 1 repairable with two new words and a column, merged
+  task automatic merge_slot1();
+    setup_analyzers();
+    wr(SM_REG_REPAIR_MODE, 32'h2);
+    pulse_start(16'h0002);
+    wr(SM_REG_REPAIR_CTRL, 32'h1);
+    repeat (6) @(posedge clk);
+  endtask
+
   task automatic test_merge();
     int clears_before;
     clear_fuses();
@@ -478,11 +487,7 @@ module tb;
     fuse[10] = 32'h0000_0001;                       // cut short, used
     power_on();
     wait_loaded();
-    setup_analyzers();
-    wr(SM_REG_REPAIR_MODE, 32'h2);
-    pulse_start(16'h0002);
-    wr(SM_REG_REPAIR_CTRL, 32'h1);
-    repeat (6) @(posedge clk);
+    merge_slot1();
 
     pgm_latency = 5;
     wr(SM_REG_REPAIR_CTRL, 32'h2);
@@ -526,11 +531,7 @@ module tb;
     clear_fuses();
     power_on();
     wait_loaded();
-    setup_analyzers();
-    wr(SM_REG_REPAIR_MODE, 32'h2);
-    pulse_start(16'h0002);
-    wr(SM_REG_REPAIR_CTRL, 32'h1);
-    repeat (6) @(posedge clk);
+    merge_slot1();
 
     pgm_latency = -1;
     wr(SM_REG_REPAIR_CTRL, 32'h2);
@@ -554,11 +555,7 @@ module tb;
     power_on();
     wait_loaded();
     rd_check(SM_REG_FUSE_USED, 32'h180, "FUSE_USED full");
-    setup_analyzers();
-    wr(SM_REG_REPAIR_MODE, 32'h2);
-    pulse_start(16'h0002);
-    wr(SM_REG_REPAIR_CTRL, 32'h1);
-    repeat (6) @(posedge clk);
+    merge_slot1();
     wr(SM_REG_REPAIR_CTRL, 32'h2);
     wait (!busy);
     repeat (2) @(posedge clk);
