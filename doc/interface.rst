@@ -812,6 +812,11 @@ Bit Command Action
 2   CLEAR   clear the analyzers' allocations and verdicts
 === ======= ==================================================================
 
+A write of REPAIR_CTRL with no command bit set, or without byte lane 0, has no
+effect and no error. REPAIR_CTRL reads as 0. The repair entries, LOAD_ERR and
+FUSE_USED are kept across a core reset. REPAIR_MODE, the REPAIR_STATUS bits 2
+to 6 and the verdicts return to 0 on a core reset.
+
 REPAIR_MODE.RAW turns the repair steering off in the March test path, so that
 every physical bit, the spare column included, is written and compared.
 REPAIR_MODE.BIRA_EN lets the analyzers take the fails of the March runs. An
@@ -846,7 +851,10 @@ por_n. A write updates the spare register under its bit mask. The macro is
 written as well, but its word is no longer read. A read returns the spare
 register. The hit and the register value are sampled in the cycle the read is
 taken and delayed by ``L_m``, so a write of the same word in a later cycle,
-from either port, does not change the data of an earlier read.
+from either port, does not change the data of an earlier read. A write in the
+read's own cycle from the other port does not change it either. When both
+ports of a two-port memory write the same spare word in one cycle, the spare
+register takes port A's write only.
 
 With a valid spare column at physical bit ``c``, logical bit i is stored at
 physical bit i for i below ``c`` and at physical bit i+1 from ``c`` up, so the
@@ -899,13 +907,18 @@ otherwise                                 loaded into the next free spare-word
                                           entry or the column entry, FUSED set
 ========================================= ====================================
 
+``fuse_rd_req`` falls for at least one cycle after every ``fuse_rd_valid``.
+A column record whose bit is ``D_m`` or above is corrupt, the spare column
+included.
+
 FUSE_USED is then one more than the index of the highest record that is not
 free. REPAIR_STATUS.LOADING is set from por_n release until the last record
 has been treated. Meanwhile every functional port is not ready, START and
 REPAIR_CTRL are refused, and the REPAIR interrupt is raised at the end. A por_n
 during the load restarts it from record 0. The load state is on por_n, so a
 core reset alone neither disturbs a load in progress nor repeats a finished
-one.
+one. When the load ends while the core is in reset, its REPAIR interrupt is
+raised in the first cycle after the core leaves reset.
 
 13.4 Merge
 ----------
@@ -913,8 +926,8 @@ one.
 MERGE adds, for every memory whose REPAIRABLE bit is set, the analyzer's new
 spare words to the free spare-word entries in increasing entry order and its
 new column to the column entry, all with FUSED clear. Other memories keep
-their repair. The merge ends within 8 cycles with MERGED set and the REPAIR
-interrupt, and it clears the analyzers' allocations and verdicts, so a second
+their repair. The merge takes the analyzers' outputs three cycles after the
+command and ends within 8 cycles with MERGED set and the REPAIR interrupt, and it clears the analyzers' allocations and verdicts, so a second
 MERGE adds nothing. The spare registers of new entries keep their contents
 until written.
 
@@ -927,12 +940,21 @@ record, FUSE_USED is first raised by one, so the record counts as used before
 any of its bits is programmed. Two program requests follow. The first programs
 every bit of the record except COMMIT, and the second programs COMMIT alone.
 ``fuse_pgm_req`` is held with address and data stable until
-``fuse_pgm_done``. The entry is marked FUSED after the second request.
+``fuse_pgm_done``. The entry is marked FUSED after the second request. FUSE_USED is raised
+at least one cycle before the first request rises, and the request falls for
+at least one cycle after every ``fuse_pgm_done``. Entries that need no record
+are passed over at one cycle each, so a program with nothing to write ends
+within 90 cycles.
 
 A program stops with PGM_FULL when a record is needed and FUSE_USED is 128,
 and with PGM_TIMEOUT when a request is not acknowledged within 4,096 cycles,
-in which case the request falls. Otherwise it ends with PGM_DONE. Each end
-raises the REPAIR interrupt.
+in which case the request falls after exactly 4,096 cycles high. Otherwise it
+ends with PGM_DONE. Each end raises the REPAIR interrupt.
+
+A core reset during a program ends it without a status bit or interrupt. The
+request falls, the record counts as used, and its entry stays not fused. A
+record whose COMMIT bit was not programmed reads as cut short at the next
+load, and a following PROGRAM writes the entry again in a new record.
 
 14. Redundancy analysis
 =======================
@@ -982,7 +1004,9 @@ with an empty allocation. UNREPAIRABLE[m] is set when it was tested and no
 candidate is feasible. Both are 0 otherwise. ALLOC_COL and ALLOC_WORD show the
 chosen candidate's new column and new words while REPAIRABLE[m] is set, and 0
 otherwise. The verdicts and allocations are cleared by START with BIRA_EN, by
-CLEAR, by MERGE and by the core reset.
+CLEAR, by MERGE and by the core reset. A run started without BIRA_EN keeps the
+verdicts of the last run with BIRA_EN, because the analyzers take no fails in
+it.
 
 15. Transparent in-field test
 =============================
