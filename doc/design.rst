@@ -246,6 +246,11 @@ protocol of the register file. It takes an access in the cycle ``valid`` is
 high (it is always ready) and answers in the next cycle with ``rvalid``,
 ``rdata`` (0 unless a read hits) and ``err``.
 
+The answers of the targets are merged with an OR, since each answers only the
+access it took. Until the in-field engine is built, ``sm_reg_decode`` is
+instantiated with ``TE_PRESENT`` at 0 and sends the engine's window to the
+register file, which refuses every offset there with PSLVERR.
+
 10.2 Repair, analyzer and collar
 --------------------------------
 
@@ -264,6 +269,8 @@ Signal                       From      Meaning
 ``rep_busy``                 repair    merge or program in progress
 ``rep_bira_en``              repair    REPAIR_MODE.BIRA_EN
 ``rep_bira_clear``           repair    one-cycle pulse, analyzers cleared
+``rep_event``                repair    one-cycle pulse, REPAIR interrupt
+``rep_load_alarm``           repair    OR of LOAD_ERR, into ``infield_alarm``
 ``col_bira_valid`` [S]       collar    failing compare, one per cycle at most
 ``col_bira_addr`` [S*14]     collar    its logical address
 ``col_bira_vec`` [S*73]      collar    physical bits that differ under the mask
@@ -279,6 +286,54 @@ before. The collar instantiates ``sm_collar_spare``, which holds the four
 spare registers of its slot and serves both macro ports, and
 ``sm_col_steer``, which places a logical word on the physical bits around a
 repaired column and gathers it back.
+
+``sm_repair`` holds the entries of all 16 memories on por_n and reads them out
+as static configuration. ``sm_repair_fuse`` runs the fuse load on por_n and
+the program sequence on the core reset, and keeps FUSE_USED, which both of
+them advance. The merge is a single write of every repairable memory's
+entries. STATUS.BUSY reaches ``sm_repair`` as ``seq_busy`` OR the START pulse,
+which rises and falls with it.
+
+``sm_col_steer`` is combinational. It has the ports below, where c is
+``col_bit`` when ``col_valid`` is set and ``D_m`` otherwise.
+
+============== === ===== ======================================================
+Port           Dir Width Meaning
+============== === ===== ======================================================
+``col_valid``  in  1     spare column in use
+``col_bit``    in  7     physical bit it replaces
+``raw``        in  1     REPAIR_MODE.RAW, used for ``cmp_mask`` only
+``log_wdata``  in  72    logical write data, bits from ``D_m`` up ignored
+``log_mask``   in  72    logical bit mask, bits from ``D_m`` up ignored
+``phys_wdata`` out 73    bit i below c at i, from c up at i+1, bit c at 0
+``phys_wmask`` out 73    the mask placed the same way, bit c and bits above
+                         ``D_m`` at 0
+``phys_rdata`` in  73    physical read word
+``log_rdata``  out 72    gathered logical word, bits from ``D_m`` up at 0
+``cmp_mask``   out 73    test compare mask: bits 0 to ``D_m``, less bit c
+                         unless ``raw``
+============== === ===== ======================================================
+
+``sm_collar_spare`` takes one access per port and cycle, as listed below for
+port A. Port B has the same ports with the prefix ``b_``. The registers and
+the read pipes are on por_n, so the collar must give it enables that the core
+reset has already blocked.
+
+============== === ===== ======================================================
+Port           Dir Width Meaning
+============== === ===== ======================================================
+``word_valid`` in  4     the slot's spare-word entries
+``word_addr``  in  56    their logical addresses, entry k at ``[k*14 +: 14]``
+``a_en``       in  1     the access reaches the macro in this cycle
+``a_we``       in  1     write
+``a_addr``     in  14    logical address
+``a_wdata``    in  73    physical write data
+``a_wmask``    in  73    physical bit mask
+``a_steer``    in  1     repair applies, 0 for a raw March operation
+``a_hit``      out 1     the access meets a valid entry in this cycle
+``a_rd_hit``   out 1     a read that hit, ``L_m`` cycles after its take
+``a_rd_data``  out 73    the register as the read found it, 0 without a hit
+============== === ===== ======================================================
 
 10.3 In-field engine, scheduler and collar
 ------------------------------------------
