@@ -33,9 +33,10 @@ R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset 
       crossing accept, repeat or corrupt an access.           core takes a request only after seeing its     section 13.5. The core side is covered by
                                                               level low since its reset, trst_n keeps the    ``reset_apb_in_reset``.
                                                               held address and data.
-R4    A core reset alone reloads the fuses and drops serious  Repair registers and spare-word data are on    Not built yet (repair). Rule in interface
-      soft repair, so the port returns the faulty             por_n. The fuse load runs after por_n only.    section 13.1.
-      word.
+R4    A core reset alone reloads the fuses and drops serious  Repair registers and spare-word data are on    Repair unit bench: ``repair_load_reset``
+      soft repair, so the port returns the faulty             por_n. The fuse load runs after por_n only.    (no reload), ``repair_merge`` (merged
+      word.                                                                                                  entries kept). The re-test through the
+                                                                                                             collar waits for the steering.
 R5    A session stopped on a fail keeps its tokens,  serious  A held session releases its tokens once its    ``sched_stop_tokens``,
       and another instance's token wait has no                operations drain and requests again before     ``sched_hold_limit``, scheduler unit
       bound.                                                  resuming. Grants are in request order and a    bench, request-order power manager model.
@@ -56,8 +57,9 @@ R9    Running a full March sweep for each of the     serious  The reference mode
 R10   The 64-entry tag ring wraps over a record      serious  Hold also rises when the issue tag leads the   ``march_fifo_full``, failure capture unit
       still queued while the FIFO is full.                    oldest queued tag by the ring depth less the   bench (tag-lead hold).
                                                               in-flight depth.
-R11   A short or corrupt fuse record leaves a slot   minor    Check field, commit bit programmed last, load  Not built yet (fuse interface). Rule in
-      unrepaired without notice.                              error and alarm.                               interface section 13.1.
+R11   A short or corrupt fuse record leaves a slot   minor    Check field, commit bit programmed last, load  Repair unit bench: ``repair_load`` (each
+      unrepaired without notice.                              error and alarm.                               record treatment, LOAD_ERR, alarm),
+                                                                                                             ``repair_program`` (records load back).
 R12   The backdoor needs test mode, but quiesce was  minor    TESTMODE places one memory in test mode        ``regs_backdoor``.
       raised only for sessions.                               outside any session.
 R13   "8 per element" has two readings.              minor    It counts every element executed (program      ``march_test_time``, sequencer unit bench.
