@@ -313,6 +313,60 @@ needs test mode and the engine transparent mode, and the top takes the
 engine's request while ``te_busy`` is set. Read data of every direct read
 returns ``SM_DIR_LAT`` cycles after the take, as a logical word.
 
+10.4 Redundancy analyzer
+------------------------
+
+``sm_bira`` is placed once per memory with the parameter ``SLOT``, from which
+it takes the data width ``D`` of ``sm_config.vh``. It takes one fail per
+cycle and never holds the March. Its ports are listed below. The control
+state is reset asynchronously by ``rst_n``.
+
+==================== ===== ===== ================================================
+Port                 Dir   Width Meaning
+==================== ===== ===== ================================================
+``clk``              in    1     core clock
+``rst_n``            in    1     core reset, active low
+``clear``            in    1     one-cycle pulse, empties the analysis
+``enable``           in    1     REPAIR_MODE.BIRA_EN, fails are taken
+``raw``              in    1     REPAIR_MODE.RAW, new columns may be proposed
+``fail_valid``       in    1     failing compare
+``fail_addr``        in    14    its logical word address
+``fail_vec``         in    73    physical bits that differ, bit ``D`` is the
+                                 spare column, bits above it are 0
+``prior_word_valid`` in    4     spare-word entries in use
+``prior_word_addr``  in    4x14  their logical addresses
+``prior_col_valid``  in    1     spare column in use
+``prior_col_bit``    in    7     physical bit it replaces
+``feasible``         out   1     some candidate is feasible
+``col_valid``        out   1     the choice takes a new column
+``col_bit``          out   7     its physical bit, 0 without a new column
+``word_valid``       out   4     new spare words, packed from 0
+``word_addr``        out   4x14  their addresses, 0 where not valid
+==================== ===== ===== ================================================
+
+The analyzer has four register stages: the fail input, the analysis state,
+the choice and the outputs. The outputs in cycle t+4 account for every fail
+taken up to cycle t. After a reset or a clear they show the empty analysis,
+which is feasible with no words and no column. A clear drops every fail taken
+in its own cycle or before.
+
+The analysis state holds the first five distinct words that fail at a data
+bit, each marked single while all its fails were the same one data bit. Such a
+word proposes that bit as a new column when it is among the first ``k+1``
+words, where ``k`` is the number of free spare words. Each of the five column candidates keeps a list of up to four further
+words that it leaves uncovered, with an overflow flag. A word that enters the
+table leaves every list. Until the table is full, the lists take only words
+that failed at the spare column alone, which no column covers, so a candidate
+proposed late finds its list complete. With a prior column, candidate 0 is
+that column and is live from the start.
+
+The no-column candidate needs every table word. A column candidate needs the
+table words that are not single at its bit, plus its list. Any feasible
+column leaves one of the first ``k+1`` data-failing words fully covered, and
+that word then proposed it, so the choice is exact. Every address field is
+written only while its entry is invalid. The output stage therefore reads the
+addresses one cycle after the choice that selected them.
+
 11. Later units
 ===============
 
