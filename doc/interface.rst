@@ -973,6 +973,11 @@ while REPAIR_MODE.RAW was set, because a repaired test does not test the spare
 column. A memory is repairable when some candidate is feasible. No fail map is
 ever called repairable when it is not.
 
+A fail whose vector has no bit set is ignored. A new column is ruled out for
+the rest of the analysis once a fail is taken with REPAIR_MODE.RAW clear, so a
+run that is only partly raw gets no new column. The new words are packed from
+word 0 in no defined order, and an unused word reads 0.
+
 14.3 Verdict
 ------------
 
