@@ -31,8 +31,11 @@ module sm_bira (
   // Geometry
   // ==========================================================================
   localparam WIDTH  = sm_cfg_width(SLOT);
+  localparam WORDS  = sm_cfg_words(SLOT);
   localparam PHYS   = WIDTH + 1;
   localparam AW     = SM_ADDR_W;
+  localparam AB     = (WORDS > 2) ? $clog2(WORDS) : 1;   // address bits kept in the tables
+  localparam TREE   = 1 << $clog2(PHYS);
   localparam BW     = SM_BIT_W;
   localparam SPARE  = SM_SPARE_WORDS;
   localparam CNT_W  = SM_SPARE_CNT_W;
@@ -109,25 +112,37 @@ module sm_bira (
   // ==========================================================================
   // Fail summary
   // ==========================================================================
-  // The bit index is an OR of the indices of every set bit, so it is only
-  // meaningful for a single-bit fail.
-  reg          bira_below_s1;
-  reg          bira_multi_s1;
-  reg [BW-1:0] bira_idx_s1;
+  // Any and more-than-one are reduced as a tree, pairs first, to keep the
+  // depth at log2 of the width. The bit index is an OR of the indices of
+  // every set bit, so it is only meaningful for a single-bit fail.
+  reg     [TREE-1:0] bira_any_s1;
+  reg     [TREE-1:0] bira_many_s1;
+  reg     [  BW-1:0] bira_idx_s1;
+  integer            half;
 
   always @* begin
-    bira_below_s1 = 1'b0;
-    bira_multi_s1 = 1'b0;
-    bira_idx_s1   = {BW{1'b0}};
-    for (i = 0; i < PHYS; i = i + 1) begin
-      bira_multi_s1 = bira_multi_s1 | (bira_vec_s1[i] & bira_below_s1);
-      bira_below_s1 = bira_below_s1 | bira_vec_s1[i];
-      if (bira_vec_s1[i]) begin
-        bira_idx_s1 = bira_idx_s1 | i[BW-1:0];
+    bira_any_s1           = {TREE{1'b0}};
+    bira_any_s1[PHYS-1:0] = bira_vec_s1;
+    bira_many_s1          = {TREE{1'b0}};
+    for (half = TREE / 2; half > 0; half = half / 2) begin
+      for (i = 0; i < half; i = i + 1) begin
+        bira_many_s1[i] = bira_many_s1[2*i] | bira_many_s1[2*i+1]
+                          | (bira_any_s1[2*i] & bira_any_s1[2*i+1]);
+        bira_any_s1[i] = bira_any_s1[2*i] | bira_any_s1[2*i+1];
+      end
+    end
+
+    for (s = 0; s < BW; s = s + 1) begin
+      bira_idx_s1[s] = 1'b0;
+      for (i = 0; i < PHYS; i = i + 1) begin
+        if (((i >> s) & 1) == 1) begin
+          bira_idx_s1[s] = bira_idx_s1[s] | bira_vec_s1[i];
+        end
       end
     end
   end
 
+  wire             bira_multi_s1 = bira_many_s1[0];
   wire             bira_data_s1 = |bira_vec_s1[WIDTH-1:0];
 
   // ==========================================================================
@@ -157,16 +172,18 @@ module sm_bira (
   //          cand:   the word proposed its bit as a new column.
   // list_*   per column candidate, the words outside the first-word table
   //          that the candidate leaves uncovered, with an overflow flag.
+  // Addresses keep only the bits of the slot's word count, because a fail is
+  // never reported above it.
   // An address field is written only while its entry is invalid, so a valid
   // entry keeps its address. The output stage relies on that when it reads
   // addresses one cycle after the choice.
   reg  [        FIRST-1:0] bira_first_valid_q;
   reg  [        FIRST-1:0] bira_first_single_q;
   reg  [        FIRST-1:0] bira_cand_q;
-  reg  [     FIRST*AW-1:0] bira_first_addr_q;
+  reg  [     FIRST*AB-1:0] bira_first_addr_q;
   reg  [     FIRST*BW-1:0] bira_first_bit_q;
   reg  [   FIRST*LIST-1:0] bira_list_valid_q;
-  reg  [FIRST*LIST*AW-1:0] bira_list_addr_q;
+  reg  [FIRST*LIST*AB-1:0] bira_list_addr_q;
   reg  [        FIRST-1:0] bira_list_ovf_q;
   reg                      bira_repaired_q;
 
@@ -189,14 +206,14 @@ module sm_bira (
 
   always @* begin
     for (i = 0; i < FIRST; i = i + 1) begin
-      bira_first_match_s1[i] = bira_first_valid_q[i] && bira_first_addr_q[i*AW+:AW] == bira_addr_s1;
+      bira_first_match_s1[i] = bira_first_valid_q[i] && bira_first_addr_q[i*AB+:AB] == bira_addr_s1[AB-1:0];
       bira_first_slot_s1[i]  = !bira_first_valid_q[i]
                                && (i == 0 || bira_first_valid_q[(i == 0) ? 0 : i - 1]);
       bira_uncov_s1[i]       = bira_multi_s1
                                || !(bira_cand_live[i] && bira_idx_s1 == bira_cand_bit[i*BW+:BW]);
     end
     for (i = 0; i < FIRST * LIST; i = i + 1) begin
-      bira_list_match_s1[i] = bira_list_valid_q[i] && bira_list_addr_q[i*AW+:AW] == bira_addr_s1;
+      bira_list_match_s1[i] = bira_list_valid_q[i] && bira_list_addr_q[i*AB+:AB] == bira_addr_s1[AB-1:0];
     end
   end
 
@@ -260,7 +277,7 @@ module sm_bira (
   always @(posedge clk) begin
     for (i = 0; i < FIRST; i = i + 1) begin
       if (bira_insert_s1 && bira_first_slot_s1[i]) begin
-        bira_first_addr_q[i*AW+:AW] <= bira_addr_s1;
+        bira_first_addr_q[i*AB+:AB] <= bira_addr_s1[AB-1:0];
         bira_first_bit_q[i*BW+:BW]  <= bira_idx_s1;
       end
     end
@@ -274,7 +291,7 @@ module sm_bira (
   // whose fails were all at the spare column, which no candidate covers, so
   // a candidate proposed late finds its list already right.
   reg [   FIRST*LIST-1:0] bira_list_valid_d;
-  reg [FIRST*LIST*AW-1:0] bira_list_addr_d;
+  reg [FIRST*LIST*AB-1:0] bira_list_addr_d;
   reg [        FIRST-1:0] bira_list_ovf_d;
   reg                     bira_placed_s1;
 
@@ -293,7 +310,7 @@ module sm_bira (
         for (s = 0; s < LIST; s = s + 1) begin
           if (!bira_placed_s1 && !bira_list_valid_q[j*LIST+s]) begin
             bira_list_valid_d[j*LIST+s]         = 1'b1;
-            bira_list_addr_d[(j*LIST+s)*AW+:AW] = bira_addr_s1;
+            bira_list_addr_d[(j*LIST+s)*AB+:AB] = bira_addr_s1[AB-1:0];
             bira_placed_s1                      = 1'b1;
           end
         end
@@ -457,18 +474,18 @@ module sm_bira (
   // Picked words are packed from output 0, table words first. A feasible
   // choice never picks more words than there are free spare words.
   reg [   ENTRY-1:0] bira_entry_pick;
-  reg [ENTRY*AW-1:0] bira_entry_addr;
+  reg [ENTRY*AB-1:0] bira_entry_addr;
   reg [  COST_W-1:0] bira_pos;
   reg [   SPARE-1:0] bira_word_valid_d;
   reg [SPARE*AW-1:0] bira_word_addr_d;
 
   always @* begin
     bira_entry_pick               = {bira_list_pick_s3, bira_first_pick_s3};
-    bira_entry_addr               = {(ENTRY * AW) {1'b0}};
-    bira_entry_addr[FIRST*AW-1:0] = bira_first_addr_q;
+    bira_entry_addr               = {(ENTRY * AB) {1'b0}};
+    bira_entry_addr[FIRST*AB-1:0] = bira_first_addr_q;
     for (j = 0; j < FIRST; j = j + 1) begin
       if (bira_list_sel_s3[j]) begin
-        bira_entry_addr[ENTRY*AW-1:FIRST*AW] = bira_list_addr_q[j*LIST*AW+:LIST*AW];
+        bira_entry_addr[ENTRY*AB-1:FIRST*AB] = bira_list_addr_q[j*LIST*AB+:LIST*AB];
       end
     end
 
@@ -479,7 +496,7 @@ module sm_bira (
       if (bira_entry_pick[i]) begin
         for (s = 0; s < SPARE; s = s + 1) begin
           if (bira_pos == s[COST_W-1:0]) begin
-            bira_word_addr_d[s*AW+:AW] = bira_entry_addr[i*AW+:AW];
+            bira_word_addr_d[s*AW+:AB] = bira_entry_addr[i*AB+:AB];
             bira_word_valid_d[s]       = 1'b1;
           end
         end
