@@ -15,6 +15,7 @@ SIM_RUN      := $(TOOLS_DIR)/sim.sh run
 # ----------------------------------------------------------------------------
 SYN_BIN      := gatesyn
 ELAB_CHECK   := $(TOOLS_DIR)/elab.sh
+SYNTH        := $(TOOLS_DIR)/synth.sh
 
 # ----------------------------------------------------------------------------
 # Place and route, equivalence

@@ -1,0 +1,119 @@
+#!/usr/bin/env bash
+# ============================================================================
+# synth.sh : gatesyn synthesis and timing summary
+# ============================================================================
+set -uo pipefail
+
+if [ $# -ne 4 ]; then
+  echo "usage: synth.sh TOP FLIST SDC OUT" >&2
+  exit 2
+fi
+top=$1
+flist=$2
+sdc=$3
+out=$4
+here=$(cd "$(dirname "$0")" && pwd)
+
+for name in SYN_LIBS SYN_TECH_LEF SYN_CELL_LEF SYN_DONT_USE SYN_TIE_HI SYN_TIE_LO SYN_THREADS; do
+  if [ -z "${!name:-}" ]; then
+    echo "synth: FAIL, $name is not set" >&2
+    exit 1
+  fi
+done
+for file in $SYN_LIBS "$SYN_TECH_LEF" "$SYN_CELL_LEF" "$flist" "$sdc"; do
+  if [ ! -f "$file" ]; then
+    echo "synth: FAIL, $file is missing" >&2
+    exit 1
+  fi
+done
+
+rm -rf "$out"
+mkdir -p "$out/reports"
+log=$out/synth.log
+
+# ----------------------------------------------------------------------------
+# Run
+# ----------------------------------------------------------------------------
+TMPDIR=/tmp gatesyn "$here/synth.tcl" "$top" "$flist" "$sdc" "$out" >"$log" 2>&1
+status=$?
+if [ "$status" -ne 0 ]; then
+  tail -n 20 "$log" >&2
+  echo "synth: FAIL, synthesis exit $status, log $log" >&2
+  exit 1
+fi
+
+# ----------------------------------------------------------------------------
+# Report sections
+# ----------------------------------------------------------------------------
+# Every section named below must be present and must parse. A missing or
+# empty one fails the target rather than reading as zero.
+awk -v dir="$out/reports" '
+  /^@@ section / { name = $3; for (i = 4; i <= NF; i++) name = name "_" $i; next }
+  name != "" && name != "end" { print > (dir "/" name ".rpt") }
+' "$log"
+
+fail=0
+missing() {
+  echo "synth: FAIL, $1" >&2
+  fail=1
+}
+
+for section in results cells endpoints_clk path_clk endpoints_tck path_tck endpoints_all; do
+  [ -s "$out/reports/$section.rpt" ] || missing "report section $section is missing"
+done
+[ -s "$out/$top.v" ] || missing "no netlist was written"
+[ "$fail" -eq 0 ] || exit 1
+
+field() {
+  awk -v key="$1" '$0 ~ "^" key " " { print $NF; exit }' "$out/reports/results.rpt"
+}
+cells=$(field cells)
+registers=$(field registers)
+area=$(field area)
+
+echo "synth: cells $cells"
+echo "synth: registers $registers"
+echo "synth: area $area"
+
+for value in "$cells" "$registers" "$area"; do
+  [[ "$value" =~ ^[0-9]+(\.[0-9]+)?$ ]] || missing "results section does not parse"
+done
+
+# Endpoint lines read "Endpoint E, slack S, from F"
+endpoints() {
+  sed -n 's/^Endpoint \([^,]*\), slack \([-0-9.e+]*\), from \(.*\)$/\2 \1 \3/p' "$1"
+}
+timing_met=1
+for clock in clk tck; do
+  worst=$(endpoints "$out/reports/endpoints_$clock.rpt" | head -n 1)
+  slack=${worst%% *}
+  if ! [[ "$slack" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+    missing "no timed endpoint for $clock"
+    continue
+  fi
+  echo "synth: slack $clock $slack"
+  if awk -v s="$slack" 'BEGIN { exit !(s < 0) }'; then
+    timing_met=0
+  fi
+done
+
+endpoints "$out/reports/endpoints_all.rpt" | head -n 10 | while read -r slack end start; do
+  echo "synth: path slack $slack to $end from $start"
+done
+
+# Notes and warnings that change what the figures mean
+sdc_warnings=$(grep -c 'SDC-002' "$log")
+relaxed=$(grep -c 'FLOW-042' "$log")
+echo "synth: constraint warnings $sdc_warnings"
+echo "synth: clock relaxed notes $relaxed"
+if [ "$sdc_warnings" -ne 0 ]; then
+  grep 'SDC-002' "$log" | head -n 10 >&2
+  missing "$sdc_warnings constraints failed or matched nothing"
+fi
+
+[ "$fail" -eq 0 ] || exit 1
+if [ "$timing_met" -ne 1 ]; then
+  echo "synth: FAIL, negative setup slack, reports in $out/reports"
+  exit 1
+fi
+echo "synth: PASS, reports in $out/reports"

@@ -1,0 +1,73 @@
+# ============================================================================
+# synth.tcl : gatesyn run of the top at the slow corner
+# ============================================================================
+# Run from the repository root as: gatesyn tools/synth.tcl TOP FLIST SDC OUT
+# The libraries, cell lists and thread count come from the environment.
+
+lassign $argv top flist sdc out
+
+# ----------------------------------------------------------------------------
+# Libraries
+# ----------------------------------------------------------------------------
+foreach lib $::env(SYN_LIBS) {
+  read_liberty $lib
+}
+read_lef -tech $::env(SYN_TECH_LEF)
+read_lef -library $::env(SYN_CELL_LEF)
+set_dont_use $::env(SYN_DONT_USE)
+set_tie_cells -high $::env(SYN_TIE_HI) -low $::env(SYN_TIE_LO)
+set_thread_count $::env(SYN_THREADS)
+
+# ----------------------------------------------------------------------------
+# Design
+# ----------------------------------------------------------------------------
+# The file list holds +incdir+ lines and source files, paths from the root.
+set include_dirs {}
+set sources {}
+set list_file [open $flist r]
+foreach line [split [read $list_file] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+    continue
+  }
+  if {[string match "+incdir+*" $line]} {
+    foreach dir [split [string range $line 8 end] "+"] {
+      if {$dir ne ""} { lappend include_dirs $dir }
+    }
+  } else {
+    lappend sources $line
+  }
+}
+close $list_file
+
+# A register must keep the polarity of the RTL so that equivalence holds.
+set_design_rules -same_polarity
+
+set read_args [list -top $top]
+foreach dir $include_dirs {
+  lappend read_args -include $dir
+}
+read_rtl {*}$read_args {*}$sources
+link_design $top
+read_sdc $sdc
+
+# ----------------------------------------------------------------------------
+# Build and reports
+# ----------------------------------------------------------------------------
+# Each report opens with a marker line, by which synth.sh cuts the log.
+synthesize
+write_netlist $out/$top.v
+
+puts "@@ section results"
+report_results
+puts "@@ section cells"
+report_cell_usage
+foreach clock {clk tck} {
+  puts "@@ section endpoints $clock"
+  report_checks -to [get_clocks $clock] -path_count 10 -format end
+  puts "@@ section path $clock"
+  report_checks -to [get_clocks $clock] -path_count 1
+}
+puts "@@ section endpoints all"
+report_checks -path_count 20 -format end
+puts "@@ section end"
