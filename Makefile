@@ -9,12 +9,13 @@ JOBS         ?= $(shell nproc)
 TEST_TIMEOUT ?= 600
 
 include tools/tools.mk
+include syn/sg13g2.mk
 
 PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab test fault-detect mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth test fault-detect mutants mutants-ci mutants-equiv clean
 
 all: lint test elab
 
@@ -43,6 +44,12 @@ lint-slang:
 # ----------------------------------------------------------------------------
 elab:
 	$(ELAB_CHECK) $(TOP) $(RTL_FLIST) $(BUILD)/elab/elab.log
+
+# ----------------------------------------------------------------------------
+# Synthesis and timing at the slow corner
+# ----------------------------------------------------------------------------
+synth:
+	$(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
 
 # ----------------------------------------------------------------------------
 # Regression
