@@ -125,7 +125,10 @@ module sm_tb_fuse
   // --------------------------------------------------------------------------
   always @(negedge por_n) begin
     if (pgm_busy) begin
-      bit [31:0] burnt = pgm_data & 32'($urandom);
+      bit [31:0] burnt;
+      burnt = pgm_data & 32'($urandom);
+      // at least one bit, so the record is never left free
+      if (burnt == '0) burnt = pgm_data & -pgm_data;
       store.cells[pgm_addr] |= burnt;
       store.partial++;
       tb_note($sformatf("fuse record %0d cut short by por_n: %08h of %08h burnt", pgm_addr, burnt,
