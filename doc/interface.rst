@@ -1003,9 +1003,13 @@ holds:
 * TE_SHARE.N is 0 or above 16, or TE_SHARE.W is below N;
 * PORT is 3.
 
-An accepted START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
+The PORT value of the write that carries START applies to the run. An
+accepted START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
 while busy lets the word in flight finish through its restore and then ends
-the session and the run with DONE and ABORTED.
+the session and the run with DONE and ABORTED. The March registers (STATUS,
+QTIMED, SLOT_FAIL, FAIL_CNT) are never changed by an in-field run, and a core
+reset returns every TE register to 0 except TE_SHARE, which returns to its
+reset value.
 
 TE_SHARE holds the share: at most N test operations (1 to 16) in any W
 consecutive cycles (W from N to 1,023). Its reset value is 8 in 64.
@@ -1032,19 +1036,24 @@ lowest failing logical bit, [24:21] memory, [25] port and [31] valid.
 The memories of TE_SLOTS are tested one at a time in increasing order, each in
 its own transparent session (sections 7.2 and 7.3). A memory whose owner does
 not acknowledge within QTIMEOUT is set in TE_QTIMED and skipped, and the
-others go on. In a session the words 0 to ``N_m-1`` are taken in increasing
+others go on. Such a timeout raises no interrupt of its own. In a session the
+words 0 to ``N_m-1`` are taken in increasing
 order, and each word gets four operations on the engine's port:
 
 #. ARM reads the current value v and arms the record of the word in flight.
-#. CPL writes the complement of v to the logical word.
-#. CHECK reads the word and compares it with the complement of v.
+#. CPL writes the complement of v to the logical word, with every data bit
+   0 to ``D_m-1`` enabled and nothing else written, like a functional write
+   with every byte enabled.
+#. CHECK reads the word and compares its data bits with the complement of v.
 #. RESTORE writes the saved value (section 15.4).
 
 A CHECK that differs in a data bit sets the memory's TE_FAIL bit and TE_FAIL
 and TE_FAIL_ADDR in TE_STATUS, raises the TE_FAIL interrupt and
 ``infield_alarm``, and with MODE.LOG_EN writes a fail record: word 0 holds the
 address, bit, multi-bit flag, memory, element 15 and the port, and word 1 has
-phase 2 and every other field 0. The word is restored all the same. When the
+phase 2 and every other field 0. The word is restored all the same. The record
+is offered after the restore, and the engine starts no further word until the
+fail FIFO has taken it, so no record is lost while the FIFO is full. When the
 last memory is done the session ends, DONE is set and the TE_DONE interrupt is
 raised.
 
@@ -1103,6 +1112,13 @@ BYPASS. Test-Logic-Reset selects IDCODE. ``tdo`` changes on the falling edge of
 ``tck`` and ``tdo_en`` is high in Shift-IR and Shift-DR only. Shift-IR
 captures 0b0101.
 
+Both outputs are registered on the falling edge. ``tdo_en`` rises at the
+first falling edge in Shift-IR or Shift-DR and falls at the first falling edge
+in another state, and ``tdo`` is 0 while ``tdo_en`` is low. ``trst_n`` must be
+released while ``tms`` is high, so that the state machine stays in
+Test-Logic-Reset on the first rising edge. por_n resets the TAP as well, and
+the TAP leaves that reset at the second rising ``tck`` edge after por_n rises.
+
 ====== ======== =========================================================
 Code   Name     Data register
 ====== ======== =========================================================
@@ -1134,6 +1150,19 @@ The access reaches the access manager with all byte lanes enabled and
 privileged, and is served as in section 10. A post while an access is
 unfinished is refused with BUSY and does not disturb that access.
 
+An access is unfinished from its post until the core's answer has reached the
+TAP and the handshake has returned to idle. DONE reads 1 whenever no access is
+unfinished, also before the first post. A register access that the access
+manager answers in ``n`` clk cycles sets DONE within 8 tck cycles plus
+``n + 16`` clk cycles after Update-DR.
+
+The status and the read data change when an access ends, and a refused post
+changes the status alone. A post refused in the cycle an earlier access ends
+leaves BUSY in the status, so the refusal is never hidden, and the read data
+is that access's. An access that ends with RESET returns read data 0. An
+access whose answer reaches the TAP before the core-reset flag ran before the
+reset and ends with its own status.
+
 16.3 Status register and resets
 -------------------------------
 
@@ -1146,3 +1175,9 @@ The core side takes a request only after it has seen the request level low
 since its own reset, so an access never runs twice. ``trst_n`` resets the
 state machine and instruction register but not the held address and data of
 an access in flight, which completes.
+
+CORE_RESET stays set while the core is in reset and until the flag has
+crossed back, so a capture in that time leaves it set. After por_n it is set,
+because the core starts in reset, and STATUS must be captured once before the
+first post. ``trst_n`` keeps CORE_RESET, PENDING, DONE, the status and the
+read data. por_n clears all of them except CORE_RESET, which it sets.
