@@ -394,6 +394,17 @@ task automatic te_check_ops(te_model_t m, bit [15:0] slots);
     if (next[s] >= 0 && te_seen[s].size() != next[s])
       tb_error($sformatf("mem%0d: %0d engine operations, model has %0d", s, te_seen[s].size(),
                          next[s]));
+
+  // one memory at a time, in increasing order
+  for (int n = 1; n < m.order.size(); n++) begin
+    int before;
+    int after;
+    before = m.order[n-1];
+    after  = m.order[n];
+    if (te_seen[before].size() > 0 && te_seen[after].size() > 0 &&
+        te_seen[after][0].t <= te_seen[before][te_seen[before].size()-1].t)
+      tb_error($sformatf("mem%0d tested before mem%0d had finished", after, before));
+  end
 endtask
 
 // Fail records of the in-field run, drained while it runs
