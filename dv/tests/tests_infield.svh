@@ -62,6 +62,7 @@ int            te_gaps[2][TE_PHASES];             // words whose phase window wa
 int            te_words_seen[S];
 
 // core reset with a word in flight
+bit            te_rst_low;
 bit            te_reset_seen[S];
 int            te_post_restores[S];
 
@@ -85,12 +86,14 @@ task automatic te_mon_clear();
   te_back_to_back = 0;
   te_wait_long    = 0;
   te_quiet_until  = 0;
+  te_rst_low      = 1'b0;
   for (int s = 0; s < S; s++) begin
     te_seen[s].delete();
     te_word_acc[s].delete();
     te_step[s]          = 0;
     te_words_seen[s]    = 0;
     te_reset_seen[s]    = 1'b0;
+    te_restore_due[s]   = 1'b0;
     te_post_restores[s] = 0;
     for (int p = 0; p < 2; p++) begin
       te_last_op[s][p]  = -10;
@@ -117,7 +120,7 @@ function automatic void te_classify(int s);
   if (c > a + lat + 1) te_gaps[lat-1][TE_PH_PRE_CPL]++;
   if (k > c + 1) te_gaps[lat-1][TE_PH_PRE_CHK]++;
   if (r > k + 2) te_gaps[lat-1][TE_PH_PRE_RST]++;
-  foreach (te_word_acc[s][i]) begin
+  for (int i = 0; i < te_word_acc[s].size(); i++) begin
     te_func_acc_t x;
     bit           same;
     bit           hit[TE_PHASES];
@@ -201,20 +204,23 @@ always @(posedge clk) begin
     int ops;
     ops = 0;
     for (int s = 0; s < S; s++) begin
-      if (rst_n !== 1'b1) begin
-        // a record armed before its CPL reached the array is dropped
-        if (te_step[s] < 2) te_step[s] = 0;
-        else te_reset_seen[s] = 1'b1;
-        te_word_acc[s].delete();
-      end
-      if (rst_n === 1'b1 && te_reset_seen[s] &&
-          (func_ready[s] === 1'b1 || func_b_ready[s] === 1'b1))
-        tb_error($sformatf("mem%0d port ready after a core reset before the pending restore of word %0d",
-                           s, te_word_addr[s]));
       bit take[2];
       bit req[2];
-      bit rdy[2];
       bit en[2];
+
+      // Once the core reset is over, a word whose CPL reached the array has
+      // its restore pending and a word armed before that is dropped.
+      if (te_rst_low && rst_n === 1'b1) begin
+        if (te_step[s] < 2) te_step[s] = 0;
+        else begin
+          te_reset_seen[s]  = 1'b1;
+          te_restore_due[s] = 1'b1;
+        end
+        te_word_acc[s].delete();
+      end
+      if (te_reset_seen[s] && (func_ready[s] === 1'b1 || func_b_ready[s] === 1'b1))
+        tb_error($sformatf("mem%0d port ready after a core reset before the pending restore of word %0d",
+                           s, te_word_addr[s]));
       take[0] = func_req[s] === 1'b1 && func_ready[s] === 1'b1;
       take[1] = func_b_req[s] === 1'b1 && func_b_ready[s] === 1'b1;
       req[0]  = func_req[s] === 1'b1;
@@ -257,6 +263,7 @@ always @(posedge clk) begin
         end
       end
     end
+    te_rst_low = (rst_n !== 1'b1);
     if (te_win.add(longint'(cycle), ops) > te_win.limit && te_win.violations <= 4)
       tb_error($sformatf("%0d engine operations in the last %0d cycles, share is %0d",
                          te_win.times.size(), te_win.width, te_win.limit));
@@ -397,13 +404,13 @@ task automatic te_check_ops(te_model_t m, bit [15:0] slots);
 
   // one memory at a time, in increasing order
   for (int n = 1; n < m.order.size(); n++) begin
-    int before;
-    int after;
-    before = m.order[n-1];
-    after  = m.order[n];
-    if (te_seen[before].size() > 0 && te_seen[after].size() > 0 &&
-        te_seen[after][0].t <= te_seen[before][te_seen[before].size()-1].t)
-      tb_error($sformatf("mem%0d tested before mem%0d had finished", after, before));
+    int first;
+    int second;
+    first  = m.order[n-1];
+    second = m.order[n];
+    if (te_seen[first].size() > 0 && te_seen[second].size() > 0 &&
+        te_seen[second][0].t <= te_seen[first][te_seen[first].size()-1].t)
+      tb_error($sformatf("mem%0d tested before mem%0d had finished", second, first));
   end
 endtask
 
@@ -644,7 +651,7 @@ task automatic te_cover_report();
     for (int p = 0; p < TE_PHASES; p++) begin
       string line;
       if (p == TE_PH_LAT2 && lat == 1) continue;
-      line = $sformatf("latency %0d %-20s", lat, te_phase_name(p));
+      line = $sformatf("latency %0d %s", lat, march_pad(te_phase_name(p), 20));
       for (int we = 0; we < 2; we++)
         for (int port = 0; port < 2; port++)
           line = {line, $sformatf("  %s%s other %4d own %4d", we ? "w" : "r", port ? "B" : "A",

@@ -140,8 +140,8 @@ task automatic ports_a_then_b_time();
     s     = m.sessions[0];
     twice = 2 * 10 * longint'(s.words) * s.backgrounds + 8 * s.elements + 32;
     sess[pass] = r.sess_cyc;
-    $display("test time slot2 %-12s N %0d B %0d P %0d E %0d  SESS_CYC %0d  bound %0d  twice the operations %0d",
-             ports_mode_name(c.port_mode), s.words, s.backgrounds, s.port_passes, s.elements,
+    $display("test time slot2 %s N %0d B %0d P %0d E %0d  SESS_CYC %0d  bound %0d  twice the operations %0d",
+             march_pad(ports_mode_name(c.port_mode), 12), s.words, s.backgrounds, s.port_passes, s.elements,
              r.sess_cyc, s.bound, twice);
     if (pass == 1) begin
       if (s.port_passes != 2) tb_error("model ran one port pass in A then B");
