@@ -22,13 +22,13 @@ and covering test or run.
 ===== ============================================== ======== ============================================== ==========================================
 Row   Failing case                                   Severity Fix                                            Covered by
 ===== ============================================== ======== ============================================== ==========================================
-R1    A mission read of the transparent word meets   serious  The collar serves a read of the word in flight Not built yet (transparent engine). Rule
-      the complement write, waits, and then waits             from the saved value and merges a write into   in interface section 13.4.
-      again for a restore, so it waits two cycles             it. The restore stays a scheduled operation.
-      and a later check read raises a false alarm.
-R2    A core reset alone during a transparent word   serious  The in-flight record is on por_n and the       Not built yet (transparent engine). Rule
-      leaves the complement in mission memory.                collar writes a pending restore before its     in interface section 13.4.
-                                                              port becomes ready.
+R1    A mission read of the transparent word meets   serious  The collar serves a read of the word in flight ``te_inflight`` (functional reads and
+      the complement write, waits, and then waits             from the saved value and merges a write into   writes of the word in flight in every
+      again for a restore, so it waits two cycles             it. The restore stays a scheduled operation.   phase from both ports, waits and false
+      and a later check read raises a false alarm.                                                           alarms checked), ``te_share_traffic``.
+R2    A core reset alone during a transparent word   serious  The in-flight record is on por_n and the       ``te_core_reset_l1``, ``te_core_reset_l2``
+      leaves the complement in mission memory.                collar writes a pending restore before its     (rst_n at each phase of a word, every word
+                                                              port becomes ready.                            checked afterwards).
 R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset flag in the TAP domain, the  Not built yet (TAP). Rule in interface
       crossing accept, repeat or corrupt an access.           core takes a request only after seeing its     section 13.5. The core side is covered by
                                                               level low since its reset, trst_n keeps the    ``reset_apb_in_reset``.
@@ -44,8 +44,9 @@ R5    A session stopped on a fail keeps its tokens,  serious  A held session rel
 R6    At read latency 2 a spare-word read returns    serious  The spare hit and value are sampled at issue   Not built yet (repair). Rule in interface
       data written after it.                                  and delayed by the read latency in both paths. section 13.2.
 R7    One quiesce request cannot tell the owner to   serious  A per-slot ``quiesce_mode`` output, stable     Owner model checks the mode on every
-      stop or to keep running.                                while the request is high.                     request in all top-level tests.
-                                                                                                             Transparent mode is not exercised yet.
+      stop or to keep running.                                while the request is high.                     request in all top-level tests,
+                                                                                                             destructive in the March tests and
+                                                                                                             transparent in the ``te_*`` tests.
 R8    A complement sweep to the next power of two    serious  Each collar pairs step i with N_m-1-i of its   ``march_test_time``,
       breaks the test-time bound, and a smaller               own count; the engine runs ceil(N/2) steps of  ``march_corner_1000``,
       memory sees no complement pairs.                        the largest count.                             ``march_ucode_rand`` (per-slot access
@@ -83,9 +84,9 @@ S2    A fuse record cut short before its commit bit  serious  A record is free o
 S3    A core reset while tokens are held or a        serious  The token keeper is on por_n. After a core     ``reset_core_token_wait``, scheduler unit
       request is outstanding leaks tokens and blocks          reset it releases what it holds and releases a bench (core reset with tokens held and
       every other instance.                                   late grant at once.                            with a request outstanding).
-S4    A word written by the mission every 16 cycles  serious  A functional write is merged into the saved    Not built yet (transparent engine). Rule
-      is abandoned on every attempt, so the in-field          value, the original complement is kept for     in interface section 13.4.
-      test never ends.                                        the check, and the restore writes the latest
+S4    A word written by the mission every 16 cycles  serious  A functional write is merged into the saved    ``te_write_every_16``.
+      is abandoned on every attempt, so the in-field          value, the original complement is kept for the
+      test never ends.                                        check, and the restore writes the latest
                                                               value.
 S5    The aging bound between instances is only      serious  HOLD_LIMIT: a session that has held its grant  ``sched_hold_limit``, scheduler unit
       reported. A 655,360-cycle session makes the             that long pauses, drains, releases and         bench, ``dual_hold_limit``,
@@ -111,4 +112,37 @@ B1    The broadcast bus carried no complement flag,  serious  The sequencer send
 B2    Within a loop pass every pending memory has    minor    None in this release. The age rules take       Listed as a known issue.
       the same age, so the age limit never changes a          effect once memories request at different
       session.                                                times (in-field engine).
+===== ============================================== ======== ============================================== ==========================================
+
+5. Review of the two-port change
+================================
+
+One reviewer read the requirements and the changed plan for two read-write
+ports per two-port slot, the port level and the transparent write merge. Each
+finding held and changed the plan. The findings are listed below.
+
+===== ============================================== ======== ============================================== ==========================================
+Row   Failing case                                   Severity Fix                                            Covered by
+===== ============================================== ======== ============================================== ==========================================
+T1    At read latency 2 a port-B write that reaches  serious  The record is armed in the cycle the read      ``te_inflight`` (writes in the ARM cycle
+      the word while the engine's first read is in            reaches the macro. Functional writes inside    and each cycle of the latency window,
+      flight is lost, because the record has no               the read-latency window are kept and laid over latency 1 and 2, both ports), contents
+      saved value yet and the restore writes the old          the value when it returns.                     checked against the owner images.
+      value.
+T2    The restore races port B. A port-B write just  serious  The record stays live through the restore      ``te_inflight`` (reads and writes in the
+      before or in the restore cycle is lost, and a           cycle. The restore takes same-cycle bytes of   restore cycle and the cycle before, both
+      read right after the record clears returns the          the other port, whose own write of the word is latencies).
+      complement.                                             suppressed.
+T3    A port-A March pass misses a port-B defect,    serious  Every element carries a port. The default      ``ports_b_faults`` (port-B decoder,
+      and two full port passes break the test-time            per-element mode runs March C- in ROM on ports read-path and write-driver faults found by
+      bound.                                                  A A B B A B in one pass at 10n. A only, B only the default program and missed by A only),
+                                                              and A then B remain options.                   ``ports_modes``, ``ports_a_then_b_time``,
+                                                                                                             ``march_test_time``.
+T4    After a core reset the pending restore runs in serious  A slot with a pending restore keeps both ports ``te_core_reset_l1``, ``te_core_reset_l2``
+      mission mode while port B is live, which                not ready until the collar has written the     (traffic on both ports from the first
+      returns or overwrites the complement.                   saved value.                                   cycle after the reset, mission-mode write
+                                                                                                             check).
+T5    The in-field engine never uses port B, so a    serious  The engine port is chosen per run: A, B or     ``te_port_b_fault`` (port A, port B and
+      port-B read-path fault raises no alarm.                 alternating per word.                          alternating runs against a port-B
+                                                                                                             read-path fault).
 ===== ============================================== ======== ============================================== ==========================================
