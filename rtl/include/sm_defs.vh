@@ -152,6 +152,34 @@ localparam SM_FR_RSVD_LSB   = 14;
 localparam SM_FR_RSVD_W     = 7;
 localparam SM_FR_ADDR_LSB   = 0;
 
+// REPAIR_CTRL commands (write one, read as zero)
+localparam SM_RCMD_MERGE    = 0;
+localparam SM_RCMD_PROGRAM  = 1;
+localparam SM_RCMD_CLEAR    = 2;
+
+// REPAIR_MODE fields
+localparam SM_RMODE_RAW     = 0;
+localparam SM_RMODE_BIRA_EN = 1;
+
+// REPAIR_STATUS bits
+localparam SM_RSTAT_LOADING  = 0;
+localparam SM_RSTAT_LOADED   = 1;
+localparam SM_RSTAT_BUSY     = 2;
+localparam SM_RSTAT_MERGED   = 3;
+localparam SM_RSTAT_PGM_DONE = 4;
+localparam SM_RSTAT_PGM_FULL = 5;
+localparam SM_RSTAT_PGM_TOUT = 6;
+localparam SM_RSTAT_LOAD_ERR = 7;
+
+// REPAIR[m][k] fields
+localparam SM_REP_VALID     = 16;
+localparam SM_REP_FUSED     = 17;
+localparam SM_REP_ALLOC_V0  = 15;   // ALLOC_WORD: valid of the low address
+localparam SM_REP_ALLOC_HI  = 16;   // ALLOC_WORD: high address
+localparam SM_REP_ALLOC_V1  = 31;   // ALLOC_WORD: valid of the high address
+localparam SM_REP_ENTRIES   = 5;    // spare words 0 .. 3, then the column
+localparam SM_FUSE_USED_FULL = 8;   // FUSE_USED: FULL bit
+
 // ----------------------------------------------------------------------------
 // Transparent in-field engine
 // ----------------------------------------------------------------------------
@@ -161,6 +189,35 @@ localparam SM_TE_WIN_W      = 10;   // W, window in cycles, up to 1,023
 localparam [1:0] SM_TE_PORT_A   = 2'd0;
 localparam [1:0] SM_TE_PORT_B   = 2'd1;
 localparam [1:0] SM_TE_PORT_ALT = 2'd2;
+localparam [1:0] SM_TE_PORT_RSVD = 2'd3;
+
+// TE_CTRL fields (START and ABORT write one, read as zero)
+localparam SM_TE_CTRL_START    = 0;
+localparam SM_TE_CTRL_ABORT    = 1;
+localparam SM_TE_CTRL_PORT_LSB = 4;     // [5:4]
+
+// TE_SHARE fields
+localparam SM_TE_SHARE_N_LSB   = 0;     // [4:0]
+localparam SM_TE_SHARE_W_LSB   = 16;    // [25:16]
+localparam [31:0] SM_TE_SHARE_RESET = 32'h0040_0008;
+
+// TE_STATUS bits
+localparam SM_TST_BUSY         = 0;
+localparam SM_TST_DONE         = 1;
+localparam SM_TST_FAIL         = 2;
+localparam SM_TST_ABORTED      = 3;
+localparam SM_TST_SESSION      = 4;
+localparam SM_TST_SLOT_LSB     = 8;     // [11:8]
+
+// TE_FAIL_ADDR fields
+localparam SM_TFA_BIT_LSB      = 14;    // [20:14]
+localparam SM_TFA_SLOT_LSB     = 21;    // [24:21]
+localparam SM_TFA_PORT         = 25;
+localparam SM_TFA_VALID        = 31;
+
+// in-field fail record
+localparam [3:0] SM_TE_REC_ELEM  = 4'd15;
+localparam [2:0] SM_TE_REC_PHASE = 3'd2;
 
 // ----------------------------------------------------------------------------
 // TAP
@@ -171,6 +228,25 @@ localparam [3:0] SM_IR_ACCESS   = 4'h8;
 localparam [3:0] SM_IR_STATUS   = 4'h9;
 localparam [3:0] SM_IR_BYPASS   = 4'hF;
 localparam [31:0] SM_TAP_IDCODE = 32'h1534_D001;
+localparam [3:0] SM_TAP_IR_CAPTURE = 4'b0101;
+
+// data register lengths
+localparam SM_TAP_IDCODE_W  = 32;
+localparam SM_TAP_ACCESS_W  = 46;
+localparam SM_TAP_STATUS_W  = 8;
+localparam SM_TAP_BYPASS_W  = 1;
+
+// access register fields
+localparam SM_TAP_ACC_GO      = 0;
+localparam SM_TAP_ACC_WRITE   = 1;
+localparam SM_TAP_ACC_ADDR_LO = 2;    // [13:2] byte address, [3:2] status
+localparam SM_TAP_ACC_DATA_LO = 14;   // [45:14] write or read data
+
+// access status codes
+localparam [1:0] SM_TAP_OK     = 2'd0;
+localparam [1:0] SM_TAP_ERROR  = 2'd1;
+localparam [1:0] SM_TAP_BUSY   = 2'd2;
+localparam [1:0] SM_TAP_RESET  = 2'd3;
 
 // ----------------------------------------------------------------------------
 // Register map (byte offsets, 4 KiB window)
