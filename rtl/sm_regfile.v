@@ -15,6 +15,7 @@ module sm_regfile (
     reg_err,
     parallel,
     log_en,
+    port_mode,
     bg_sel,
     loops,
     addr_lo,
@@ -92,6 +93,7 @@ module sm_regfile (
   // configuration
   output wire parallel;
   output wire log_en;
+  output wire [1:0] port_mode;
   output wire [SM_BG_KINDS-1:0] bg_sel;
   output wire [15:0] loops;
   output wire [SM_ADDR_W-1:0] addr_lo;
@@ -158,7 +160,7 @@ module sm_regfile (
   // ==========================================================================
   // Field layout and reset values
   // ==========================================================================
-  localparam MODE_W = 4;
+  localparam MODE_W = 6;
   localparam PROG_W = SM_ELEM_W + 1;
   localparam INT_W = 5;
   localparam REC0_W = 31;
@@ -716,6 +718,7 @@ module sm_regfile (
   // ==========================================================================
   assign parallel      = rf_mode_q[SM_MODE_PARALLEL];
   assign log_en        = rf_mode_q[SM_MODE_LOG_EN];
+  assign port_mode     = rf_mode_q[SM_MODE_PORT_LSB+:2];
   assign bg_sel        = rf_bgsel_q;
   assign loops         = rf_loops_q;
   assign addr_lo       = rf_addr_lo_q;

@@ -17,7 +17,8 @@ module sm_rom (
   // ==========================================================================
   // Element fields
   // ==========================================================================
-  localparam [1:0] RSVD = 2'b00;
+  localparam [1:0] PORT_A = {1'b0, SM_PORT_A};
+  localparam [1:0] PORT_B = {1'b0, SM_PORT_B};
   localparam UP = 1'b0;
   localparam DOWN = 1'b1;
 
@@ -39,17 +40,17 @@ module sm_rom (
   always @* begin
     case (index)
       // MATS+
-      4'd0: element = {RSVD, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
-      4'd1: element = {RSVD, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
-      4'd2: element = {RSVD, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
+      4'd0: element = {PORT_A, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
+      4'd1: element = {PORT_A, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
+      4'd2: element = {PORT_A, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
 
       // March C-
-      4'd8:  element = {RSVD, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
-      4'd9:  element = {RSVD, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
-      4'd10: element = {RSVD, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W0, R1};
-      4'd11: element = {RSVD, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W1, R0};
-      4'd12: element = {RSVD, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
-      4'd13: element = {RSVD, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, R0};
+      4'd8:  element = {PORT_A, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
+      4'd9:  element = {PORT_A, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
+      4'd10: element = {PORT_B, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W0, R1};
+      4'd11: element = {PORT_B, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W1, R0};
+      4'd12: element = {PORT_A, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
+      4'd13: element = {PORT_B, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, R0};
 
       default: element = 32'd0;
     endcase

@@ -24,6 +24,7 @@ module sm_sched (
     sess_words,
     sess_width,
     sess_fold,
+    sess_two_port,
     sess_ack,
     sess_done,
     loop_done,
@@ -86,6 +87,7 @@ module sm_sched (
   output wire [SM_WORDS_W-1:0]   sess_words;
   output wire [SM_BIT_W-1:0]     sess_width;
   output wire [SM_FOLD_W-1:0]    sess_fold;
+  output wire                    sess_two_port;
   input  wire                    sess_ack;
   input  wire                    sess_done;
   output reg                     loop_done;
@@ -122,14 +124,17 @@ module sm_sched (
   // ==========================================================================
   wire [S*SM_WORDS_W-1:0]        sch_cfg_words;
   wire [S*SM_BIT_W-1:0]          sch_cfg_phys_width;
+  wire [S-1:0]                   sch_cfg_two_port;
 
   genvar cfg_slot;
   generate
     for (cfg_slot = 0; cfg_slot < S; cfg_slot = cfg_slot + 1) begin : g_cfg
       localparam integer WORDS = sm_cfg_words(cfg_slot);
       localparam integer PHYS  = sm_cfg_width(cfg_slot) + 1;
+      localparam integer TWO   = sm_cfg_two_port(cfg_slot);
       assign sch_cfg_words[cfg_slot*SM_WORDS_W+:SM_WORDS_W] = WORDS[SM_WORDS_W-1:0];
       assign sch_cfg_phys_width[cfg_slot*SM_BIT_W+:SM_BIT_W] = PHYS[SM_BIT_W-1:0];
+      assign sch_cfg_two_port[cfg_slot] = (TWO != 0);
     end
   endgenerate
 
@@ -296,6 +301,7 @@ module sm_sched (
   assign sess_words = sch_sess_words_q;
   assign sess_width = sch_sess_width_q;
   assign sess_fold  = sch_cur_fold_q;
+  assign sess_two_port = |(sch_cur_mask_q & sch_cfg_two_port);
   assign issue_ok   = (sch_state_q == ST_RUN) && sch_tok_granted && !sch_limit_pause_q && !sch_tok_paused_q && !sch_aborting_q;
   assign slot_sel   = ((sch_state_q == ST_OFFER) || (sch_state_q == ST_RUN)) ? sch_cur_mask_q : {S{1'b0}};
 

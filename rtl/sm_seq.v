@@ -11,6 +11,7 @@ module sm_seq (
     addr_lo,
     addr_hi,
     pause_len,
+    port_mode,
     prog_idx,
     prog_elem,
     prog_count,
@@ -20,6 +21,7 @@ module sm_seq (
     sess_words,
     sess_width,
     sess_fold,
+    sess_two_port,
     sess_ack,
     sess_done,
     loop_done,
@@ -64,6 +66,7 @@ module sm_seq (
   input wire [SM_ADDR_W-1:0] addr_lo;
   input wire [SM_ADDR_W-1:0] addr_hi;
   input wire [23:0] pause_len;
+  input wire [1:0] port_mode;
 
   // program store
   output wire [SM_ELEM_W-1:0] prog_idx;
@@ -80,6 +83,7 @@ module sm_seq (
   input wire [SM_WORDS_W-1:0] sess_words;
   input wire [SM_BIT_W-1:0] sess_width;
   input wire [SM_FOLD_W-1:0] sess_fold;
+  input wire sess_two_port;
   output reg sess_ack;
   output reg sess_done;
   input wire loop_done;
@@ -145,12 +149,14 @@ module sm_seq (
   // running element takes the prepared one, so elements follow back to back.
   reg seq_fetch_valid_q;
   reg [SM_ELEM_W-1:0] seq_fetch_elem_q;
+  reg seq_fetch_pass_q;
 
   reg seq_read_valid_q;
   reg [31:0] seq_read_word_q;
   reg [SM_ELEM_W-1:0] seq_read_elem_q;
   reg [SM_BGK_W-1:0] seq_read_bg_kind_q;
   reg [SM_BGIDX_W-1:0] seq_read_bg_idx_q;
+  reg seq_read_pass_q;
 
   reg seq_prep_valid_q;
   reg [23:0] seq_prep_ops_q;
@@ -160,7 +166,9 @@ module sm_seq (
   reg [SM_ELEM_W-1:0] seq_prep_elem_q;
   reg [SM_BGK_W-1:0] seq_prep_bg_kind_q;
   reg [SM_BGIDX_W-1:0] seq_prep_bg_idx_q;
+  reg seq_prep_port_q;
   reg [SM_BIT_W-1:0] seq_sess_width_q;
+  reg seq_sess_two_port_q;
   reg seq_pause_zero_q;
 
   wire seq_addr_empty;
@@ -170,7 +178,10 @@ module sm_seq (
 
   wire [SM_ELEM_W:0] seq_fetch_next = {1'b0, seq_fetch_elem_q} + 1'b1;
   wire seq_fetch_elem_last = (seq_fetch_next >= prog_count);
-  wire seq_fetch_last = seq_fetch_elem_last && seq_walk_last;
+  wire seq_two_passes = (port_mode == SM_PORTM_A_B) && seq_sess_two_port_q;
+  wire seq_fetch_pass_last = seq_fetch_pass_q || !seq_two_passes;
+  wire seq_fetch_bg_next = seq_fetch_elem_last && seq_fetch_pass_last;
+  wire seq_fetch_last = seq_fetch_bg_next && seq_walk_last;
   wire seq_sess_has_work = (bg_sel != {SM_BG_KINDS{1'b0}}) && (prog_count != {(SM_ELEM_W + 1) {1'b0}});
 
   wire seq_prep_skip = seq_prep_pause_q ? seq_pause_zero_q : seq_addr_empty;
@@ -186,24 +197,31 @@ module sm_seq (
     if (!rst_n) begin
       seq_fetch_valid_q <= 1'b0;
       seq_fetch_elem_q  <= {SM_ELEM_W{1'b0}};
+      seq_fetch_pass_q  <= 1'b0;
     end else if (seq_sess_take) begin
       seq_fetch_valid_q <= seq_sess_has_work;
       seq_fetch_elem_q  <= {SM_ELEM_W{1'b0}};
+      seq_fetch_pass_q  <= 1'b0;
     end else if (!seq_issuing) begin
       seq_fetch_valid_q <= 1'b0;
     end else if (seq_fetch_step) begin
       seq_fetch_valid_q <= !seq_fetch_last;
       seq_fetch_elem_q  <= seq_fetch_elem_last ? {SM_ELEM_W{1'b0}} : seq_fetch_next[SM_ELEM_W-1:0];
+      if (seq_fetch_elem_last) begin
+        seq_fetch_pass_q <= !seq_fetch_pass_last;
+      end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_sess_width_q <= {SM_BIT_W{1'b0}};
+      seq_sess_two_port_q <= 1'b0;
       seq_pause_zero_q <= 1'b0;
     end else begin
       if (seq_sess_take) begin
         seq_sess_width_q <= sess_width;
+        seq_sess_two_port_q <= sess_two_port;
       end
       seq_pause_zero_q <= (pause_len == 24'd0);
     end
@@ -215,7 +233,7 @@ module sm_seq (
       .bg_sel(bg_sel),
       .width (seq_sess_width_q),
       .first (seq_sess_take),
-      .next  (seq_issuing && seq_fetch_step && seq_fetch_elem_last),
+      .next  (seq_issuing && seq_fetch_step && seq_fetch_bg_next),
       .kind  (seq_walk_kind),
       .index (seq_walk_idx),
       .last  (seq_walk_last)
@@ -229,6 +247,7 @@ module sm_seq (
       seq_read_elem_q    <= {SM_ELEM_W{1'b0}};
       seq_read_bg_kind_q <= SM_BG_SOLID;
       seq_read_bg_idx_q  <= {SM_BGIDX_W{1'b0}};
+      seq_read_pass_q    <= 1'b0;
     end else if (!seq_issuing) begin
       seq_read_valid_q <= 1'b0;
     end else begin
@@ -237,6 +256,7 @@ module sm_seq (
         seq_read_elem_q    <= seq_fetch_elem_q;
         seq_read_bg_kind_q <= seq_walk_kind;
         seq_read_bg_idx_q  <= (seq_walk_kind == SM_BG_WALK) ? seq_walk_idx : {SM_BGIDX_W{1'b0}};
+        seq_read_pass_q    <= seq_fetch_pass_q;
       end
       seq_read_valid_q <= seq_read_load || (seq_read_valid_q && !seq_prep_load);
     end
@@ -248,6 +268,19 @@ module sm_seq (
   wire seq_read_down = seq_read_word_q[SM_UC_DOWN_BIT];
   wire seq_read_pause = (seq_read_op_last == {SM_PHASE_W{1'b0}}) && (seq_read_word_q[2:1] == SM_OPK_PAUSE);
 
+  // port of the element, always A in a session without two-port memories
+  reg seq_read_port;
+
+  always @* begin
+    case (port_mode)
+      SM_PORTM_ELEM: seq_read_port = seq_read_word_q[SM_UC_PORT_BIT];
+      SM_PORTM_A:    seq_read_port = SM_PORT_A;
+      SM_PORTM_B:    seq_read_port = SM_PORT_B;
+      default:       seq_read_port = seq_read_pass_q;
+    endcase
+    if (!seq_sess_two_port_q) seq_read_port = SM_PORT_A;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seq_prep_valid_q   <= 1'b0;
@@ -258,6 +291,7 @@ module sm_seq (
       seq_prep_elem_q    <= {SM_ELEM_W{1'b0}};
       seq_prep_bg_kind_q <= SM_BG_SOLID;
       seq_prep_bg_idx_q  <= {SM_BGIDX_W{1'b0}};
+      seq_prep_port_q    <= SM_PORT_A;
     end else if (!seq_issuing) begin
       seq_prep_valid_q <= 1'b0;
     end else begin
@@ -269,6 +303,7 @@ module sm_seq (
         seq_prep_elem_q    <= seq_read_elem_q;
         seq_prep_bg_kind_q <= seq_read_bg_kind_q;
         seq_prep_bg_idx_q  <= seq_read_bg_idx_q;
+        seq_prep_port_q    <= seq_read_port;
       end
       seq_prep_valid_q <= seq_prep_load || (seq_prep_valid_q && !seq_take);
     end
@@ -285,6 +320,7 @@ module sm_seq (
   reg [SM_ELEM_W-1:0] seq_elem_idx_q;
   reg [SM_BGK_W-1:0] seq_elem_bg_kind_q;
   reg [SM_BGIDX_W-1:0] seq_elem_bg_idx_q;
+  reg seq_elem_port_q;
   reg [SM_PHASE_W-1:0] seq_phase_q;
   reg [23:0] seq_pause_left_q;
 
@@ -315,6 +351,7 @@ module sm_seq (
       seq_elem_idx_q     <= {SM_ELEM_W{1'b0}};
       seq_elem_bg_kind_q <= SM_BG_SOLID;
       seq_elem_bg_idx_q  <= {SM_BGIDX_W{1'b0}};
+      seq_elem_port_q    <= SM_PORT_A;
       seq_phase_q        <= {SM_PHASE_W{1'b0}};
       seq_pause_left_q   <= 24'd0;
     end else if (!seq_issuing) begin
@@ -328,6 +365,7 @@ module sm_seq (
       seq_elem_idx_q     <= seq_prep_elem_q;
       seq_elem_bg_kind_q <= seq_prep_bg_kind_q;
       seq_elem_bg_idx_q  <= seq_prep_bg_idx_q;
+      seq_elem_port_q    <= seq_prep_port_q;
       seq_phase_q        <= {SM_PHASE_W{1'b0}};
       seq_pause_left_q   <= pause_len;
     end else if (seq_elem_end) begin
@@ -365,7 +403,7 @@ module sm_seq (
   reg [SM_TAG_W-1:0] seq_tag_q;
   wire [SM_RING_W-1:0] seq_ring_entry = {
     seq_phase_q,
-    1'b0,
+    seq_elem_port_q,
     seq_elem_bg_idx_q,
     seq_elem_bg_kind_q,
     seq_elem_idx_q,
@@ -398,7 +436,7 @@ module sm_seq (
         bus_bg_kind    <= seq_elem_bg_kind_q;
         bus_bg_idx     <= seq_elem_bg_idx_q;
         bus_pol        <= seq_op_code[0];
-        bus_port       <= 1'b0;
+        bus_port       <= seq_elem_port_q;
         bus_tag        <= seq_tag_q;
         seq_tag_q      <= seq_tag_q + 1'b1;
       end

@@ -240,6 +240,7 @@ module sm_top (
   // configuration and commands
   wire                                 rf_parallel;
   wire                                 rf_log_en;
+  wire [1:0]                           rf_port_mode;
   wire [SM_BG_KINDS-1:0]               rf_bg_sel;
   wire [15:0]                          rf_loops;
   wire [SM_ADDR_W-1:0]                 rf_addr_lo;
@@ -401,6 +402,7 @@ module sm_top (
       .reg_err      (rf_reg_err),
       .parallel     (rf_parallel),
       .log_en       (rf_log_en),
+      .port_mode    (rf_port_mode),
       .bg_sel       (rf_bg_sel),
       .loops        (rf_loops),
       .addr_lo      (rf_addr_lo),
@@ -462,6 +464,7 @@ module sm_top (
   wire [SM_WORDS_W-1:0]                sch_sess_words;
   wire [SM_BIT_W-1:0]                  sch_sess_width;
   wire [SM_FOLD_W-1:0]                 sch_sess_fold;
+  wire                                 sch_sess_two_port;
   wire                                 sch_loop_done;
   wire                                 sch_issue_ok;
   wire [S-1:0]                         sch_slot_sel;
@@ -490,6 +493,7 @@ module sm_top (
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
+      .sess_two_port(sch_sess_two_port),
       .sess_ack     (seq_sess_ack),
       .sess_done    (seq_sess_done),
       .loop_done    (sch_loop_done),
@@ -541,6 +545,7 @@ module sm_top (
       .addr_lo      (rf_addr_lo),
       .addr_hi      (rf_addr_hi),
       .pause_len    (rf_pause_len),
+      .port_mode    (rf_port_mode),
       .prog_idx     (seq_prog_idx),
       .prog_elem    (rf_prog_elem),
       .prog_count   (rf_prog_count),
@@ -550,6 +555,7 @@ module sm_top (
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
+      .sess_two_port(sch_sess_two_port),
       .sess_ack     (seq_sess_ack),
       .sess_done    (seq_sess_done),
       .loop_done    (sch_loop_done),

@@ -69,7 +69,7 @@
 #define SM_FUSE_USED              0x218u
 #define SM_REPAIR(m, k)           (0x300u + 32u * (uint32_t)(m) + 4u * (uint32_t)(k))
 
-#define SM_ID_VALUE               0x534D0100u
+#define SM_ID_VALUE               0x534D0200u
 
 /* ----------------------------------------------------------------------------
  * Field helpers
@@ -95,6 +95,13 @@
 #define SM_MODE_ALGO_SHIFT        1u
 #define SM_MODE_ALGO_MASK         0x00000006u
 #define SM_MODE_LOG_EN            (1u << 3)
+#define SM_MODE_PORT_SHIFT        4u
+#define SM_MODE_PORT_MASK         0x00000030u
+
+#define SM_PORT_MODE_ELEMENT      0u
+#define SM_PORT_MODE_A            1u
+#define SM_PORT_MODE_B            2u
+#define SM_PORT_MODE_A_THEN_B     3u
 
 #define SM_ALGO_MATS              0u
 #define SM_ALGO_MARCH_C           1u
@@ -239,7 +246,8 @@
 #define SM_UC_DOWN                (1u << 27)
 #define SM_UC_SWEEP_SHIFT         28u
 #define SM_UC_SWEEP_MASK          0x30000000u
-#define SM_UC_RSVD_MASK           0xC0000000u
+#define SM_UC_PORT_B              (1u << 30)
+#define SM_UC_RSVD_MASK           0x80000000u
 
 /* One operation: kind and polarity (0 background, 1 complement). */
 #define SM_UC_OP(kind, pol)       ((((uint32_t)(kind) & 0x3u) << 1) | ((uint32_t)(pol) & 0x1u))

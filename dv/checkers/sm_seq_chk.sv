@@ -19,6 +19,7 @@ module sm_seq_chk (
     input logic [ 5:0] bus_tag,
     input logic [ 5:0] issue_tag,
     input logic        bus_port,
+    input logic        sess_two_port_q,
     input logic        busy,
     input logic        run_end,
     input logic        aborted,
@@ -54,8 +55,12 @@ module sm_seq_chk (
   else $error("bus_valid outside a session");
 
   a_op_legal :
-  assert property (bus_valid |-> bus_op != 2'd3 && !bus_port)
-  else $error("illegal bus opcode or port");
+  assert property (bus_valid |-> bus_op != 2'd3)
+  else $error("illegal bus opcode");
+
+  a_port_single :
+  assert property (bus_valid && !sess_two_port_q |-> !bus_port)
+  else $error("port B operation in a session without two-port memories");
 
   // --------------------------------------------------------------------------
   // Tags
@@ -181,6 +186,7 @@ bind sm_seq sm_seq_chk u_sm_seq_chk (
     .bus_tag    (bus_tag),
     .issue_tag  (issue_tag),
     .bus_port   (bus_port),
+    .sess_two_port_q(seq_sess_two_port_q),
     .busy       (busy),
     .run_end    (run_end),
     .aborted    (aborted),

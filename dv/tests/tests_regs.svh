@@ -72,7 +72,10 @@ function automatic bit [31:0] rom_expected(int index);
   string marchc[6] = '{"up(w0)", "up(r0,w1)", "up(r1,w0)", "down(r0,w1)", "down(r1,w0)",
                        "up(r0)"};
   if (index < 3) return march_element(mats[index]);
-  if (index >= 8 && index < 14) return march_element(marchc[index - 8]);
+  // March C- runs its third, fourth and sixth elements on port B
+  if (index >= 8 && index < 14)
+    return march_element(marchc[index - 8]) | ((index == 10 || index == 11 || index == 13) ?
+                                               32'h4000_0000 : 32'h0);
   return 32'h0;
 endfunction
 
@@ -80,7 +83,7 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.delete();
   regs.push_back(reg_entry(SM_REG_ID, "ID", R_RO, SM_ID_VALUE, 0, 0));
   regs.push_back(reg_entry(SM_REG_CTRL, "CTRL", R_WO, 0, 0, 0));
-  regs.push_back(reg_entry(SM_REG_MODE, "MODE", R_RW, 0, 32'hF, 1));
+  regs.push_back(reg_entry(SM_REG_MODE, "MODE", R_RW, 0, 32'h3F, 1));
   regs.push_back(reg_entry(SM_REG_PROG, "PROG", R_RW, 0, 32'h1F, 1));
   regs.push_back(reg_entry(SM_REG_BGSEL, "BGSEL", R_RW, 1, 32'h1F, 1));
   regs.push_back(reg_entry(SM_REG_LOOPS, "LOOPS", R_RW, 1, 32'hFFFF, 1));
@@ -456,8 +459,6 @@ task automatic test_regs_start_refusal();
   reg_write(SM_REG_PROG, 32'd3);
   reg_write(slot_reg(SM_REG_UCODE, 2), good | (32'h3 << SM_UC_SWEEP_LSB));
   expect_start_refused("START with a reserved sweep");
-  reg_write(slot_reg(SM_REG_UCODE, 2), good | 32'h4000_0000);
-  expect_start_refused("START with reserved bit 30");
   reg_write(slot_reg(SM_REG_UCODE, 2), good | 32'h8000_0000);
   expect_start_refused("START with reserved bit 31");
   reg_write(slot_reg(SM_REG_UCODE, 2), march_element("up(w0,p)"));

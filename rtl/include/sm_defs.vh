@@ -29,7 +29,7 @@ localparam SM_UC_OPCNT_LSB  = 24;   // [26:24] operation count minus one
 localparam SM_UC_DOWN_BIT   = 27;   // [27]    1: descending
 localparam SM_UC_SWEEP_LSB  = 28;   // [29:28] sweep order
 localparam SM_UC_PORT_BIT   = 30;   // [30]    0: port A, 1: port B
-localparam SM_UC_RSVD_MASK  = 32'hC000_0000;
+localparam SM_UC_RSVD_MASK  = 32'h8000_0000;
 
 localparam [1:0] SM_OPK_WRITE  = 2'd0;
 localparam [1:0] SM_OPK_READ   = 2'd1;   // read and compare
@@ -320,7 +320,7 @@ localparam [11:0] SM_WIN_TE_HI       = 12'h27F;
 localparam [11:0] SM_WIN_SLOT_LO     = 12'h300;   // 0x300 .. 0x4FF, repair
 localparam [11:0] SM_WIN_SLOT_HI     = 12'h4FF;
 
-localparam [31:0] SM_ID_VALUE        = 32'h534D_0100;
+localparam [31:0] SM_ID_VALUE        = 32'h534D_0200;
 
 // CTRL command bits (write one, read as zero)
 localparam SM_CMD_START     = 0;

@@ -101,6 +101,7 @@ module tb;
 
   wire                      parallel;
   wire                      log_en;
+  wire  [1:0]               port_mode;
   wire  [SM_BG_KINDS-1:0]   bg_sel;
   wire  [15:0]              loops;
   wire  [SM_ADDR_W-1:0]     addr_lo;
@@ -210,6 +211,7 @@ module tb;
       .reg_err         (reg_err),
       .parallel        (parallel),
       .log_en          (log_en),
+      .port_mode       (port_mode),
       .bg_sel          (bg_sel),
       .loops           (loops),
       .addr_lo         (addr_lo),
@@ -517,6 +519,7 @@ module tb;
     tm = model.get(A_TESTMODE);
     check(parallel == (model.get(A_MODE) & 1), "parallel output");
     check(log_en == (model.get(A_MODE) >> 3 & 1), "log_en output");
+    check(port_mode == (model.get(A_MODE) >> 4 & 3), "port_mode output");
     check(bg_sel == model.get(A_BGSEL), "bg_sel output");
     check(loops == model.get(A_LOOPS), "loops output");
     check(addr_lo == model.get(A_ADDR_LO), "addr_lo output");
@@ -1221,11 +1224,11 @@ module tb;
     bit [11:0] w;
     w = {addr[11:2], 2'b00};
     if (w == A_CTRL) return 32'($urandom_range(0, 15));
-    if (w == A_MODE) return 32'($urandom_range(0, 15)) & ($urandom_range(0, 3) ? 32'hB : 32'hF);
+    if (w == A_MODE) return 32'($urandom_range(0, 63)) & ($urandom_range(0, 3) ? 32'h3B : 32'h3F);
     if (w == A_BGSEL) return $urandom_range(0, 4) ? 32'h1F : 32'h0;
     if (w == A_PROG) return 32'($urandom_range(0, 18));
     if (w == A_TESTMODE) return $urandom_range(0, 3) ? 32'(slot_pick()) : 32'h100;
-    if (w >= A_UCODE && w < A_ROM) return $urandom_range(0, 3) ? ($urandom & 32'h0F00_0249) : $urandom;
+    if (w >= A_UCODE && w < A_ROM) return $urandom_range(0, 3) ? ($urandom & 32'h4F00_0249) : $urandom;
     if (w == A_ADDR_LO) return 32'($urandom_range(0, 40));
     if (w == A_BD_ADDR) return 32'(slot_pick() << 16 | $urandom_range(0, 63));
     if (w == A_BD_CMD) return {19'd0, 9'($urandom), 2'd0, 2'($urandom_range(0, 3) | ($urandom_range(0, 3) ? 1 : 0))};

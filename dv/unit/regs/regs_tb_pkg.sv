@@ -90,7 +90,7 @@ package regs_tb_pkg;
     case (w)
       A_ID:         kind = K_RO;
       A_CTRL:       kind = K_CTRL;
-      A_MODE:       begin kind = K_RWL; mask = 32'h0000_000F; end
+      A_MODE:       begin kind = K_RWL; mask = 32'h0000_003F; end
       A_PROG:       begin kind = K_RWL; mask = 32'h0000_001F; end
       A_BGSEL:      begin kind = K_RWL; mask = 32'h0000_001F; rst = 32'h01; end
       A_LOOPS:      begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1; end
@@ -168,6 +168,8 @@ package regs_tb_pkg;
         end
         word[26:24] = 3'(ops - 1);
         word[27]    = down;
+        // the port letter follows the closing parenthesis
+        for (int j = i + 1; j < item.len(); j++) if (item[j] == "B") word[30] = 1'b1;
         elems.push_back(word);
       end
     end
@@ -284,9 +286,9 @@ package regs_tb_pkg;
     function new();
       bit [31:0] elems[$];
       foreach (rom_words[i]) rom_words[i] = 0;
-      march_encode("up(w0); up(r0,w1); down(r1,w0)", elems);
+      march_encode("up(w0) A; up(r0,w1) A; down(r1,w0) A", elems);
       foreach (elems[i]) rom_words[i] = elems[i];
-      march_encode("up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)", elems);
+      march_encode("up(w0) A; up(r0,w1) A; up(r1,w0) B; down(r0,w1) B; down(r1,w0) A; up(r0) B", elems);
       foreach (elems[i]) rom_words[8+i] = elems[i];
       reset();
     endfunction
@@ -375,7 +377,7 @@ package regs_tb_pkg;
       w = {a[11:2], 2'b00};
       n = int'(w[5:2]);
       case (w)
-        A_ID:         return 32'h534D_0100;
+        A_ID:         return 32'h534D_0200;
         A_STATUS:     return status();
         A_SLOT_FAIL:  return {16'd0, slot_fail};
         A_SLOT_DONE:  return {16'd0, slot_done};
@@ -433,7 +435,7 @@ package regs_tb_pkg;
           int        ops;
           word = store[A_UCODE+4*e];
           if (word[29:28] == 2'd3) return 0;
-          if (word[31:30] != 0) return 0;
+          if (word[31] != 0) return 0;
           ops = int'(word[26:24]) + 1;
           if (ops > 1) for (int k = 0; k < ops; k++) if (word[3*k+1+:2] == 2'd3) return 0;
         end

@@ -26,6 +26,7 @@ module tb;
   logic [SM_ADDR_W-1:0]   addr_lo = '0;
   logic [SM_ADDR_W-1:0]   addr_hi = '1;
   logic [23:0]            pause_len = '0;
+  logic [1:0]             port_mode = SM_PORTM_ELEM;
   logic [SM_ELEM_W-1:0]   prog_idx;
   logic [31:0]            prog_elem;
   logic [SM_ELEM_W:0]     prog_count = 5'd1;
@@ -35,6 +36,7 @@ module tb;
   logic [SM_WORDS_W-1:0]  sess_words = '0;
   logic [SM_BIT_W-1:0]    sess_width = '0;
   logic [SM_FOLD_W-1:0]   sess_fold = '0;
+  logic                   sess_two_port = 1'b0;
   logic                   sess_ack;
   logic                   sess_done;
   logic                   loop_done = 1'b0;
@@ -78,6 +80,7 @@ module tb;
       .addr_lo    (addr_lo),
       .addr_hi    (addr_hi),
       .pause_len  (pause_len),
+      .port_mode  (port_mode),
       .prog_idx   (prog_idx),
       .prog_elem  (prog_elem),
       .prog_count (prog_count),
@@ -87,6 +90,7 @@ module tb;
       .sess_words (sess_words),
       .sess_width (sess_width),
       .sess_fold  (sess_fold),
+      .sess_two_port(sess_two_port),
       .sess_ack   (sess_ack),
       .sess_done  (sess_done),
       .loop_done  (loop_done),
@@ -148,9 +152,11 @@ module tb;
 
   function automatic logic [31:0] element(input int sweep, input bit down, input int count,
                                           input logic [2:0] op0, input logic [2:0] op1 = 3'b0,
-                                          input logic [2:0] op2 = 3'b0, input logic [2:0] op3 = 3'b0);
+                                          input logic [2:0] op2 = 3'b0, input logic [2:0] op3 = 3'b0,
+                                          input bit port = 1'b0);
     logic [31:0] word;
     word = '0;
+    word[30] = port;
     word[2:0] = op0;
     word[5:3] = op1;
     word[8:6] = op2;
@@ -172,6 +178,7 @@ module tb;
     word[26:24] = 3'(count - 1);
     word[27] = 1'($urandom_range(0, 1));
     word[29:28] = 2'($urandom_range(0, 2));
+    word[30] = 1'($urandom_range(0, 1));
     return word;
   endfunction
 
@@ -182,6 +189,7 @@ module tb;
   int cfg_words[MAX_SESS];
   int cfg_width[MAX_SESS];
   int cfg_fold[MAX_SESS];
+  bit cfg_two_port[MAX_SESS];
   int cfg_hold_pct;
   int cfg_ok_pct;
   int cfg_burst;
@@ -204,6 +212,7 @@ module tb;
     int bg_idx;
     int elem;
     int phase;
+    int port;
     int serial;
   } op_t;
 
@@ -215,7 +224,7 @@ module tb;
 
   function automatic void emit_ops(input logic [31:0] word, input int addr, input int mirror,
                                    input int bg_kind, input int bg_idx, input int elem,
-                                   input int serial);
+                                   input int port, input int serial);
     int count;
     op_t op;
     count = int'(word[26:24]) + 1;
@@ -229,14 +238,17 @@ module tb;
       op.bg_idx  = bg_idx;
       op.elem    = elem;
       op.phase   = k;
+      op.port    = port;
       op.serial  = serial;
       exp_q.push_back(op);
       model_ops++;
     end
   endfunction
 
-  // Every session runs the program once per background pass, as plain loops.
-  function automatic void model_session(input int words, input int width, input int fold);
+  // Every session runs the program once per background pass and port pass,
+  // as plain loops.
+  function automatic void model_session(input int words, input int width, input int fold,
+                                        input bit two_port);
     int serial;
     int passes;
     int fold_n;
@@ -246,8 +258,11 @@ module tb;
     int sweep;
     bit down;
     int half;
+    int port_passes;
+    int port;
 
     serial = 0;
+    port_passes = (two_port && port_mode == SM_PORTM_A_B) ? 2 : 1;
     model_elems = 0;
     model_pause = 0;
     model_ops = 0;
@@ -258,8 +273,16 @@ module tb;
       if (!bg_sel[kind]) continue;
       passes = (kind == 4) ? ((width < 1) ? 1 : width) : 1;
       for (int pass = 0; pass < passes; pass++) begin
+        for (int ppass = 0; ppass < port_passes; ppass++)
         for (int e = 0; e < int'(prog_count); e++) begin
           word = prog_store[e];
+          case (port_mode)
+            SM_PORTM_ELEM: port = int'(word[30]);
+            SM_PORTM_A:    port = 0;
+            SM_PORTM_B:    port = 1;
+            default:       port = ppass;
+          endcase
+          if (!two_port) port = 0;
           sweep = int'(word[29:28]);
           down = word[27];
           model_elems++;
@@ -289,12 +312,12 @@ module tb;
 
           foreach (steps[s]) begin
             if (sweep == CPL) begin
-              emit_ops(word, steps[s], 0, kind, (kind == 4) ? pass : 0, e, serial);
+              emit_ops(word, steps[s], 0, kind, (kind == 4) ? pass : 0, e, port, serial);
               if (!((words % 2 == 1) && (steps[s] == (words + 1) / 2 - 1))) begin
-                emit_ops(word, steps[s], 1, kind, (kind == 4) ? pass : 0, e, serial);
+                emit_ops(word, steps[s], 1, kind, (kind == 4) ? pass : 0, e, port, serial);
               end
             end else begin
-              emit_ops(word, steps[s], 0, kind, (kind == 4) ? pass : 0, e, serial);
+              emit_ops(word, steps[s], 0, kind, (kind == 4) ? pass : 0, e, port, serial);
             end
           end
           serial++;
@@ -342,6 +365,7 @@ module tb;
             sess_words <= 15'(cfg_words[sch_sess]);
             sess_width <= 7'(cfg_width[sch_sess]);
             sess_fold  <= 3'(cfg_fold[sch_sess]);
+            sess_two_port <= cfg_two_port[sch_sess];
             sch_state  <= SCH_OFFER;
           end else begin
             sch_delay <= sch_delay - 1;
@@ -353,6 +377,7 @@ module tb;
             sess_words <= 15'($urandom);
             sess_width <= 7'($urandom);
             sess_fold  <= 3'($urandom);
+            sess_two_port <= 1'($urandom);
             sch_state  <= SCH_RUN;
           end else if (cmd_abort && !cfg_keep_offer) begin
             sess_valid <= 1'b0;
@@ -482,7 +507,7 @@ module tb;
         session_clean = 1'b1;
         session_stall_start = stall_total;
         exp_q.delete();
-        model_session(int'(sess_words), int'(sess_width), int'(sess_fold));
+        model_session(int'(sess_words), int'(sess_width), int'(sess_fold), sess_two_port);
         if (abort_sent) exp_q.delete();
       end
 
@@ -500,16 +525,17 @@ module tb;
               int'(bus_mirror) != exp.mirror || int'(bus_complement) != exp.cpl ||
               int'(bus_pol) != exp.pol ||
               int'(bus_bg_kind) != exp.bg_kind || int'(bus_bg_idx) != exp.bg_idx ||
-              bus_port != 1'b0 || int'(bus_tag) != (tag_expected % 64)) begin
-            fail($sformatf({"op %0d: seen op %0d addr %0d mir %0d pol %0d bg %0d/%0d tag %0d,",
-                            " expected op %0d addr %0d mir %0d pol %0d bg %0d/%0d tag %0d",
+              int'(bus_port) != exp.port || int'(bus_tag) != (tag_expected % 64)) begin
+            fail($sformatf({"op %0d: seen op %0d addr %0d mir %0d pol %0d bg %0d/%0d port %0d tag %0d,",
+                            " expected op %0d addr %0d mir %0d pol %0d bg %0d/%0d port %0d tag %0d",
                             " (elem %0d phase %0d)"},
                            ops_seen, bus_op, bus_addr, bus_mirror, bus_pol, bus_bg_kind,
-                           bus_bg_idx, bus_tag, exp.kind, exp.addr, exp.mirror, exp.pol,
-                           exp.bg_kind, exp.bg_idx, tag_expected % 64, exp.elem, exp.phase));
+                           bus_bg_idx, bus_port, bus_tag, exp.kind, exp.addr, exp.mirror, exp.pol,
+                           exp.bg_kind, exp.bg_idx, exp.port, tag_expected % 64, exp.elem,
+                           exp.phase));
           end
           ring_expect[tag_expected%64] = {
-            3'(exp.phase), 1'b0, 7'(exp.bg_idx), 3'(exp.bg_kind), 4'(exp.elem),
+            3'(exp.phase), 1'(exp.port), 7'(exp.bg_idx), 3'(exp.bg_kind), 4'(exp.elem),
             1'(exp.mirror), 14'(exp.addr)
           };
 
@@ -684,6 +710,8 @@ module tb;
     addr_lo = '0;
     addr_hi = '1;
     pause_len = '0;
+    port_mode = SM_PORTM_ELEM;
+    for (int s = 0; s < MAX_SESS; s++) cfg_two_port[s] = 1'b0;
     prog_count = 5'd1;
     for (int e = 0; e < SM_ELEMS; e++) prog_store[e] = '0;
   endtask
@@ -692,6 +720,7 @@ module tb;
     cfg_words[index] = sm_cfg_words(slot);
     cfg_width[index] = sm_cfg_width(slot) + 1;
     cfg_fold[index]  = sm_cfg_fold_log2(slot);
+    cfg_two_port[index] = (sm_cfg_two_port(slot) != 0);
   endtask
 
   // A parallel session: largest words and width, fold of the first member.
@@ -700,11 +729,13 @@ module tb;
     first = 1'b1;
     cfg_words[index] = 1;
     cfg_width[index] = 1;
+    cfg_two_port[index] = 1'b0;
     for (int s = 0; s < SM_SLOTS; s++) begin
       if (mask[s]) begin
         if (sm_cfg_words(s) > cfg_words[index]) cfg_words[index] = sm_cfg_words(s);
         if (sm_cfg_width(s) + 1 > cfg_width[index]) cfg_width[index] = sm_cfg_width(s) + 1;
         if (first) cfg_fold[index] = sm_cfg_fold_log2(s);
+        if (sm_cfg_two_port(s) != 0) cfg_two_port[index] = 1'b1;
         first = 1'b0;
       end
     end
@@ -718,6 +749,7 @@ module tb;
       passes = 0;
       for (int k = 0; k < 4; k++) passes += bg_sel[k];
       if (bg_sel[4]) passes += cfg_width[s];
+      if (port_mode == SM_PORTM_A_B) passes = 2 * passes;
       total += passes * (int'(prog_count) * (8 * cfg_words[s] + 16 + int'(pause_len))) + 64;
     end
     total = total * ((loops == 0) ? 1 : loops);
@@ -977,10 +1009,12 @@ module tb;
     addr_hi = addr_lo + 14'($urandom_range(0, 200));
     cfg_nsess = $urandom_range(1, 3);
     if (bg_sel[4]) prog_count = 5'($urandom_range(1, 6));
+    port_mode = 2'($urandom_range(0, 3));
     for (int s = 0; s < cfg_nsess; s++) begin
       cfg_words[s] = $urandom_range(1, bg_sel[4] ? 48 : 300);
       cfg_width[s] = $urandom_range(9, bg_sel[4] ? 13 : 73);
       cfg_fold[s]  = $urandom_range(0, 4);
+      cfg_two_port[s] = 1'($urandom_range(0, 1));
     end
     if (stalls) begin
       cfg_hold_pct = $urandom_range(1, 20);
@@ -993,6 +1027,28 @@ module tb;
       cfg_keep_offer = 1'($urandom_range(0, 1));
     end
     run_test($sformatf("random%0d%s%s", index, stalls ? "_stalls" : "", do_abort ? "_abort" : ""));
+  endtask
+
+  // March C- with its elements on ports A A B B A B, in every port mode, for
+  // a two-port session, a single-port session and a mixed one
+  task automatic test_ports();
+    set_defaults();
+    program_marchc();
+    for (int e = 0; e < 6; e++) prog_store[e][30] = (e == 2 || e == 3 || e == 5);
+    bg_sel = 5'b00011;
+    cfg_nsess = 3;
+    session_from_slot(0, 9);
+    session_from_slot(1, 12);
+    session_from_mask(2, 16'h1200);
+    for (int mode = 0; mode < 4; mode++) begin
+      port_mode = 2'(mode);
+      run_test($sformatf("port_mode_%0d", mode));
+    end
+    port_mode = SM_PORTM_A_B;
+    cfg_hold_pct = 10;
+    cfg_ok_pct = 5;
+    cfg_burst = 4;
+    run_test("port_mode_3_stalls");
   endtask
 
   task automatic test_reset();
@@ -1050,6 +1106,7 @@ module tb;
     test_loops();
     test_empty_window();
     test_abort_directed();
+    test_ports();
     test_reset();
     for (int i = 0; i < 48; i++) test_random(i, i % 2 == 1, 1'b0);
     for (int i = 0; i < 32; i++) test_random(i, i % 2 == 1, 1'b1);
