@@ -116,6 +116,43 @@ module tb;
   );
 
   // ==========================================================================
+  // Session forming on its own
+  // ==========================================================================
+  logic                      form_rst_n;
+  logic                      form_parallel;
+  logic [SM_TOK_W-1:0]       form_budget;
+  logic [S*SM_WEIGHT_W-1:0]  form_weight;
+  logic [S*SM_GROUP_W-1:0]   form_group;
+  logic                      form_cmd_start;
+  logic                      form_loop_begin;
+  logic [S-1:0]              form_pending;
+  logic                      form_start;
+  logic                      form_cancel;
+  wire                       form_done;
+  wire                       form_empty;
+  wire  [S-1:0]              form_mask;
+  wire  [SM_FOLD_W-1:0]      form_fold;
+
+  sm_sched_form u_form_alone (
+      .clk          (clk),
+      .rst_n        (form_rst_n),
+      .parallel     (form_parallel),
+      .budget       (form_budget),
+      .slot_weight  (form_weight),
+      .slot_group   (form_group),
+      .prog_fast_row(1'b0),
+      .cmd_start    (form_cmd_start),
+      .loop_begin   (form_loop_begin),
+      .loop_pending (form_pending),
+      .form_start   (form_start),
+      .form_cancel  (form_cancel),
+      .form_done    (form_done),
+      .form_empty   (form_empty),
+      .form_mask    (form_mask),
+      .form_fold    (form_fold)
+  );
+
+  // ==========================================================================
   // Bookkeeping
   // ==========================================================================
   string                     case_name;
@@ -864,6 +901,89 @@ module tb;
     end_case();
   endtask
 
+  // Session forming at its own ports: no result before a request, neither in
+  // reset nor after it, and then every session of a loop as the model forms it
+  task automatic case_form_ports();
+    sched_ref     form_model;
+    int           first;
+    logic [S-1:0] expected;
+    int           waited;
+    begin_case("forming at its own ports");
+    form_model = new();
+    for (int iter = 0; iter < 6; iter++) begin
+      form_parallel   <= 1'(iter != 5);
+      form_budget     <= 8'($urandom_range(6, 30));
+      form_cmd_start  <= 1'b0;
+      form_loop_begin <= 1'b0;
+      form_pending    <= '0;
+      form_start      <= 1'b0;
+      form_cancel     <= 1'b0;
+      for (int m = 0; m < S; m++) begin
+        form_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W] <= 4'($urandom_range(1, 6));
+        form_group[m*SM_GROUP_W+:SM_GROUP_W]    <= 4'($urandom_range(0, 3));
+      end
+      form_rst_n <= 1'b0;
+      repeat (3) begin
+        @(posedge clk);
+        if (form_done !== 1'b0) fail("form_done high during reset");
+      end
+      form_rst_n <= 1'b1;
+      repeat ($urandom_range(2, 30)) begin
+        @(posedge clk);
+        if (form_done !== 1'b0) fail("form_done high after reset without a request");
+      end
+
+      // a start and a loop pass without a request still form nothing
+      form_cmd_start <= 1'b1;
+      @(posedge clk);
+      form_cmd_start  <= 1'b0;
+      form_loop_begin <= 1'b1;
+      form_pending    <= 16'($urandom) | 16'h0001;
+      @(posedge clk);
+      form_loop_begin <= 1'b0;
+      repeat (20) begin
+        @(posedge clk);
+        if (form_done !== 1'b0) fail("form_done high without form_start");
+      end
+
+      form_model.budget   = int'(form_budget);
+      form_model.parallel = form_parallel;
+      form_model.fast_row = 1'b0;
+      for (int m = 0; m < S; m++) begin
+        form_model.weight[m] = int'(form_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]);
+        form_model.group[m]  = int'(form_group[m*SM_GROUP_W+:SM_GROUP_W]);
+        form_model.fold[m]   = sm_cfg_fold_log2(m);
+        form_model.enable[m] = form_pending[m];
+      end
+      form_model.start();
+      form_model.loop_begin();
+
+      for (int n = 0; n <= S; n++) begin
+        expected = form_model.form(first);
+        form_start <= 1'b1;
+        @(posedge clk);
+        form_start <= 1'b0;
+        waited = 0;
+        while (form_done !== 1'b1 && waited < 64) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (form_done !== 1'b1) begin
+          fail("no result within 64 cycles of form_start");
+          break;
+        end
+        if (form_empty !== (expected == '0))
+          fail($sformatf("form_empty %0b, model formed %04h", form_empty, expected));
+        if (!form_empty && form_mask !== expected)
+          fail($sformatf("session %0d: formed %04h, model %04h", n, form_mask, expected));
+        @(posedge clk);
+        if (form_done !== 1'b0) fail("form_done longer than one cycle");
+        if (expected == '0) break;
+      end
+    end
+    end_case();
+  endtask
+
   // rr carries over from one loop pass to the next and restarts at START
   task automatic case_round_robin();
     begin_case("round robin across loop passes");
@@ -1367,6 +1487,7 @@ module tb;
     if (run_case("groups")) case_groups();
     if (run_case("fold")) case_fold();
     if (run_case("round_robin")) case_round_robin();
+    if (run_case("form_ports")) case_form_ports();
     if (run_case("sequential")) case_sequential();
     if (run_case("qtimeout")) case_qtimeout();
     if (run_case("stale_ack")) case_stale_ack();

@@ -120,6 +120,43 @@ module tb;
   );
 
   // ==========================================================================
+  // Address generator on its own
+  // ==========================================================================
+  logic                   ag_rst_n = 1'b0;
+  logic [SM_ADDR_W-1:0]   ag_addr_lo = '0;
+  logic [SM_ADDR_W-1:0]   ag_addr_hi = '0;
+  logic                   ag_sess_load = 1'b0;
+  logic [SM_WORDS_W-1:0]  ag_sess_words = '0;
+  logic                   ag_prep = 1'b0;
+  logic [1:0]             ag_prep_sweep = '0;
+  logic                   ag_prep_down = 1'b0;
+  logic                   ag_start = 1'b0;
+  logic                   ag_step = 1'b0;
+  wire                    ag_prep_empty;
+  wire  [SM_ADDR_W-1:0]   ag_addr;
+  wire                    ag_mirror;
+  wire                    ag_last;
+
+  sm_addr_gen u_addr_alone (
+      .clk       (clk),
+      .rst_n     (ag_rst_n),
+      .addr_lo   (ag_addr_lo),
+      .addr_hi   (ag_addr_hi),
+      .sess_load (ag_sess_load),
+      .sess_words(ag_sess_words),
+      .sess_fold (3'd0),
+      .prep      (ag_prep),
+      .prep_sweep(ag_prep_sweep),
+      .prep_down (ag_prep_down),
+      .prep_empty(ag_prep_empty),
+      .start     (ag_start),
+      .step      (ag_step),
+      .addr      (ag_addr),
+      .mirror    (ag_mirror),
+      .last      (ag_last)
+  );
+
+  // ==========================================================================
   // Error bookkeeping
   // ==========================================================================
   int errors = 0;
@@ -605,7 +642,10 @@ module tb;
           fail($sformatf("sess_cycles %0d, session lasted %0d", sess_cycles, length));
         end
         stalls = stall_total - session_stall_start;
-        if (!abort_sent) begin
+        // A session whose drain ended before an abort was seen is complete.
+        // abort_sent is set by the stimulus in the same time step as this
+        // sample, so the monitor's own abort cycle decides instead.
+        if (abort_cycle_seen < 0 || abort_cycle_seen >= cycle - 1) begin
           if (exp_q.size() != 0) fail($sformatf("%0d operations missing", exp_q.size()));
           if (length > model_ops + model_pause + stalls + ELEM_BUDGET * model_elems + SESS_BUDGET)
             fail($sformatf("session %0d cycles over budget (ops %0d, pause %0d, elements %0d)",
@@ -1051,6 +1091,80 @@ module tb;
     run_test("port_mode_3_stalls");
   endtask
 
+  // The address generator at its own ports. No element is prepared after
+  // reset, so prep_empty is low until the first prep, and a prepared
+  // fast-column element is empty exactly when ADDR_LO is above the last
+  // address of the window. A started element then sweeps that window.
+  task automatic test_addr_gen_ports();
+    int errors_before;
+    int words;
+    int top;
+    bit exp_empty;
+    int exp_addr;
+    test_name = "addr_gen_ports";
+    errors_before = errors;
+    for (int iter = 0; iter < 24; iter++) begin
+      ag_rst_n <= 1'b0;
+      ag_addr_lo <= 14'($urandom_range(0, 60));
+      ag_addr_hi <= 14'($urandom_range(0, 60));
+      ag_prep <= 1'b0;
+      ag_start <= 1'b0;
+      ag_step <= 1'b0;
+      repeat (2) begin
+        @(posedge clk);
+        if (ag_prep_empty !== 1'b0) fail("prep_empty high during reset");
+      end
+      ag_rst_n <= 1'b1;
+      words = $urandom_range(1, 50);
+      ag_sess_words <= 15'(words);
+      ag_sess_load <= 1'b1;
+      @(posedge clk);
+      if (ag_prep_empty !== 1'b0) fail("prep_empty high before any prep");
+      ag_sess_load <= 1'b0;
+      repeat ($urandom_range(2, 6)) begin
+        @(posedge clk);
+        if (ag_prep_empty !== 1'b0) fail("prep_empty high before any prep");
+      end
+
+      top = (int'(ag_addr_hi) < words - 1) ? int'(ag_addr_hi) : words - 1;
+      exp_empty = (int'(ag_addr_lo) > top);
+      ag_prep_sweep <= SM_SWEEP_COL;
+      ag_prep_down <= 1'($urandom_range(0, 1));
+      ag_prep <= 1'b1;
+      @(posedge clk);
+      ag_prep <= 1'b0;
+      @(posedge clk);
+      if (ag_prep_empty !== exp_empty) begin
+        fail($sformatf("prep_empty %0b for window [%0d, %0d] of %0d words", ag_prep_empty,
+                       ag_addr_lo, ag_addr_hi, words));
+      end
+      if (exp_empty) continue;
+
+      ag_start <= 1'b1;
+      @(posedge clk);
+      ag_start <= 1'b0;
+      for (int n = 0; n <= top - int'(ag_addr_lo); n++) begin
+        exp_addr = ag_prep_down ? top - n : int'(ag_addr_lo) + n;
+        #1;
+        if (int'(ag_addr) != exp_addr || ag_mirror !== 1'b0 ||
+            ag_last !== (n == top - int'(ag_addr_lo))) begin
+          fail($sformatf("step %0d: addr %0d last %0b, expected %0d last %0b", n, ag_addr,
+                         ag_last, exp_addr, n == top - int'(ag_addr_lo)));
+        end
+        ag_step <= 1'b1;
+        @(posedge clk);
+        ag_step <= 1'b0;
+      end
+    end
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %s", test_name);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", test_name, errors - errors_before);
+    end
+  endtask
+
   task automatic test_reset();
     set_defaults();
     program_marchc();
@@ -1096,6 +1210,7 @@ module tb;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+    test_addr_gen_ports();
     test_mats_full();
     test_marchc_window();
     for (int slot = 0; slot < SM_SLOTS; slot++) test_sweeps_slot(slot, slot % 3 == 2);
