@@ -60,6 +60,13 @@ module sm_regfile (
     sch_qtimed,
     sch_slot_done,
     sch_slot_test,
+    te_busy,
+    te_done_event,
+    te_fail_event,
+    rep_loading,
+    rep_busy,
+    rep_event,
+    run_busy,
     irq,
     run_done,
     run_pass
@@ -152,17 +159,26 @@ module sm_regfile (
   input wire [S-1:0] sch_slot_done;
   input wire [S-1:0] sch_slot_test;
 
+  // in-field engine and repair status
+  input wire te_busy;
+  input wire te_done_event;
+  input wire te_fail_event;
+  input wire rep_loading;
+  input wire rep_busy;
+  input wire rep_event;
+
   // outputs
   output wire irq;
   output wire run_done;
   output wire run_pass;
+  output wire run_busy;
 
   // ==========================================================================
   // Field layout and reset values
   // ==========================================================================
   localparam MODE_W = 6;
   localparam PROG_W = SM_ELEM_W + 1;
-  localparam INT_W = 5;
+  localparam INT_W = 8;
   localparam REC0_W = 31;
   localparam REC1_W = SM_REC_W - 32;
   localparam SLOT_CFG_GROUP_LSB = 4;
@@ -318,8 +334,10 @@ module sm_regfile (
   // START checks
   // ==========================================================================
   wire rf_ucode_ok = (rf_prog_q != {PROG_W{1'b0}}) & (rf_prog_q <= MAX_ELEMS) & ~(|(rf_uc_bad & rf_uc_used));
-  wire rf_start_ok = ~rf_busy & ~rf_tm_en_q & (|rf_bgsel_q) & (rf_addr_lo_q <= rf_addr_hi_q) & (|rf_enable_q) &
-                  (rf_algo != SM_ALGO_RSVD) & ((rf_algo != SM_ALGO_UCODE) | rf_ucode_ok);
+  wire rf_unit_busy = te_busy | rep_loading | rep_busy;
+  wire rf_start_ok = ~rf_busy & ~rf_tm_en_q & ~rf_unit_busy & (|rf_bgsel_q) &
+                     (rf_addr_lo_q <= rf_addr_hi_q) & (|rf_enable_q) & (rf_algo != SM_ALGO_RSVD) &
+                     ((rf_algo != SM_ALGO_UCODE) | rf_ucode_ok);
 
   wire rf_ctrl_wr = rf_wr & (rf_word == SM_REG_CTRL);
   wire rf_go_start = rf_wr_bits[SM_CMD_START];
@@ -643,6 +661,9 @@ module sm_regfile (
   assign rf_int_set[SM_INT_FIFO]      = rf_fifo_full & ~rf_full_last_q;
   assign rf_int_set[SM_INT_QTIMEOUT]  = |(sch_qtimed & ~rf_qtimed_last_q);
   assign rf_int_set[SM_INT_WAIT_OVER] = rf_wait_over_rise;
+  assign rf_int_set[SM_INT_REPAIR]    = rep_event;
+  assign rf_int_set[SM_INT_TE_DONE]   = te_done_event;
+  assign rf_int_set[SM_INT_TE_FAIL]   = te_fail_event;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,5 +759,6 @@ module sm_regfile (
   assign irq           = |(rf_int_st_q & rf_int_en_q);
   assign run_done      = rf_done_q;
   assign run_pass      = rf_pass_now;
+  assign run_busy      = rf_busy;
 
 endmodule

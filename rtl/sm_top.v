@@ -260,6 +260,7 @@ module sm_top (
   wire                                 rf_cmd_abort;
   wire                                 rf_cmd_resume;
   wire                                 rf_cmd_fifo_clr;
+  wire                                 rf_run_busy;
   wire                                 rf_fifo_pop;
   wire [SM_ELEM_W-1:0]                 seq_prog_idx;
   wire [31:0]                          rf_prog_elem;
@@ -290,6 +291,9 @@ module sm_top (
   wire [S-1:0]                         sch_qtimed;
   wire [S-1:0]                         sch_slot_done;
   wire [S-1:0]                         sch_slot_test;
+  wire                                 te_busy;
+  wire                                 te_done_event;
+  wire                                 te_fail_event;
 
   sm_apb u_apb (
       .clk          (clk),
@@ -447,6 +451,13 @@ module sm_top (
       .sch_qtimed   (sch_qtimed),
       .sch_slot_done(sch_slot_done),
       .sch_slot_test(sch_slot_test),
+      .te_busy      (te_busy),
+      .te_done_event(te_done_event),
+      .te_fail_event(te_fail_event),
+      .rep_loading  (1'b0),
+      .rep_busy     (1'b0),
+      .rep_event    (1'b0),
+      .run_busy     (rf_run_busy),
       .irq          (irq),
       .run_done     (run_done),
       .run_pass     (run_pass)
@@ -726,8 +737,10 @@ module sm_top (
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
 
   // in-field engine, idle until it is built
-  wire                                 te_busy  = 1'b0;
   wire                                 te_alarm = 1'b0;
+  assign te_busy       = 1'b0;
+  assign te_done_event = 1'b0;
+  assign te_fail_event = 1'b0;
 
   sm_repair u_repair (
       .clk            (clk),
@@ -887,7 +900,8 @@ module sm_top (
     rd_te_valid,
     rep_loading,
     rep_busy,
-    rep_event
+    rep_event,
+    rf_run_busy
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

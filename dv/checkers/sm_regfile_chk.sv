@@ -15,8 +15,12 @@ module sm_regfile_chk (
     input logic       fc_stopped,
     input logic       fifo_pop,
     input logic [6:0] fc_fifo_level,
-    input logic [4:0] int_st_q,
-    input logic [4:0] int_en_q,
+    input logic [7:0] int_st_q,
+    input logic [7:0] int_en_q,
+    input logic       unit_busy,
+    input logic       rep_event,
+    input logic       te_done_event,
+    input logic       te_fail_event,
     input logic       irq,
     input logic       run_done,
     input logic       run_pass
@@ -36,6 +40,8 @@ module sm_regfile_chk (
 
   a_start_sets_busy : assert property (cmd_start |-> busy);
 
+  a_start_units_idle : assert property (cmd_start |-> $past(!unit_busy));
+
   a_abort_when_busy : assert property (cmd_abort |-> $past(busy));
 
   a_resume_when_stopped : assert property (cmd_resume |-> $past(fc_stopped));
@@ -50,6 +56,10 @@ module sm_regfile_chk (
   a_pop_on_read : assert property (fifo_pop |-> reg_valid && !reg_write && fc_fifo_level != 0);
 
   a_irq : assert property (irq == ((int_st_q & int_en_q) != 0));
+
+  a_unit_events : assert property ({te_fail_event, te_done_event, rep_event} != 0 |=>
+                                   (int_st_q[7:5] & $past({te_fail_event, te_done_event, rep_event})) ==
+                                   $past({te_fail_event, te_done_event, rep_event}));
 
   a_pass_with_done : assert property (run_pass |-> run_done);
 
@@ -73,6 +83,10 @@ bind sm_regfile sm_regfile_chk u_sm_regfile_chk (
     .fc_fifo_level(fc_fifo_level),
     .int_st_q     (rf_int_st_q),
     .int_en_q     (rf_int_en_q),
+    .unit_busy    (rf_unit_busy),
+    .rep_event    (rep_event),
+    .te_done_event(te_done_event),
+    .te_fail_event(te_fail_event),
     .irq          (irq),
     .run_done     (run_done),
     .run_pass     (run_pass)

@@ -101,7 +101,7 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.push_back(reg_entry(SM_REG_SLOT_DONE, "SLOT_DONE", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_UNSCHED, "UNSCHED", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_QTIMED, "QTIMED", R_RO, 0, 0, 0));
-  regs.push_back(reg_entry(SM_REG_INT_EN, "INT_EN", R_RW, 0, 32'h1F, 0));
+  regs.push_back(reg_entry(SM_REG_INT_EN, "INT_EN", R_RW, 0, 32'hFF, 0));
   regs.push_back(reg_entry(SM_REG_INT_STATUS, "INT_STATUS", R_W1C, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_SESS_CYC, "SESS_CYC", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_RUN_CYC, "RUN_CYC", R_RO, 0, 0, 0));

@@ -68,6 +68,13 @@ module tb;
   logic [S-1:0]             sch_qtimed = 0;
   logic [S-1:0]             sch_slot_done = 0;
   logic [S-1:0]             sch_slot_test = 0;
+  logic                     te_busy = 0;
+  logic                     te_done_event = 0;
+  logic                     te_fail_event = 0;
+  logic                     rep_loading = 0;
+  logic                     rep_busy = 0;
+  logic                     rep_event = 0;
+  wire                      run_busy;
   logic [SM_ELEM_W-1:0]     prog_idx = 0;
 
   wire                      apb_req_valid;
@@ -256,6 +263,13 @@ module tb;
       .sch_qtimed      (sch_qtimed),
       .sch_slot_done   (sch_slot_done),
       .sch_slot_test   (sch_slot_test),
+      .te_busy         (te_busy),
+      .te_done_event   (te_done_event),
+      .te_fail_event   (te_fail_event),
+      .rep_loading     (rep_loading),
+      .rep_busy        (rep_busy),
+      .rep_event       (rep_event),
+      .run_busy        (run_busy),
       .irq             (irq),
       .run_done        (run_done),
       .run_pass        (run_pass)
@@ -520,6 +534,7 @@ module tb;
     check(parallel == (model.get(A_MODE) & 1), "parallel output");
     check(log_en == (model.get(A_MODE) >> 3 & 1), "log_en output");
     check(port_mode == (model.get(A_MODE) >> 4 & 3), "port_mode output");
+    check(run_busy == model.busy(), "run_busy output");
     check(bg_sel == model.get(A_BGSEL), "bg_sel output");
     check(loops == model.get(A_LOOPS), "loops output");
     check(addr_lo == model.get(A_ADDR_LO), "addr_lo output");
@@ -583,6 +598,9 @@ module tb;
     sch_slot_done   = model.slot_done;
     sch_slot_test   = model.slot_test;
     fifo.overflow   = model.overflow;
+    te_busy         = model.te_busy;
+    rep_loading     = model.rep_loading;
+    rep_busy        = model.rep_busy;
     settle();
   endtask
 
@@ -594,6 +612,22 @@ module tb;
     @(negedge clk);
     seq_run_end = 0;
     seq_aborted = 0;
+    settle();
+  endtask
+
+  // one-cycle event pulse: 5 repair, 6 in-field done, 7 in-field fail
+  task automatic unit_event(input int bit_index);
+    @(negedge clk);
+    case (bit_index)
+      5: rep_event = 1;
+      6: te_done_event = 1;
+      default: te_fail_event = 1;
+    endcase
+    model.unit_event(bit_index);
+    @(negedge clk);
+    rep_event     = 0;
+    te_done_event = 0;
+    te_fail_event = 0;
     settle();
   endtask
 
@@ -611,7 +645,11 @@ module tb;
   endtask
 
   task automatic random_status();
-    case ($urandom_range(0, 11))
+    if ($urandom_range(0, 5) == 0) begin
+      unit_event($urandom_range(5, 7));
+      return;
+    end
+    case ($urandom_range(0, 12))
       0: model.sess_cycles = $urandom;
       1: model.run_cycles = $urandom;
       2: model.sess_count = 16'($urandom);
@@ -623,6 +661,11 @@ module tb;
       8: model.wait_cycles = $urandom;
       9: model.unsched = 16'($urandom) & 16'($urandom) & 16'($urandom);
       10: model.set_qtimed(model.qtimed | (16'(1) << $urandom_range(0, S - 1)));
+      11: begin
+        model.te_busy     = ($urandom_range(0, 5) == 0);
+        model.rep_loading = ($urandom_range(0, 7) == 0);
+        model.rep_busy    = ($urandom_range(0, 7) == 0);
+      end
       default: model.slot_done = 16'($urandom);
     endcase
     drive_status();
@@ -744,6 +787,21 @@ module tb;
     bit [31:0] value;
     set_good_config();
 
+    // START refused for a busy in-field engine or repair unit alone
+    for (int unit = 0; unit < 3; unit++) begin
+      model.te_busy     = (unit == 0);
+      model.rep_loading = (unit == 1);
+      model.rep_busy    = (unit == 2);
+      drive_status();
+      wr(A_CTRL, 1);
+      rd_check(A_STATUS);
+      check_outputs();
+    end
+    model.te_busy     = 0;
+    model.rep_loading = 0;
+    model.rep_busy    = 0;
+    drive_status();
+
     // each refusal rule alone
     wr(A_BGSEL, 0);
     wr(A_CTRL, 1);
@@ -791,7 +849,7 @@ module tb;
       reg_info(all_addrs[i], kind, mask, rst);
       if (kind == K_RWL) wr(all_addrs[i], $urandom);
     end
-    wr(A_INT_EN, 32'h1F);
+    wr(A_INT_EN, 32'hFF);
     wr(A_CTRL, 32'h2);
     check_outputs();
     finish_run(1);
@@ -875,7 +933,7 @@ module tb;
   endtask
 
   task automatic t_interrupts();
-    wr(A_INT_STATUS, 32'h1F);
+    wr(A_INT_STATUS, 32'hFF);
     wr(A_INT_EN, 32'h0);
     set_good_config();
     wr(A_CTRL, 1);
@@ -894,6 +952,16 @@ module tb;
     drive_status();
     push_records(FIFO_DEPTH);
     rd_check(A_INT_STATUS);
+    for (int b = 5; b < 8; b++) begin
+      unit_event(b);
+      rd_check(A_INT_STATUS);
+    end
+    wr(A_INT_EN, 32'hE0);
+    check_outputs();
+    wr(A_INT_STATUS, 32'h60);
+    rd_check(A_INT_STATUS);
+    check_outputs();
+    wr(A_INT_EN, 32'h1);
     rd_check(A_STATUS);
     rd_check(A_FIFO_STAT);
     // W1C by lane and bit
@@ -901,21 +969,33 @@ module tb;
     rd_check(A_INT_STATUS);
     wr(A_INT_STATUS, 32'h1D, 4'hE);
     rd_check(A_INT_STATUS);
-    wr(A_INT_STATUS, 32'h1D);
+    wr(A_INT_STATUS, 32'hFD);
     rd_check(A_INT_STATUS);
     check_outputs();
     // an event in the cycle of its clear wins
-    wr(A_INT_EN, 32'h1F);
+    wr(A_INT_EN, 32'hFF);
     model.set_stopped(0);
     drive_status();
     fork
-      wr(A_INT_STATUS, 32'h1F);
+      wr(A_INT_STATUS, 32'hFF);
       begin
         @(negedge clk);
         fc_stopped = 1;
       end
     join
     model.set_stopped(1);
+    settle();
+    rd_check(A_INT_STATUS);
+    fork
+      wr(A_INT_STATUS, 32'h80);
+      begin
+        @(negedge clk);
+        te_fail_event = 1;
+        @(negedge clk);
+        te_fail_event = 0;
+      end
+    join
+    model.unit_event(7);
     settle();
     rd_check(A_INT_STATUS);
     check_outputs();
@@ -929,7 +1009,7 @@ module tb;
     rd_check(A_INT_STATUS);
     finish_run(0);
     rd_check(A_STATUS);
-    wr(A_INT_STATUS, 32'h1F);
+    wr(A_INT_STATUS, 32'hFF);
     wr(A_INT_EN, 0);
     check_outputs();
   endtask

@@ -104,8 +104,8 @@ package regs_tb_pkg;
       A_QTIMEOUT:   begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1024; end
       A_TESTMODE:   begin kind = K_RWL; mask = 32'h0000_010F; end
       A_STATUS, A_SLOT_FAIL, A_SLOT_DONE, A_UNSCHED, A_QTIMED: kind = K_RO;
-      A_INT_EN:     begin kind = K_RW; mask = 32'h1F; end
-      A_INT_STATUS: begin kind = K_W1C; mask = 32'h1F; end
+      A_INT_EN:     begin kind = K_RW; mask = 32'hFF; end
+      A_INT_STATUS: begin kind = K_W1C; mask = 32'hFF; end
       A_SESS_CYC, A_RUN_CYC, A_WAIT_CYC, A_SESS_COUNT, A_FIFO_STAT, A_FIFO_DATA0, A_FIFO_DATA1:
       kind = K_RO;
       A_BD_ADDR:    begin kind = K_BD; mask = 32'h000F_3FFF; end
@@ -260,6 +260,9 @@ package regs_tb_pkg;
     bit [15:0] slot_done;
     bit [15:0] slot_test;
     bit        overflow;
+    bit        te_busy;
+    bit        rep_loading;
+    bit        rep_busy;
     bit [45:0] fifo[$];
 
     // register state
@@ -268,7 +271,7 @@ package regs_tb_pkg;
     bit        done;
     bit        aborted;
     bit        wait_over;
-    bit [4:0]  int_st;
+    bit [7:0]  int_st;
     bit        full_seen;
 
     // backdoor memory and expected port operations
@@ -418,6 +421,7 @@ package regs_tb_pkg;
       algo = mode[2:1];
       if (busy()) return 0;
       if (get(A_TESTMODE) & 32'h100) return 0;
+      if (te_busy || rep_loading || rep_busy) return 0;
       if (get(A_BGSEL) == 0) return 0;
       if (get(A_ADDR_LO) > get(A_ADDR_HI)) return 0;
       begin
@@ -480,6 +484,12 @@ package regs_tb_pkg;
       aborted   = was_aborted;
       run_busy  = 0;
       int_st[0] = 1;
+    endfunction
+
+    // one-cycle events of the repair unit (bit 5) and the in-field engine
+    // (bits 6 and 7)
+    function void unit_event(int bit_index);
+      int_st[bit_index] = 1;
     endfunction
 
     function void set_stopped(bit value);
@@ -557,7 +567,7 @@ package regs_tb_pkg;
             end
           end
           K_RW, K_RWL, K_BD: r.data = store[w];
-          K_W1C: r.data = {27'd0, int_st};
+          K_W1C: r.data = {24'd0, int_st};
           default: r.data = 0;
         endcase
         return r;
@@ -576,7 +586,7 @@ package regs_tb_pkg;
           else store[w] = ((store[w] & ~lanes) | bits) & mask;
         end
         K_RW, K_BD: store[w] = ((store[w] & ~lanes) | bits) & mask;
-        K_W1C: int_st = int_st & ~bits[4:0];
+        K_W1C: int_st = int_st & ~bits[7:0];
         K_CTRL: begin
           int picks;
           picks = int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
