@@ -51,7 +51,8 @@ Access manager and backdoor          ``sm_access``
 Nested test-control sequencer        ``sm_seq``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
-Session scheduler and token keeper   ``sm_sched``
+Session scheduler and token keeper   ``sm_sched``, ``sm_sched_form``, ``sm_sched_slot``,
+                                     ``sm_token``
 Memory collar                        ``sm_collar`` and its submodules
 Failure capture                      ``sm_fail_cap``
 Reset sequencing                     ``sm_reset_ctrl``
@@ -184,6 +185,12 @@ does not acknowledge in time, and then requests the session weight from the
 chip power manager all at once. It never holds tokens while waiting and never
 asks for more while it holds some, so instances sharing one pool cannot
 deadlock. The power manager grants in request order.
+
+``sm_sched_slot`` handles the sessions of a single memory: the transparent
+sessions that the in-field engine requests and the test-mode slot of the
+backdoor. Transparent sessions take their tokens from the same keeper as the
+March sessions, which never run at the same time, and follow the hold limit
+by holding the engine after its word in flight.
 
 The token keeper inside the scheduler runs on the power-on reset. A core reset
 alone therefore cannot lose track of tokens: the keeper returns what it holds

@@ -615,10 +615,23 @@ A transparent session (section 15) obeys HOLD_LIMIT in the same way, except
 that the engine first completes the word in flight through its restore, so the
 release comes at most ``4*W + 16`` cycles after the limit, where ``W`` is the
 share window of TE_SHARE. Its quiesce request stays high across the release.
+The scheduler signals the pause with ``sch_te_hold``, releases the tokens in
+the first cycle ``te_word_idle`` is seen high from the cycle after the hold
+rose, requests them again in the next cycle, and lowers ``sch_te_hold`` with
+the new grant. ``sch_te_grant`` is low from the release to the new grant.
+
+The request of a transparent session waits, like a March member, until the
+owner's acknowledgement of an earlier request has fallen, and a timeout of
+that wait also drops the memory with ``sch_te_qtimed``. A transparent session
+starts only while no March run is busy. A ``te_sess_done`` before the grant
+drops the quiesce request in the next cycle, and a grant that arrives for the
+abandoned request is released at once.
 
 A token request that has waited more than WAIT_LIMIT cycles without a grant
-sets WAIT_OVER and raises its interrupt, and keeps waiting. After por_n the block holds no tokens and has no
-request, so the power manager must forget the block's grants on por_n.
+sets WAIT_OVER and raises its interrupt, and keeps waiting. This holds for the
+requests of transparent sessions too. WAIT_CYC counts only the quiesce and
+token waits of March sessions. After por_n the block holds no tokens and has
+no request, so the power manager must forget the block's grants on por_n.
 
 7.4 Test mode for the backdoor
 ------------------------------
@@ -627,7 +640,9 @@ Writing TESTMODE.EN = 1 while no run is busy raises a destructive quiesce for
 TESTMODE.SLOT. Once the owner acknowledges, the slot is in test mode and
 STATUS.TESTMODE_ACTIVE is set. A timeout sets QTIMED for the slot and drops the
 request. Writing EN = 0 drops the request, and writing EN = 0 and then EN = 1,
-or selecting another slot, retries.
+or selecting another slot, retries. While TE_STATUS.BUSY is set no test-mode
+request is raised. It rises when the in-field run ends and EN is still 1, so
+a slot is never asked for test mode and transparent mode at once.
 
 8. Functional and macro ports
 =============================

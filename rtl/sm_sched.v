@@ -46,7 +46,16 @@ module sm_sched (
     wait_cycles,
     unsched,
     qtimed,
-    slot_done
+    slot_done,
+    te_busy,
+    te_sess_req,
+    te_sess_slot,
+    te_sess_done,
+    te_word_idle,
+    te_grant,
+    te_qtimed,
+    te_hold,
+    slot_transparent
 );
 
 `include "sm_defs.vh"
@@ -119,6 +128,17 @@ module sm_sched (
   output reg  [S-1:0]            qtimed;
   output reg  [S-1:0]            slot_done;
 
+  // in-field engine
+  input  wire                    te_busy;
+  input  wire                    te_sess_req;
+  input  wire [SM_SLOT_W-1:0]    te_sess_slot;
+  input  wire                    te_sess_done;
+  input  wire                    te_word_idle;
+  output wire                    te_grant;
+  output wire                    te_qtimed;
+  output wire                    te_hold;
+  output wire [S-1:0]            slot_transparent;
+
   // ==========================================================================
   // Slot geometry
   // ==========================================================================
@@ -175,12 +195,6 @@ module sm_sched (
   reg                            sch_tok_paused_q;
   reg  [23:0]                    sch_wait_count_q;
 
-  reg                            sch_tm_req_q;
-  reg                            sch_tm_acked_q;
-  reg                            sch_tm_blocked_q;
-  reg  [SM_SLOT_W-1:0]           sch_tm_slot_q;
-  reg  [15:0]                    sch_tm_count_q;
-
   // ==========================================================================
   // Forming
   // ==========================================================================
@@ -236,23 +250,52 @@ module sm_sched (
   wire [S-1:0]                   sch_left     = sch_cur_mask_q & ~sch_drop;
   wire                           sch_settled  = (sch_left & ~sch_acked_q & ~sch_ack_now) == {S{1'b0}};
 
-  wire [S-1:0]                   sch_tm_onehot  = {{(S-1){1'b0}}, 1'b1} << sch_tm_slot_q;
-  wire                           sch_tm_want    = testmode_en && (sch_state_q == ST_IDLE);
-  wire                           sch_tm_ack_now = |(sch_tm_onehot & quiesce_ack);
-  wire                           sch_tm_timeout = ({1'b0, sch_tm_count_q} + 17'd1) >= {1'b0, qtimeout};
-  wire                           sch_tm_drop    = sch_tm_req_q && !sch_tm_acked_q && !sch_tm_ack_now && sch_tm_timeout;
-  wire [S-1:0]                   sch_tm_qtimed  = (sch_tm_drop && sch_tm_want && (testmode_slot == sch_tm_slot_q)) ?
-                                              sch_tm_onehot : {S{1'b0}};
+  // ==========================================================================
+  // In-field sessions and the test-mode slot
+  // ==========================================================================
+  wire [S-1:0]                   sch_slot_req;
+  wire [S-1:0]                   sch_slot_test;
+  wire [S-1:0]                   sch_tm_qtimed;
+  wire                           sch_te_tok_active;
+  wire                           sch_te_tok_want;
+  wire [SM_TOK_W-1:0]            sch_te_tok_count;
+  wire                           sch_tok_granted;
 
-  // Only destructive requests exist until the transparent engine is built.
-  assign quiesce_req  = sch_req_mask_q | (sch_tm_req_q ? sch_tm_onehot : {S{1'b0}});
-  assign quiesce_mode = {S{1'b0}};
-  assign slot_test    = sch_acked_q | (sch_tm_acked_q ? sch_tm_onehot : {S{1'b0}});
+  sm_sched_slot u_slot (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hold_limit      (hold_limit),
+      .qtimeout        (qtimeout),
+      .slot_weight     (slot_weight),
+      .testmode_en     (testmode_en),
+      .testmode_slot   (testmode_slot),
+      .march_idle      ((sch_state_q == ST_IDLE) && !cmd_start),
+      .quiesce_ack     (quiesce_ack),
+      .te_busy         (te_busy),
+      .te_sess_req     (te_sess_req),
+      .te_sess_slot    (te_sess_slot),
+      .te_sess_done    (te_sess_done),
+      .te_word_idle    (te_word_idle),
+      .tok_granted     (sch_tok_granted),
+      .te_tok_active   (sch_te_tok_active),
+      .te_tok_want     (sch_te_tok_want),
+      .te_tok_count    (sch_te_tok_count),
+      .te_grant        (te_grant),
+      .te_qtimed       (te_qtimed),
+      .te_hold         (te_hold),
+      .quiesce_req     (sch_slot_req),
+      .quiesce_mode    (quiesce_mode),
+      .slot_test       (sch_slot_test),
+      .slot_transparent(slot_transparent),
+      .tm_qtimed       (sch_tm_qtimed)
+  );
+
+  assign quiesce_req = sch_req_mask_q | sch_slot_req;
+  assign slot_test   = sch_acked_q | sch_slot_test;
 
   // ==========================================================================
   // Tokens
   // ==========================================================================
-  wire                           sch_tok_granted;
   wire                           sch_tok_waiting;
   wire                           sch_tok_held;
   // read by the bound checker
@@ -278,8 +321,8 @@ module sm_sched (
   sm_token u_token (
       .clk          (clk),
       .por_n        (por_n),
-      .want         (sch_tok_want),
-      .want_count   (sch_sess_weight_q),
+      .want         (sch_tok_want || sch_te_tok_want),
+      .want_count   (sch_te_tok_active ? sch_te_tok_count : sch_sess_weight_q),
       .granted      (sch_tok_granted),
       .waiting      (sch_tok_waiting),
       .held         (sch_tok_held),
@@ -584,42 +627,6 @@ module sm_sched (
       end
       if (loop_begin && (sch_state_q == ST_IDLE)) begin
         unsched <= (cmd_start ? {S{1'b0}} : unsched) | sch_loop_unsched;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Test-mode slot
-  // ==========================================================================
-  // A timed-out test-mode request is raised again only after EN is written
-  // back to 0 or the slot changes, because a repeated write of EN = 1 does
-  // not change the level seen here.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_tm_req_q     <= 1'b0;
-      sch_tm_acked_q   <= 1'b0;
-      sch_tm_blocked_q <= 1'b0;
-      sch_tm_slot_q    <= {SM_SLOT_W{1'b0}};
-      sch_tm_count_q   <= 16'd0;
-    end else begin
-      if (!sch_tm_want || ((sch_tm_req_q || sch_tm_blocked_q) && (testmode_slot != sch_tm_slot_q))) begin
-        sch_tm_req_q     <= 1'b0;
-        sch_tm_acked_q   <= 1'b0;
-        sch_tm_blocked_q <= 1'b0;
-      end else if (!sch_tm_req_q && !sch_tm_blocked_q) begin
-        sch_tm_slot_q  <= testmode_slot;
-        sch_tm_count_q <= 16'd0;
-        if (!quiesce_ack[testmode_slot]) begin
-          sch_tm_req_q <= 1'b1;
-        end
-      end else if (sch_tm_req_q && !sch_tm_acked_q) begin
-        sch_tm_count_q <= sch_tm_count_q + 16'd1;
-        if (sch_tm_ack_now) begin
-          sch_tm_acked_q <= 1'b1;
-        end else if (sch_tm_timeout) begin
-          sch_tm_req_q     <= 1'b0;
-          sch_tm_blocked_q <= 1'b1;
-        end
       end
     end
   end

@@ -480,6 +480,14 @@ module sm_top (
   wire                                 sch_issue_ok;
   wire [S-1:0]                         sch_slot_sel;
   wire                                 fc_hold;
+  wire                                 te_sess_req;
+  wire [SM_SLOT_W-1:0]                 te_sess_slot;
+  wire                                 te_sess_done;
+  wire                                 te_word_idle;
+  wire                                 sch_te_grant;
+  wire                                 sch_te_qtimed;
+  wire                                 sch_te_hold;
+  wire [S-1:0]                         sch_slot_transparent;
 
   sm_sched u_sched (
       .clk          (clk),
@@ -526,7 +534,16 @@ module sm_top (
       .wait_cycles  (sch_wait_cycles),
       .unsched      (sch_unsched),
       .qtimed       (sch_qtimed),
-      .slot_done    (sch_slot_done)
+      .slot_done    (sch_slot_done),
+      .te_busy      (te_busy),
+      .te_sess_req  (te_sess_req),
+      .te_sess_slot (te_sess_slot),
+      .te_sess_done (te_sess_done),
+      .te_word_idle (te_word_idle),
+      .te_grant     (sch_te_grant),
+      .te_qtimed    (sch_te_qtimed),
+      .te_hold      (sch_te_hold),
+      .slot_transparent(sch_slot_transparent)
   );
 
   // ==========================================================================
@@ -741,6 +758,10 @@ module sm_top (
   assign te_busy       = 1'b0;
   assign te_done_event = 1'b0;
   assign te_fail_event = 1'b0;
+  assign te_sess_req   = 1'b0;
+  assign te_sess_slot  = {SM_SLOT_W{1'b0}};
+  assign te_sess_done  = 1'b0;
+  assign te_word_idle  = 1'b1;
 
   sm_repair u_repair (
       .clk            (clk),
@@ -901,7 +922,11 @@ module sm_top (
     rep_loading,
     rep_busy,
     rep_event,
-    rf_run_busy
+    rf_run_busy,
+    sch_te_grant,
+    sch_te_qtimed,
+    sch_te_hold,
+    sch_slot_transparent
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

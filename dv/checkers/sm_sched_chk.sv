@@ -27,7 +27,12 @@ module sm_sched_chk (
     pwr_rel,
     pwr_rel_count,
     tokens_held,
-    tok_held_count
+    tok_held_count,
+    tok_granted,
+    te_grant,
+    te_qtimed,
+    te_hold,
+    slot_transparent
 );
 
 `include "sm_defs.vh"
@@ -60,6 +65,11 @@ module sm_sched_chk (
   input logic [SM_TOK_W-1:0]       pwr_rel_count;
   input logic                      tokens_held;
   input logic [SM_TOK_W-1:0]       tok_held_count;
+  input logic                      tok_granted;
+  input logic                      te_grant;
+  input logic                      te_qtimed;
+  input logic                      te_hold;
+  input logic [S-1:0]              slot_transparent;
 
   // ==========================================================================
   // Weight of the running memories
@@ -128,6 +138,21 @@ module sm_sched_chk (
       loop_done |=> !loop_done);
 
   // ==========================================================================
+  // In-field sessions
+  // ==========================================================================
+  a_te_grant_tokens: assert property (@(posedge clk) disable iff (!rst_n)
+      te_grant |-> tok_granted && ((quiesce_req & quiesce_ack & slot_transparent) != '0));
+
+  a_te_grant_alone: assert property (@(posedge clk) disable iff (!rst_n)
+      te_grant |-> !issue_ok && (slot_sel == '0));
+
+  a_te_qtimed_pulse: assert property (@(posedge clk) disable iff (!rst_n)
+      te_qtimed |=> !te_qtimed);
+
+  a_te_qtimed_ungranted: assert property (@(posedge clk) disable iff (!rst_n)
+      te_qtimed |-> !te_grant && !te_hold);
+
+  // ==========================================================================
   // Quiesce, per slot
   // ==========================================================================
   for (genvar m = 0; m < S; m++) begin : g_slot
@@ -139,6 +164,9 @@ module sm_sched_chk (
 
     a_test_acked: assert property (@(posedge clk) disable iff (!rst_n)
         slot_test[m] |-> quiesce_req[m] && quiesce_ack[m] && !quiesce_mode[m]);
+
+    a_transparent: assert property (@(posedge clk) disable iff (!rst_n)
+        slot_transparent[m] == (quiesce_req[m] && quiesce_ack[m] && quiesce_mode[m]));
   end
 
 endmodule
@@ -169,5 +197,10 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .pwr_rel       (pwr_rel),
     .pwr_rel_count (pwr_rel_count),
     .tokens_held   (tokens_held),
-    .tok_held_count(sch_tok_held_count)
+    .tok_held_count(sch_tok_held_count),
+    .tok_granted   (sch_tok_granted),
+    .te_grant      (te_grant),
+    .te_qtimed     (te_qtimed),
+    .te_hold       (te_hold),
+    .slot_transparent(slot_transparent)
 );

@@ -45,6 +45,11 @@ module tb;
   logic                      seq_idle;
   logic [S-1:0]              quiesce_ack;
   logic                      pwr_grant;
+  logic                      te_busy = 1'b0;
+  logic                      te_sess_req = 1'b0;
+  logic [SM_SLOT_W-1:0]      te_sess_slot = '0;
+  logic                      te_sess_done = 1'b0;
+  logic                      te_word_idle = 1'b1;
 
   wire                       sess_valid;
   wire  [S-1:0]              sess_mask;
@@ -67,6 +72,11 @@ module tb;
   wire  [S-1:0]              unsched;
   wire  [S-1:0]              qtimed;
   wire  [S-1:0]              slot_done;
+  wire                       sess_two_port;
+  wire                       te_grant;
+  wire                       te_qtimed;
+  wire                       te_hold;
+  wire  [S-1:0]              slot_transparent;
 
   sm_sched dut (
       .clk          (clk),
@@ -91,6 +101,7 @@ module tb;
       .sess_words   (sess_words),
       .sess_width   (sess_width),
       .sess_fold    (sess_fold),
+      .sess_two_port(sess_two_port),
       .sess_ack     (sess_ack),
       .sess_done    (sess_done),
       .loop_done    (loop_done),
@@ -112,7 +123,16 @@ module tb;
       .wait_cycles  (wait_cycles),
       .unsched      (unsched),
       .qtimed       (qtimed),
-      .slot_done    (slot_done)
+      .slot_done    (slot_done),
+      .te_busy      (te_busy),
+      .te_sess_req  (te_sess_req),
+      .te_sess_slot (te_sess_slot),
+      .te_sess_done (te_sess_done),
+      .te_word_idle (te_word_idle),
+      .te_grant     (te_grant),
+      .te_qtimed    (te_qtimed),
+      .te_hold      (te_hold),
+      .slot_transparent(slot_transparent)
   );
 
   // ==========================================================================
@@ -186,12 +206,15 @@ module tb;
   int                        req_age     [S];
   int                        drop_age    [S];
   int                        timeout_drops;
+  bit                        te_check_on = 1'b0;
 
   always @(posedge clk or negedge por_n) begin
     if (!por_n) quiesce_ack <= '0;
     else for (int m = 0; m < S; m++) begin
       if (quiesce_req[m]) begin
-        if (quiesce_mode[m] !== 1'b0) fail($sformatf("slot %0d quiesce mode is not destructive", m));
+        if (quiesce_mode[m] !== (te_check_on ? 1'b1 : 1'b0)) begin
+          fail($sformatf("slot %0d quiesce mode %b, expected %0d", m, quiesce_mode[m], te_check_on));
+        end
         drop_age[m] = 0;
         if (!quiesce_ack[m] && ack_delay[m] != NEVER && req_age[m] >= ack_delay[m]) begin
           quiesce_ack[m] <= 1'b1;
@@ -326,6 +349,162 @@ module tb;
   end
 
   // ==========================================================================
+  // In-field engine stub and transparent-session monitor
+  // ==========================================================================
+  // The stub tests te_words words of te_word_len cycles each, starting a
+  // word only while te_grant is high and te_hold low. The monitor checks
+  // the rules of the interface specification, sections 7.2, 7.3 and 10.3.
+  int                        te_slot;
+  int                        te_words;
+  int                        te_word_len;
+  int                        te_words_done;
+  int                        te_word_left;
+  int                        te_abort_at;
+  bit                        te_run;
+  bit                        te_timed_out;
+  bit                        te_ended;
+  int                        te_age;
+  int                        te_grant_age;
+  int                        te_hold_age;
+  int                        te_rel_age;
+  int                        te_holds;
+  int                        te_grants;
+  int                        te_qtimed_pulses;
+  int                        te_done_stage;
+  logic [S-1:0]              te_prev_req;
+  logic                      te_prev_pwr_req = 1'b0;
+
+  always @(posedge clk) begin
+    if (te_run && rst_n) begin
+      te_age++;
+
+      // session end: the pulse is sampled at stage 1, its effect at stage 2
+      if (te_done_stage == 1) begin
+        if (te_sess_done !== 1'b1 || te_sess_req !== 1'b1) fail("te_sess_done pulse not seen");
+        te_done_stage = 2;
+      end else if (te_done_stage == 2) begin
+        if (quiesce_req[te_slot] !== 1'b0) fail("quiesce request still high after te_sess_done");
+        if (te_grant_age >= 0 && te_rel_age < 0 && slot_weight_of(te_slot) != 0 && !pwr_rel)
+          fail("tokens not released with the quiesce request at session end");
+        if (te_grant !== 1'b0) fail("te_grant high after te_sess_done");
+        te_ended      = 1'b1;
+        te_run        = 1'b0;
+        te_done_stage = 0;
+      end else if (te_qtimed) begin
+        te_qtimed_pulses++;
+        te_timed_out = 1'b1;
+        if (te_grant_age >= 0) fail("te_qtimed after the grant");
+        te_sess_req <= 1'b0;
+        te_run       = 1'b0;
+        te_ended     = 1'b1;
+      end else begin
+        // hold limit: the hold rises once the grant has been held for HOLD_LIMIT
+        // cycles, the tokens go back once the word in flight is done, and the
+        // hold falls after the next grant
+        if (te_grant && !te_hold) te_grant_age = (te_grant_age < 0) ? 1 : te_grant_age + 1;
+        if (te_hold && te_hold_age < 0) begin
+          te_holds++;
+          te_hold_age = 0;
+          if (hold_limit == 0) fail("te_hold with HOLD_LIMIT 0");
+          else if (te_grant_age < int'(hold_limit) || te_grant_age > int'(hold_limit) + 2)
+            fail($sformatf("te_hold after %0d granted cycles, HOLD_LIMIT %0d", te_grant_age, hold_limit));
+        end
+        if (te_hold_age >= 0) begin
+          te_hold_age++;
+          if (pwr_rel && te_rel_age < 0) begin
+            te_rel_age = te_hold_age;
+            if (te_hold_age > te_word_len + 16)
+              fail($sformatf("release %0d cycles after the hold, word length %0d", te_hold_age, te_word_len));
+            if (te_word_left != 0) fail("tokens released with a word in flight");
+          end
+          if (!te_hold) begin
+            if (te_rel_age < 0) fail("te_hold fell before the tokens were released");
+            if (!te_grant) fail("te_hold fell without a grant");
+            te_hold_age  = -1;
+            te_rel_age   = -1;
+            te_grant_age = 1;
+          end
+        end
+        if (te_hold_age >= 0 && te_rel_age >= 0 && te_grant) fail("te_grant high between release and new grant");
+
+        // the grant needs the acknowledgement and the session's tokens
+        if (te_grant) begin
+          if (!(quiesce_req[te_slot] && quiesce_ack[te_slot])) fail("te_grant without an acknowledged request");
+          if (dut_held != slot_weight_of(te_slot)) fail($sformatf("te_grant holding %0d tokens, weight %0d",
+                                                                  dut_held, slot_weight_of(te_slot)));
+        end
+        // a request left over from an abandoned session is not this session's
+        if (pwr_req && !te_prev_pwr_req && int'(pwr_req_count) != slot_weight_of(te_slot))
+          fail($sformatf("token request of %0d, weight %0d", pwr_req_count, slot_weight_of(te_slot)));
+
+        // the engine's words
+        if (te_word_left > 0) te_word_left--;
+        if (te_grant && !te_hold && te_word_left == 0 && te_words_done < te_words) begin
+          te_word_left = te_word_len;
+          te_words_done++;
+        end
+        if ((te_abort_at >= 0 && te_age == te_abort_at) ||
+            (te_words_done == te_words && te_word_left == 0 && te_grant)) begin
+          te_sess_done <= 1'b1;
+          te_done_stage = 1;
+        end
+      end
+    end
+    te_word_idle <= (te_word_left == 0);
+    if (te_sess_done) begin
+      te_sess_done <= 1'b0;
+      te_sess_req  <= 1'b0;
+    end
+
+    // quiesce of a transparent session, every cycle
+    if (te_check_on && rst_n) begin
+      if ((quiesce_req & ~(16'(1) << te_slot)) != '0) fail($sformatf("quiesce %b besides slot %0d", quiesce_req, te_slot));
+      if (quiesce_mode !== quiesce_req) fail($sformatf("quiesce mode %b for requests %b", quiesce_mode, quiesce_req));
+      if (slot_transparent !== (quiesce_req & quiesce_ack))
+        fail($sformatf("transparent %b, request %b, acknowledgement %b", slot_transparent, quiesce_req, quiesce_ack));
+      if (slot_test !== '0) fail($sformatf("slot %b in test mode during an in-field session", slot_test));
+      if (slot_sel !== '0 || issue_ok !== 1'b0 || sess_valid !== 1'b0) fail("March session during an in-field run");
+      if (te_qtimed && te_prev_req[te_slot] && quiesce_req[te_slot]) fail("request still high after te_qtimed");
+    end
+    te_prev_req = quiesce_req;
+    te_prev_pwr_req = pwr_req;
+  end
+
+  // One transparent session of slot. abort_at >= 0 ends it early with
+  // te_sess_done, as an ABORT of the engine does.
+  task automatic te_session(int slot, int words, int word_len, int abort_at = -1);
+    int n;
+    te_slot       = slot;
+    te_words      = words;
+    te_word_len   = word_len;
+    te_words_done = 0;
+    te_word_left  = 0;
+    te_abort_at   = abort_at;
+    te_age        = 0;
+    te_grant_age  = -1;
+    te_hold_age   = -1;
+    te_rel_age    = -1;
+    te_timed_out  = 1'b0;
+    te_ended      = 1'b0;
+    te_done_stage = 0;
+    @(posedge clk);
+    te_sess_slot <= 4'(slot);
+    te_sess_req  <= 1'b1;
+    te_run        = 1'b1;
+    n = 0;
+    while (!te_ended && n < 20000) begin
+      @(posedge clk);
+      if (te_grant && te_grant_age == 1) te_grants++;
+      n++;
+    end
+    if (!te_ended) fail($sformatf("in-field session of slot %0d did not end", slot));
+    te_run = 1'b0;
+    te_sess_req <= 1'b0;
+    @(posedge clk);
+    if (te_qtimed) fail("te_qtimed longer than one cycle");
+  endtask
+
+  // ==========================================================================
   // Sequencer stub
   // ==========================================================================
   typedef enum int {
@@ -399,6 +578,12 @@ module tb;
       end
     end
     if (int'(sess_words) != words) fail($sformatf("session words %0d, model %0d", sess_words, words));
+    begin
+      bit two_port;
+      two_port = 1'b0;
+      for (int m = 0; m < S; m++) if (mask[m] && sm_cfg_two_port(m) != 0) two_port = 1'b1;
+      if (sess_two_port !== two_port) fail($sformatf("sess_two_port %b, model %b", sess_two_port, two_port));
+    end
     if (int'(sess_width) != width) fail($sformatf("session width %0d, model %0d", sess_width, width));
     if (int'(sess_fold) != sm_cfg_fold_log2(first)) begin
       fail($sformatf("session fold %0d, first pick %0d has %0d", sess_fold, first, sm_cfg_fold_log2(first)));
@@ -984,6 +1169,95 @@ module tb;
     end_case();
   endtask
 
+  // Transparent sessions of single memories requested by the in-field engine
+  task automatic case_transparent();
+    int slot;
+    int holds0;
+    int pulses0;
+    begin_case("transparent sessions");
+    defaults();
+    check_packing = 0;
+    te_check_on   = 1'b1;
+    te_busy      <= 1'b1;
+    tick(2);
+
+    // plain sessions, random weights and owners
+    for (int iter = 0; iter < 10; iter++) begin
+      slot = $urandom_range(0, S - 1);
+      slot_weight[slot*SM_WEIGHT_W+:SM_WEIGHT_W] <= 4'($urandom_range(0, 9));
+      ack_delay[slot]  = $urandom_range(0, 8);
+      drop_delay[slot] = $urandom_range(0, 6);
+      te_session(slot, $urandom_range(1, 12), $urandom_range(2, 8));
+      if (te_timed_out) fail($sformatf("slot %0d timed out with an acknowledging owner", slot));
+      else if (te_words_done != te_words) fail($sformatf("%0d of %0d words done", te_words_done, te_words));
+      tick($urandom_range(0, 4));
+    end
+
+    // hold limit with another requester on the pool
+    holds0 = te_holds;
+    ph_on        = 1;
+    ph_count_min = 1;
+    ph_count_max = 6;
+    set_pool(12);
+    for (int iter = 0; iter < 4; iter++) begin
+      slot = $urandom_range(0, S - 1);
+      slot_weight[slot*SM_WEIGHT_W+:SM_WEIGHT_W] <= 4'($urandom_range(1, 6));
+      hold_limit <= 24'($urandom_range(15, 40));
+      te_session(slot, 40, $urandom_range(3, 9));
+      if (te_words_done != te_words) fail($sformatf("%0d of %0d words done", te_words_done, te_words));
+    end
+    if (te_holds == holds0) fail("the hold limit never paused a transparent session");
+    hold_limit <= 24'd0;
+    wait (ph_held == 0 && !ph_queued);
+    ph_on = 0;
+    tick(2);
+    set_pool(255);
+
+    // an owner that never acknowledges
+    pulses0 = te_qtimed_pulses;
+    qtimeout <= 16'd30;
+    for (int iter = 0; iter < 3; iter++) begin
+      slot = $urandom_range(0, S - 1);
+      ack_delay[slot] = NEVER;
+      te_session(slot, 4, 3);
+      if (!te_timed_out) fail($sformatf("slot %0d not dropped on the quiesce timeout", slot));
+      ack_delay[slot] = $urandom_range(0, 4);
+      tick($urandom_range(0, 3));
+    end
+    if (te_qtimed_pulses != pulses0 + 3) fail($sformatf("%0d te_qtimed pulses for 3 timeouts",
+                                                         te_qtimed_pulses - pulses0));
+
+    // sessions ended by the engine before or after the grant
+    ph_on        = 1;
+    ph_count_min = 4;
+    ph_count_max = 10;
+    set_pool(12);
+    for (int iter = 0; iter < 12; iter++) begin
+      slot = $urandom_range(0, S - 1);
+      slot_weight[slot*SM_WEIGHT_W+:SM_WEIGHT_W] <= 4'($urandom_range(1, 8));
+      te_session(slot, 50, 4, $urandom_range(0, 40));
+    end
+    wait (ph_held == 0 && !ph_queued);
+    ph_on = 0;
+    while (orphan_req || pwr_req) tick();
+    tick(4);
+    set_pool(255);
+    if (dut_held != 0 || tokens_held) fail("tokens held after the in-field sessions");
+    te_check_on = 1'b0;
+
+    // the test-mode request waits while an in-field run is busy
+    testmode_slot <= 4'd3;
+    testmode_en   <= 1'b1;
+    tick(20);
+    if (quiesce_req !== '0) fail($sformatf("test-mode request %b while the in-field run is busy", quiesce_req));
+    te_busy <= 1'b0;
+    tick(20);
+    if (quiesce_req !== 16'h0008) fail($sformatf("test-mode request %b after the in-field run", quiesce_req));
+    testmode_en <= 1'b0;
+    tick(20);
+    end_case();
+  endtask
+
   // rr carries over from one loop pass to the next and restarts at START
   task automatic case_round_robin();
     begin_case("round robin across loop passes");
@@ -1488,6 +1762,7 @@ module tb;
     if (run_case("fold")) case_fold();
     if (run_case("round_robin")) case_round_robin();
     if (run_case("form_ports")) case_form_ports();
+    if (run_case("transparent")) case_transparent();
     if (run_case("sequential")) case_sequential();
     if (run_case("qtimeout")) case_qtimeout();
     if (run_case("stale_ack")) case_stale_ack();
