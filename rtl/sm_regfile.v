@@ -125,9 +125,9 @@ module sm_regfile (
 
   // program read
   input wire [SM_ELEM_W-1:0] prog_idx;
-  output reg [31:0] prog_elem;
-  output reg [SM_ELEM_W:0] prog_count;
-  output reg prog_fast_row;
+  output wire [31:0] prog_elem;
+  output wire [SM_ELEM_W:0] prog_count;
+  output wire prog_fast_row;
 
   // sequencer status
   input wire seq_busy;
@@ -188,7 +188,6 @@ module sm_regfile (
   localparam FIFO_ST_OVERFLOW = 10;
 
   localparam [SM_FIFO_LVL_W-1:0] FIFO_FULL_LEVEL = SM_FIFO_DEPTH;
-  localparam [PROG_W-1:0] MAX_ELEMS = SM_ELEMS;
 
   localparam [SM_BG_KINDS-1:0] RST_BGSEL = 5'h01;
   localparam [15:0] RST_LOOPS = 16'd1;
@@ -285,55 +284,38 @@ module sm_regfile (
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
-  // ROM and microcode checks
+  // Slot geometry table
   // ==========================================================================
-  wire [S*32-1:0] rf_rom_table;
-  wire [   S-1:0] rf_rom_fast_row;
-  wire [   S-1:0] rf_uc_fast_row;
-  wire [   S-1:0] rf_uc_bad;
-  wire [   S-1:0] rf_uc_used;
   wire [S*32-1:0] rf_geom_table;
 
   genvar n;
-  genvar k;
   generate
     for (n = 0; n < S; n = n + 1) begin : g_entry
-      wire [31:0] rf_uc_elem = rf_ucode_q[n*32+:32];
-      wire [ 2:0] rf_uc_last = rf_uc_elem[SM_UC_OPCNT_LSB+:3];
-      wire [ 1:0] rf_uc_sweep = rf_uc_elem[SM_UC_SWEEP_LSB+:2];
-      wire [ 7:0] rf_uc_pause;
-      wire [31:0] rf_rom_elem;
-
-      for (k = 0; k < SM_OPS; k = k + 1) begin : g_op
-        wire rf_is_pause = (rf_uc_elem[k*SM_OPCODE_W+1+:2] == SM_OPK_PAUSE);
-        if (k == 0) begin : g_first
-          assign rf_uc_pause[k] = rf_is_pause;
-        end else begin : g_next
-          assign rf_uc_pause[k] = rf_is_pause & (rf_uc_last >= k);
-        end
-      end
-
-      localparam [SM_ELEM_W-1:0] INDEX = n;
-
-      sm_rom u_rom (
-          .index  (INDEX),
-          .element(rf_rom_elem)
-      );
-
-      assign rf_rom_table[n*32+:32] = rf_rom_elem;
-      assign rf_rom_fast_row[n] = (rf_rom_elem[SM_UC_SWEEP_LSB+:2] == SM_SWEEP_ROW);
-      assign rf_uc_fast_row[n] = (rf_uc_sweep == SM_SWEEP_ROW);
-      assign rf_uc_bad[n]            = (rf_uc_sweep == SM_SWEEP_RSVD) | (|(rf_uc_elem & SM_UC_RSVD_MASK)) |
-                                    ((rf_uc_last != 3'd0) & (|rf_uc_pause));
-      assign rf_uc_used[n] = (n < rf_prog_q);
       assign rf_geom_table[n*32+:32] = geom_word(n);
     end
   endgenerate
 
   // ==========================================================================
+  // Program store and microcode checks
+  // ==========================================================================
+  wire [S*32-1:0] rf_rom_table;
+  wire            rf_ucode_ok;
+
+  sm_rf_prog u_prog (
+      .algo         (rf_algo),
+      .elem_count   (rf_prog_q),
+      .ucode        (rf_ucode_q),
+      .prog_idx     (prog_idx),
+      .prog_elem    (prog_elem),
+      .prog_count   (prog_count),
+      .prog_fast_row(prog_fast_row),
+      .ucode_ok     (rf_ucode_ok),
+      .rom_table    (rf_rom_table)
+  );
+
+  // ==========================================================================
   // START checks
   // ==========================================================================
-  wire rf_ucode_ok = (rf_prog_q != {PROG_W{1'b0}}) & (rf_prog_q <= MAX_ELEMS) & ~(|(rf_uc_bad & rf_uc_used));
   wire rf_unit_busy = te_busy | rep_loading | rep_busy;
   wire rf_start_ok = ~rf_busy & ~rf_tm_en_q & ~rf_unit_busy & (|rf_bgsel_q) &
                      (rf_addr_lo_q <= rf_addr_hi_q) & (|rf_enable_q) & (rf_algo != SM_ALGO_RSVD) &
@@ -696,42 +678,6 @@ module sm_regfile (
       rf_qtimed_last_q    <= sch_qtimed;
       rf_int_st_q         <= (rf_int_st_q & ~rf_int_clear) | rf_int_set;
     end
-  end
-
-  // ==========================================================================
-  // Program read
-  // ==========================================================================
-  wire [SM_ELEM_W-1:0] rf_rom_base = (rf_algo == SM_ALGO_MARCHC) ? 4'd8 : 4'd0;
-  wire [SM_ELEM_W-1:0] rf_rom_idx = rf_rom_base | {1'b0, prog_idx[SM_ELEM_W-2:0]};
-  wire                 rf_rom_in_range = ~prog_idx[SM_ELEM_W-1];
-
-  localparam [SM_ELEM_W:0] MATS_COUNT = 5'd3;
-  localparam [SM_ELEM_W:0] MARCHC_COUNT = 5'd6;
-
-  // ROM entries past each program are zero, so a whole half is scanned.
-  always @* begin
-    case (rf_algo)
-      SM_ALGO_MATS: begin
-        prog_elem     = rf_rom_in_range ? rf_rom_table[rf_rom_idx*32+:32] : 32'd0;
-        prog_count    = MATS_COUNT;
-        prog_fast_row = |rf_rom_fast_row[7:0];
-      end
-      SM_ALGO_MARCHC: begin
-        prog_elem     = rf_rom_in_range ? rf_rom_table[rf_rom_idx*32+:32] : 32'd0;
-        prog_count    = MARCHC_COUNT;
-        prog_fast_row = |rf_rom_fast_row[15:8];
-      end
-      SM_ALGO_UCODE: begin
-        prog_elem     = rf_ucode_q[prog_idx*32+:32];
-        prog_count    = rf_prog_q;
-        prog_fast_row = |(rf_uc_fast_row & rf_uc_used);
-      end
-      default: begin
-        prog_elem     = 32'd0;
-        prog_count    = {(SM_ELEM_W + 1) {1'b0}};
-        prog_fast_row = 1'b0;
-      end
-    endcase
   end
 
   // ==========================================================================

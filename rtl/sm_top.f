@@ -9,6 +9,7 @@ rtl/sm_tap.v
 rtl/sm_tap_cdc.v
 rtl/sm_reg_decode.v
 rtl/sm_rom.v
+rtl/sm_rf_prog.v
 rtl/sm_regfile.v
 rtl/sm_token.v
 rtl/sm_sched_form.v

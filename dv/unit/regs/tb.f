@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/sm_rom.v
+rtl/sm_rf_prog.v
 rtl/sm_apb.v
 rtl/sm_access.v
 rtl/sm_regfile.v
