@@ -152,6 +152,13 @@ module sm_bira_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     !feasible |-> word_valid == '0 && !col_valid);
 
+  // Fails only add uncovered words, and every column that could still be
+  // proposed already was once no column is infeasible, so a lost verdict
+  // never comes back before a clear.
+  a_infeasible_stays :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    chk_settled && !feasible && !clear |=> !feasible);
+
   // ==========================================================================
   // Clear
   // ==========================================================================
