@@ -8,6 +8,7 @@ dv/tb/sm_ref_repair_pkg.sv
 dv/tb/sm_ref_te_pkg.sv
 dv/tb/sm_tb_mem.sv
 dv/tb/sm_tb_apb.sv
+dv/tb/sm_tb_jtag.sv
 dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
 dv/tb/sm_tb_fuse.sv

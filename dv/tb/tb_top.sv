@@ -48,10 +48,12 @@ module tb;
   // ==========================================================================
   sm_apb_if apb_bus (.clk(clk));
 
-  logic                     tms;
-  logic                     tdi;
+  sm_jtag_if jtag_bus (.tck(tck));
   wire                      tdo;
   wire                      tdo_en;
+
+  assign jtag_bus.tdo    = tdo;
+  assign jtag_bus.tdo_en = tdo_en;
 
   wire  [S-1:0]             func_req;
   wire  [S-1:0]             func_we;
@@ -116,8 +118,8 @@ module tb;
       .prdata        (apb_bus.prdata),
       .pready        (apb_bus.pready),
       .pslverr       (apb_bus.pslverr),
-      .tms           (tms),
-      .tdi           (tdi),
+      .tms           (jtag_bus.tms),
+      .tdi           (jtag_bus.tdi),
       .tdo           (tdo),
       .tdo_en        (tdo_en),
       .func_req      (func_req),
@@ -268,13 +270,8 @@ module tb;
   );
 
   // ==========================================================================
-  // Fuse macro and JTAG
+  // Fuse macro
   // ==========================================================================
-  initial begin
-    tms = 1'b1;
-    tdi = 1'b0;
-  end
-
   sm_tb_fuse u_fuse (
       .clk          (clk),
       .por_n        (por_n),
@@ -292,9 +289,11 @@ module tb;
   // Environment handles
   // ==========================================================================
   sm_apb_master apb;
+  sm_tb_jtag_pkg::sm_jtag_driver jtag;
 
   initial begin
-    apb = new(apb_bus);
+    apb  = new(apb_bus);
+    jtag = new(jtag_bus);
     apb.idle_bus();
   end
 

@@ -7,6 +7,7 @@
 `include "tests_sched.svh"
 `include "tests_march.svh"
 `include "tests_review.svh"
+`include "tests_tap.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -16,4 +17,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_sched_test(name, found);
   if (!found) run_march_test(name, found);
   if (!found) run_review_test(name, found);
+  if (!found) run_tap_test(name, found);
 endtask
