@@ -22,7 +22,7 @@ The figure below shows the units of this release.
 .. code-block:: text
 
    APB ──► sm_apb ──► sm_access ──► sm_regfile ◄── sm_rom
-                         │   (TAP port idle)   │ config, commands, status
+                         │   ◄── TAP (tck)     │ config, commands, status
                          │ backdoor            ▼
                          │             sm_sched ◄─► quiesce, power tokens
                          │                 │ sessions
@@ -55,6 +55,7 @@ Session scheduler and token keeper   ``sm_sched``
 Memory collar                        ``sm_collar`` and its submodules
 Failure capture                      ``sm_fail_cap``
 Reset sequencing                     ``sm_reset_ctrl``
+TAP and its crossing                 ``sm_tap``, ``sm_tap_cdc``
 Wrappers                             ``sm_sync``, ``sm_reset_sync``, ``sm_ram_2p``
 Top level                            ``sm_top``
 ==================================== ==================================================
@@ -212,7 +213,9 @@ leaves the sequencer in stage 0). A register outside a pipeline ends in
 Combinational signals outside a pipeline carry no suffix. Module ports are
 named for what they carry, without a prefix, and the parent connects them to
 the signal of the unit that drives them. Generate blocks start with ``g_``,
-instances with ``u_``, and constants are in capitals.
+instances with ``u_``, and constants are in capitals. The wrappers keep their
+few signals short, with ``sync_`` in ``sm_sync``, ``rst_`` in
+``sm_reset_sync`` and ``ram_`` in ``sm_ram_2p``.
 
 =================================== ==========
 Unit                                Prefix
@@ -313,10 +316,79 @@ needs test mode and the engine transparent mode, and the top takes the
 engine's request while ``te_busy`` is set. Read data of every direct read
 returns ``SM_DIR_LAT`` cycles after the take, as a logical word.
 
-11. Later units
+11. TAP and its crossing
+========================
+
+11.1 TAP controller
+-------------------
+
+``sm_tap`` runs on tck and holds the 16-state controller, the 4-bit
+instruction register and one 46-bit shift register that serves every data
+register. A shorter register takes tdi at its own top bit, and the bits above
+it stay 0. Capture, shift and update act on the rising edge, and ``tdo`` and
+``tdo_en`` are registered on the falling edge. Update-DR of ACCESS with GO set
+raises a one-cycle post, and Capture-DR of STATUS a one-cycle clear of
+CORE_RESET.
+
+The controller and instruction register are reset by trst_n and by por_n,
+which enters the tck domain through ``sm_reset_sync``. trst_n has no
+synchronizer. It is released with tms high, and Test-Logic-Reset is then its
+own next state, so a release close to a tck edge cannot move the controller.
+
+11.2 Handshake
+--------------
+
+``sm_tap_cdc`` carries one access at a time with a four-phase handshake. Only
+single-bit levels pass through the ``sm_sync`` wrappers. The multi-bit values
+are held stable by their owner while the qualifying level is high and are
+read only after that level has been synchronized. The signals that cross are
+listed below.
+
+============================================ ====== ================= ==========================================
+Signal                                       From   Crossing          Meaning
+============================================ ====== ================= ==========================================
+``tap_req_q``                                TAP    ``sm_sync``       access posted, held until answered
+``tap_write_q``, ``tap_addr_q``,             TAP    held              stable from before the request rises
+``tap_wdata_q``                                                       until it falls
+``tap_ack_q``                                core   ``sm_sync``       answer ready, held until the request falls
+``tap_rsp_rdata_q``, ``tap_rsp_err_q``       core   held              stable while the acknowledgement is high
+``tap_flag_q``                               core   ``sm_sync``       core reset not yet acknowledged
+``tap_flag_sync``                            TAP    ``sm_sync``       acknowledgement of the flag
+============================================ ====== ================= ==========================================
+
+A post loads the held registers and raises the request. The core side raises
+``tap_valid`` to ``sm_access`` once it sees the request, keeps it until
+``tap_rsp_valid``, loads the answer and raises the acknowledgement. The TAP
+side then loads the answer into the ACCESS capture and drops the request, and
+the core drops the acknowledgement when it sees the request low. DONE reads 1
+when both levels are low. Each of the four phases costs one synchronizer, so
+an access takes a few tck cycles beyond the access manager's own answer time.
+The bound is in section 16.2 of the interface specification.
+
+11.3 Resets
+-----------
+
+The TAP side of the handshake is cleared by por_n alone, so trst_n never
+touches an access in flight. On the core side the request, issue and
+acknowledgement flops are on the core reset, while the flag is on por_n and
+the answer registers have no reset. A reset in either domain therefore never
+changes an answer while the TAP side may be sampling it.
+
+The core-reset flag rises while the core is in reset. The TAP side sets
+CORE_RESET at every edge the synchronized flag is high, ends a pending
+request with RESET and drops it, and sends the flag back. The core drops the
+flag only after it has left reset and seen the flag returned, and at that
+edge it also clears the bit that records a low request level. It takes no
+request while the flag is up. A reset that starts while the last return is
+still high is kept and raised once the return falls. As a result a request
+that the TAP ends with RESET is never taken after the reset, no request is
+taken twice, and an access whose answer reaches the TAP before the flag keeps
+its own status.
+
+12. Later units
 ===============
 
-The redundancy analyzer, the repair registers and fuse interface, the
-transparent in-field engine and the TAP are specified in the interface
-specification (section 13) but not built in this release. The collar keeps its
+The redundancy analyzer, the repair registers and fuse interface and the
+transparent in-field engine are specified in the interface specification
+(section 13) but not built in this release. The collar keeps its
 compare mask and read path ready for repair steering and the word in flight.

@@ -29,10 +29,12 @@ R1    A mission read of the transparent word meets   serious  The collar serves 
 R2    A core reset alone during a transparent word   serious  The in-flight record is on por_n and the       Not built yet (transparent engine). Rule
       leaves the complement in mission memory.                collar writes a pending restore before its     in interface section 13.4.
                                                               port becomes ready.
-R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset flag in the TAP domain, the  Not built yet (TAP). Rule in interface
-      crossing accept, repeat or corrupt an access.           core takes a request only after seeing its     section 13.5. The core side is covered by
-                                                              level low since its reset, trst_n keeps the    ``reset_apb_in_reset``.
-                                                              held address and data.
+R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset flag in the TAP domain, the  TAP unit tests ``tap_trst_mid``,
+      crossing accept, repeat or corrupt an access.           core takes a request only after seeing its     ``tap_core_reset_mid``,
+                                                              level low since its reset, trst_n keeps the    ``tap_both_reset_mid``, ``tap_por_mid``,
+                                                              held address and data.                         and at the top ``tap_reset_trst``,
+                                                                                                             ``tap_reset_core``, ``tap_reset_por``.
+                                                                                                             Rule in interface section 16.3.
 R4    A core reset alone reloads the fuses and drops serious  Repair registers and spare-word data are on    Not built yet (repair). Rule in interface
       soft repair, so the port returns the faulty             por_n. The fuse load runs after por_n only.    section 13.1.
       word.
