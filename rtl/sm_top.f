@@ -7,6 +7,7 @@ rtl/sm_apb.v
 rtl/sm_access.v
 rtl/sm_tap.v
 rtl/sm_tap_cdc.v
+rtl/sm_reg_decode.v
 rtl/sm_rom.v
 rtl/sm_regfile.v
 rtl/sm_token.v
@@ -19,7 +20,11 @@ rtl/sm_addr_map.v
 rtl/sm_data_expand.v
 rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
+rtl/sm_col_steer.v
+rtl/sm_collar_spare.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
 rtl/sm_bira.v
+rtl/sm_repair_fuse.v
+rtl/sm_repair.v
 rtl/sm_top.v

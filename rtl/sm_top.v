@@ -29,19 +29,26 @@ module sm_top (
     func_ready,
     func_rvalid,
     func_rdata,
-    func_rd_req,
-    func_rd_addr,
-    func_rd_ready,
-    func_rd_rvalid,
-    func_rd_rdata,
+    func_b_req,
+    func_b_we,
+    func_b_addr,
+    func_b_wdata,
+    func_b_be,
+    func_b_ready,
+    func_b_rvalid,
+    func_b_rdata,
     mem_en,
     mem_we,
     mem_addr,
     mem_wdata,
     mem_wmask,
-    mem_rd_en,
-    mem_rd_addr,
     mem_rdata,
+    mem_b_en,
+    mem_b_we,
+    mem_b_addr,
+    mem_b_wdata,
+    mem_b_wmask,
+    mem_b_rdata,
     quiesce_req,
     quiesce_mode,
     quiesce_ack,
@@ -106,22 +113,31 @@ module sm_top (
   output wire [S-1:0]                  func_rvalid;
   output wire [S*SM_DATA_W-1:0]        func_rdata;
 
-  // functional read port B, two-port slots
-  input  wire [S-1:0]                  func_rd_req;
-  input  wire [S*SM_ADDR_W-1:0]        func_rd_addr;
-  output wire [S-1:0]                  func_rd_ready;
-  output wire [S-1:0]                  func_rd_rvalid;
-  output wire [S*SM_DATA_W-1:0]        func_rd_rdata;
+  // functional port B, two-port slots
+  input  wire [S-1:0]                  func_b_req;
+  input  wire [S-1:0]                  func_b_we;
+  input  wire [S*SM_ADDR_W-1:0]        func_b_addr;
+  input  wire [S*SM_DATA_W-1:0]        func_b_wdata;
+  input  wire [S*SM_BE_W-1:0]          func_b_be;
+  output wire [S-1:0]                  func_b_ready;
+  output wire [S-1:0]                  func_b_rvalid;
+  output wire [S*SM_DATA_W-1:0]        func_b_rdata;
 
-  // macro port, per slot
+  // macro port A, per slot
   output wire [S-1:0]                  mem_en;
   output wire [S-1:0]                  mem_we;
   output wire [S*SM_ADDR_W-1:0]        mem_addr;
   output wire [S*SM_PHYS_W-1:0]        mem_wdata;
   output wire [S*SM_PHYS_W-1:0]        mem_wmask;
-  output wire [S-1:0]                  mem_rd_en;
-  output wire [S*SM_ADDR_W-1:0]        mem_rd_addr;
   input  wire [S*SM_PHYS_W-1:0]        mem_rdata;
+
+  // macro port B, two-port slots
+  output wire [S-1:0]                  mem_b_en;
+  output wire [S-1:0]                  mem_b_we;
+  output wire [S*SM_ADDR_W-1:0]        mem_b_addr;
+  output wire [S*SM_PHYS_W-1:0]        mem_b_wdata;
+  output wire [S*SM_PHYS_W-1:0]        mem_b_wmask;
+  input  wire [S*SM_PHYS_W-1:0]        mem_b_rdata;
 
   // quiesce, per slot
   output wire [S-1:0]                  quiesce_req;
@@ -190,6 +206,19 @@ module sm_top (
   wire [31:0]                          rf_reg_rdata;
   wire                                 rf_reg_err;
 
+  // register targets
+  wire                                 rd_reg_ready;
+  wire                                 rd_reg_rvalid;
+  wire [31:0]                          rd_reg_rdata;
+  wire                                 rd_reg_err;
+  wire                                 rd_rf_valid;
+  wire                                 rd_rep_valid;
+  wire                                 rd_te_valid;
+  wire                                 rep_reg_ready;
+  wire                                 rep_reg_rvalid;
+  wire [31:0]                          rep_reg_rdata;
+  wire                                 rep_reg_err;
+
   wire [S-1:0]                         acc_dir_req;
   wire                                 acc_dir_we;
   wire [SM_ADDR_W-1:0]                 acc_dir_addr;
@@ -251,6 +280,9 @@ module sm_top (
   wire [SM_REC_W-1:0]                  fc_fifo_rdata;
   wire [SM_FIFO_LVL_W-1:0]             fc_fifo_level;
   wire                                 fc_fifo_overflow;
+  wire                                 te_rec_valid;
+  wire [SM_REC_W-1:0]                  te_rec_data;
+  wire                                 fc_te_rec_ready;
   wire                                 sch_tokens_held;
   wire                                 sch_wait_over;
   wire [31:0]                          sch_wait_cycles;
@@ -307,10 +339,10 @@ module sm_top (
       .reg_addr     (acc_reg_addr),
       .reg_wdata    (acc_reg_wdata),
       .reg_strb     (acc_reg_strb),
-      .reg_ready    (rf_reg_ready),
-      .reg_rvalid   (rf_reg_rvalid),
-      .reg_rdata    (rf_reg_rdata),
-      .reg_err      (rf_reg_err),
+      .reg_ready    (rd_reg_ready),
+      .reg_rvalid   (rd_reg_rvalid),
+      .reg_rdata    (rd_reg_rdata),
+      .reg_err      (rd_reg_err),
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
@@ -324,10 +356,42 @@ module sm_top (
       .dir_rdata    (col_dir_rdata)
   );
 
+  // in-field engine window, answered by the register file until it is built
+  wire                                 te_reg_ready  = 1'b1;
+  wire                                 te_reg_rvalid = 1'b0;
+  wire [31:0]                          te_reg_rdata  = 32'd0;
+  wire                                 te_reg_err    = 1'b0;
+
+  sm_reg_decode #(
+      .TE_PRESENT(0)
+  ) u_reg_decode (
+      .reg_valid    (acc_reg_valid),
+      .reg_addr     (acc_reg_addr),
+      .reg_ready    (rd_reg_ready),
+      .reg_rvalid   (rd_reg_rvalid),
+      .reg_rdata    (rd_reg_rdata),
+      .reg_err      (rd_reg_err),
+      .rf_valid     (rd_rf_valid),
+      .rf_ready     (rf_reg_ready),
+      .rf_rvalid    (rf_reg_rvalid),
+      .rf_rdata     (rf_reg_rdata),
+      .rf_err       (rf_reg_err),
+      .rep_valid    (rd_rep_valid),
+      .rep_ready    (rep_reg_ready),
+      .rep_rvalid   (rep_reg_rvalid),
+      .rep_rdata    (rep_reg_rdata),
+      .rep_err      (rep_reg_err),
+      .te_valid     (rd_te_valid),
+      .te_ready     (te_reg_ready),
+      .te_rvalid    (te_reg_rvalid),
+      .te_rdata     (te_reg_rdata),
+      .te_err       (te_reg_err)
+  );
+
   sm_regfile u_regfile (
       .clk          (clk),
       .rst_n        (rst_core_n),
-      .reg_valid    (acc_reg_valid),
+      .reg_valid    (rd_rf_valid),
       .reg_write    (acc_reg_write),
       .reg_addr     (acc_reg_addr),
       .reg_wdata    (acc_reg_wdata),
@@ -529,12 +593,32 @@ module sm_top (
   wire [S-1:0]                         fc_fq_pop;
   wire                                 fc_fq_flush;
 
-  // analyzer feed, consumed once the analyzer is built
-  /* verilator lint_off UNUSEDSIGNAL */
+  // analyzer feed
   wire [S-1:0]                         col_bira_valid;
   wire [S*SM_ADDR_W-1:0]               col_bira_addr;
   wire [S*SM_PHYS_W-1:0]               col_bira_vec;
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // repair configuration
+  wire [S*SM_SPARE_WORDS-1:0]          rep_word_valid;
+  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] rep_word_addr;
+  wire [S-1:0]                         rep_col_valid;
+  wire [S*SM_BIT_W-1:0]                rep_col_bit;
+  wire                                 rep_raw;
+  wire                                 rep_loading;
+  wire                                 rep_busy;
+  wire                                 rep_bira_en;
+  wire                                 rep_bira_clear;
+  wire                                 rep_event;
+  wire                                 rep_load_alarm;
+
+  // analyzer verdicts and allocations
+  wire [S-1:0]                         bira_feasible;
+  wire [S-1:0]                         bira_col_valid;
+  wire [S*SM_BIT_W-1:0]                bira_col_bit;
+  wire [S*SM_SPARE_WORDS-1:0]          bira_word_valid;
+  wire [S*SM_SPARE_WORDS*SM_ADDR_W-1:0] bira_word_addr;
+
+  localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
   genvar slot;
   generate
@@ -568,19 +652,26 @@ module sm_top (
           .func_ready   (func_ready[slot]),
           .func_rvalid  (func_rvalid[slot]),
           .func_rdata   (func_rdata[slot*SM_DATA_W+:SM_DATA_W]),
-          .func_rd_req  (func_rd_req[slot]),
-          .func_rd_addr (func_rd_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
-          .func_rd_ready(func_rd_ready[slot]),
-          .func_rd_rvalid(func_rd_rvalid[slot]),
-          .func_rd_rdata(func_rd_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_b_req   (func_b_req[slot]),
+          .func_b_we    (func_b_we[slot]),
+          .func_b_addr  (func_b_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
+          .func_b_wdata (func_b_wdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_b_be    (func_b_be[slot*SM_BE_W+:SM_BE_W]),
+          .func_b_ready (func_b_ready[slot]),
+          .func_b_rvalid(func_b_rvalid[slot]),
+          .func_b_rdata (func_b_rdata[slot*SM_DATA_W+:SM_DATA_W]),
           .mem_en       (mem_en[slot]),
           .mem_we       (mem_we[slot]),
           .mem_addr     (mem_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
           .mem_wdata    (mem_wdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_wmask    (mem_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
-          .mem_rd_en    (mem_rd_en[slot]),
-          .mem_rd_addr  (mem_rd_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
           .mem_rdata    (mem_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .mem_b_en     (mem_b_en[slot]),
+          .mem_b_we     (mem_b_we[slot]),
+          .mem_b_addr   (mem_b_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
+          .mem_b_wdata  (mem_b_wdata[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .mem_b_wmask  (mem_b_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .mem_b_rdata  (mem_b_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .dir_req      (acc_dir_req[slot]),
           .dir_we       (acc_dir_we),
           .dir_addr     (acc_dir_addr),
@@ -599,8 +690,86 @@ module sm_top (
           .bira_addr    (col_bira_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
           .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W])
       );
+
+      sm_bira #(
+          .SLOT(slot)
+      ) u_bira (
+          .clk             (clk),
+          .rst_n           (rst_core_n),
+          .clear           (rep_bira_clear),
+          .enable          (rep_bira_en),
+          .raw             (rep_raw),
+          .fail_valid      (col_bira_valid[slot]),
+          .fail_addr       (col_bira_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
+          .fail_vec        (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .prior_word_valid(rep_word_valid[slot*SM_SPARE_WORDS+:SM_SPARE_WORDS]),
+          .prior_word_addr (rep_word_addr[slot*SPARE_ADDR_W+:SPARE_ADDR_W]),
+          .prior_col_valid (rep_col_valid[slot]),
+          .prior_col_bit   (rep_col_bit[slot*SM_BIT_W+:SM_BIT_W]),
+          .feasible        (bira_feasible[slot]),
+          .col_valid       (bira_col_valid[slot]),
+          .col_bit         (bira_col_bit[slot*SM_BIT_W+:SM_BIT_W]),
+          .word_valid      (bira_word_valid[slot*SM_SPARE_WORDS+:SM_SPARE_WORDS]),
+          .word_addr       (bira_word_addr[slot*SPARE_ADDR_W+:SPARE_ADDR_W])
+      );
     end
   endgenerate
+
+  // ==========================================================================
+  // Repair registers and fuse interface
+  // ==========================================================================
+
+  // STATUS.BUSY rises with the START pulse and stays up with the sequencer
+  wire                                 rf_status_busy = seq_busy | rf_cmd_start;
+
+  // in-field engine, idle until it is built
+  wire                                 te_busy  = 1'b0;
+  wire                                 te_alarm = 1'b0;
+
+  sm_repair u_repair (
+      .clk            (clk),
+      .por_n          (rst_por_n),
+      .rst_n          (rst_core_n),
+      .reg_valid      (rd_rep_valid),
+      .reg_write      (acc_reg_write),
+      .reg_addr       (acc_reg_addr),
+      .reg_wdata      (acc_reg_wdata),
+      .reg_strb       (acc_reg_strb),
+      .reg_ready      (rep_reg_ready),
+      .reg_rvalid     (rep_reg_rvalid),
+      .reg_rdata      (rep_reg_rdata),
+      .reg_err        (rep_reg_err),
+      .run_busy       (rf_status_busy),
+      .te_busy        (te_busy),
+      .start          (rf_cmd_start),
+      .slot_done      (sch_slot_done),
+      .fuse_rd_req    (fuse_rd_req),
+      .fuse_rd_addr   (fuse_rd_addr),
+      .fuse_rd_data   (fuse_rd_data),
+      .fuse_rd_valid  (fuse_rd_valid),
+      .fuse_pgm_req   (fuse_pgm_req),
+      .fuse_pgm_addr  (fuse_pgm_addr),
+      .fuse_pgm_data  (fuse_pgm_data),
+      .fuse_pgm_done  (fuse_pgm_done),
+      .bira_feasible  (bira_feasible),
+      .bira_col_valid (bira_col_valid),
+      .bira_col_bit   (bira_col_bit),
+      .bira_word_valid(bira_word_valid),
+      .bira_word_addr (bira_word_addr),
+      .word_valid     (rep_word_valid),
+      .word_addr      (rep_word_addr),
+      .col_valid      (rep_col_valid),
+      .col_bit        (rep_col_bit),
+      .raw            (rep_raw),
+      .loading        (rep_loading),
+      .busy           (rep_busy),
+      .bira_en        (rep_bira_en),
+      .bira_clear     (rep_bira_clear),
+      .repair_event   (rep_event),
+      .load_alarm     (rep_load_alarm)
+  );
+
+  assign infield_alarm = rep_load_alarm | te_alarm;
 
   // ==========================================================================
   // Failure capture
@@ -629,7 +798,10 @@ module sm_top (
       .fifo_level   (fc_fifo_level),
       .fifo_overflow(fc_fifo_overflow),
       .slot_fail    (fc_slot_fail),
-      .fail_count   (fc_fail_count)
+      .fail_count   (fc_fail_count),
+      .infield_valid(te_rec_valid),
+      .infield_data (te_rec_data),
+      .infield_ready(fc_te_rec_ready)
   );
 
   // ==========================================================================
@@ -699,22 +871,20 @@ module sm_top (
   );
 
   // ==========================================================================
-  // Units not yet built: repair and fuse interface, transparent engine
+  // Units not yet built: transparent engine
   // ==========================================================================
-  assign fuse_rd_req   = 1'b0;
-  assign fuse_rd_addr  = 7'd0;
-  assign fuse_pgm_req  = 1'b0;
-  assign fuse_pgm_addr = 7'd0;
-  assign fuse_pgm_data = 32'd0;
-  assign infield_alarm = 1'b0;
+  assign te_rec_valid  = 1'b0;
+  assign te_rec_data   = {SM_REC_W{1'b0}};
 
-  // their inputs are read once they are built
+  // inputs of unbuilt units, and repair outputs whose readers are unbuilt
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    fuse_rd_data,
-    fuse_rd_valid,
-    fuse_pgm_done
+    fc_te_rec_ready,
+    rd_te_valid,
+    rep_loading,
+    rep_busy,
+    rep_event
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
