@@ -356,14 +356,13 @@ module sm_top (
       .dir_rdata    (col_dir_rdata)
   );
 
-  // in-field engine window, answered by the register file until it is built
-  wire                                 te_reg_ready  = 1'b1;
-  wire                                 te_reg_rvalid = 1'b0;
-  wire [31:0]                          te_reg_rdata  = 32'd0;
-  wire                                 te_reg_err    = 1'b0;
+  wire                                 te_reg_ready;
+  wire                                 te_reg_rvalid;
+  wire [31:0]                          te_reg_rdata;
+  wire                                 te_reg_err;
 
   sm_reg_decode #(
-      .TE_PRESENT(0)
+      .TE_PRESENT(1)
   ) u_reg_decode (
       .reg_valid    (acc_reg_valid),
       .reg_addr     (acc_reg_addr),
@@ -722,9 +721,8 @@ module sm_top (
   // STATUS.BUSY rises with the START pulse and stays up with the sequencer
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
 
-  // in-field engine, idle until it is built
-  wire                                 te_busy  = 1'b0;
-  wire                                 te_alarm = 1'b0;
+  wire                                 te_busy;
+  wire                                 te_alarm;
 
   sm_repair u_repair (
       .clk            (clk),
@@ -871,20 +869,94 @@ module sm_top (
   );
 
   // ==========================================================================
-  // Units not yet built: transparent engine
+  // Transparent in-field engine
   // ==========================================================================
-  assign te_rec_valid  = 1'b0;
-  assign te_rec_data   = {SM_REC_W{1'b0}};
+  // The scheduler's session port and the collars' in-field operations are
+  // not built yet, so a session is never granted and the engine's operations
+  // reach no collar.
+  wire                                 sch_te_grant  = 1'b0;
+  wire                                 sch_te_qtimed = 1'b0;
+  wire                                 sch_te_hold   = 1'b0;
+  wire [S-1:0]                         col_te_ready  = {S{1'b0}};
+  wire [S-1:0]                         col_te_rvalid = {S{1'b0}};
+  wire [S*SM_DATA_W-1:0]               col_te_rdata  = {S * SM_DATA_W{1'b0}};
 
-  // inputs of unbuilt units, and repair outputs whose readers are unbuilt
+  wire                                 te_sess_req;
+  wire [SM_SLOT_W-1:0]                 te_sess_slot;
+  wire                                 te_word_idle;
+  wire                                 te_sess_done;
+  wire [S-1:0]                         te_dir_req;
+  wire [SM_DOP_W-1:0]                  te_dir_op;
+  wire                                 te_dir_port;
+  wire [SM_ADDR_W-1:0]                 te_dir_addr;
+  wire [SM_DATA_W-1:0]                 te_dir_wdata;
+  wire [SM_BE_W-1:0]                   te_dir_be;
+  wire                                 te_done_event;
+  wire                                 te_fail_event;
+
+  sm_tengine u_tengine (
+      .clk           (clk),
+      .rst_n         (rst_core_n),
+      .reg_valid     (rd_te_valid),
+      .reg_write     (acc_reg_write),
+      .reg_addr      (acc_reg_addr),
+      .reg_wdata     (acc_reg_wdata),
+      .reg_strb      (acc_reg_strb),
+      .reg_ready     (te_reg_ready),
+      .reg_rvalid    (te_reg_rvalid),
+      .reg_rdata     (te_reg_rdata),
+      .reg_err       (te_reg_err),
+      .march_busy    (rf_status_busy),
+      .testmode_en   (rf_testmode_en),
+      .repair_loading(rep_loading),
+      .repair_busy   (rep_busy),
+      .log_en        (rf_log_en),
+      .fifo_clr      (rf_cmd_fifo_clr),
+      .budget        (rf_budget),
+      .slot_weight   (rf_slot_weight),
+      .slot_enable   (rf_slot_enable),
+      .sess_req      (te_sess_req),
+      .sess_slot     (te_sess_slot),
+      .sess_grant    (sch_te_grant),
+      .sess_qtimed   (sch_te_qtimed),
+      .sess_hold     (sch_te_hold),
+      .word_idle     (te_word_idle),
+      .sess_done     (te_sess_done),
+      .dir_req       (te_dir_req),
+      .dir_op        (te_dir_op),
+      .dir_port      (te_dir_port),
+      .dir_addr      (te_dir_addr),
+      .dir_wdata     (te_dir_wdata),
+      .dir_be        (te_dir_be),
+      .dir_ready     (col_te_ready),
+      .dir_rvalid    (col_te_rvalid),
+      .dir_rdata     (col_te_rdata),
+      .rec_valid     (te_rec_valid),
+      .rec_data      (te_rec_data),
+      .rec_ready     (fc_te_rec_ready),
+      .busy          (te_busy),
+      .done_event    (te_done_event),
+      .fail_event    (te_fail_event),
+      .alarm         (te_alarm)
+  );
+
+  // outputs whose readers are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    fc_te_rec_ready,
-    rd_te_valid,
-    rep_loading,
-    rep_busy,
-    rep_event
+    rep_event,
+    te_sess_req,
+    te_sess_slot,
+    te_word_idle,
+    te_sess_done,
+    te_dir_req,
+    te_dir_op,
+    te_dir_port,
+    te_dir_addr,
+    te_dir_wdata,
+    te_dir_be,
+    te_done_event,
+    te_fail_event
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
