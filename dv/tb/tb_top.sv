@@ -201,6 +201,10 @@ module tb;
     end
   endtask
 
+  // Set by the in-field monitor when a core reset leaves a restore pending,
+  // which the collar writes with both ports not ready
+  bit te_restore_due[S];
+
   for (genvar s = 0; s < S; s++) begin : g_slot
     sm_tb_mem #(
         .SLOT(s)
@@ -253,7 +257,11 @@ module tb;
     localparam bit TWO_PORT = (sm_cfg_two_port(s) != 0);
 
     always @(posedge clk) begin
-      if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1) begin
+      if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1 && te_restore_due[s] &&
+          func_ready[s] !== 1'b1 && func_b_ready[s] !== 1'b1 &&
+          (mem_we[s] === 1'b1 || mem_b_we[s] === 1'b1))
+        te_restore_due[s] = 1'b0;
+      else if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1) begin
         mission_port_check(s, "A", mem_en[s], mem_we[s], mem_addr[s*SM_ADDR_W +: SM_ADDR_W],
                            mem_wdata[s*SM_PHYS_W +: SM_PHYS_W],
                            mem_wmask[s*SM_PHYS_W +: SM_PHYS_W], func_req[s], func_ready[s],

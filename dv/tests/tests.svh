@@ -7,6 +7,8 @@
 `include "tests_sched.svh"
 `include "tests_march.svh"
 `include "tests_review.svh"
+`include "tests_ports.svh"
+`include "tests_infield.svh"
 `include "tests_repair.svh"
 
 task automatic run_named_test(input string name, output bit found);
@@ -17,5 +19,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_sched_test(name, found);
   if (!found) run_march_test(name, found);
   if (!found) run_review_test(name, found);
+  if (!found) run_ports_test(name, found);
+  if (!found) run_infield_test(name, found);
   if (!found) run_repair_test(name, found);
 endtask

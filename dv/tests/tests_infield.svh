@@ -443,12 +443,20 @@ task automatic te_run(te_model_t m, bit [15:0] slots, int port, int share_n, int
   longint t0;
   longint limit;
   bit     ok;
+  int unsigned errors_before;
   te_recs_seen = 0;
   te_win       = new(share_n, share_w);
+  errors_before = errors;
   te_start(port, 1'b0, "in-field START");
   t0    = longint'(cycle);
   limit = te_run_limit(slots, share_n, share_w);
   ok    = 1'b0;
+
+  // a refused start has been reported, nothing to wait for
+  if (errors != errors_before) begin
+    status = '0;
+    return;
+  end
   do begin
     wait_clk(16);
     if (drain) te_drain(m);

@@ -131,6 +131,7 @@ typedef struct {
   int          addr;
   march_word_t data;
   march_word_t mask;
+  bit          port;
 } march_access_t;
 
 bit            march_mon_en;
@@ -141,6 +142,7 @@ always @(posedge clk) begin
     for (int s = 0; s < S; s++) begin
       march_access_t a;
       if (mem_en[s] === 1'b1) begin
+        a.port = 1'b0;
         a.we   = mem_we[s];
         a.addr = int'(mem_addr[s*SM_ADDR_W+:SM_ADDR_W]);
         a.data = mem_wdata[s*SM_PHYS_W+:SM_PHYS_W];
@@ -148,6 +150,7 @@ always @(posedge clk) begin
         march_mon[s].push_back(a);
       end
       if (slot_two_port(s) && mem_b_en[s] === 1'b1) begin
+        a.port = 1'b1;
         a.we   = mem_b_we[s];
         a.addr = int'(mem_b_addr[s*SM_ADDR_W+:SM_ADDR_W]);
         a.data = mem_b_wdata[s*SM_PHYS_W+:SM_PHYS_W];
@@ -201,15 +204,15 @@ task automatic march_check_accesses(march_model_t m, bit prefix);
       continue;
     end
     a  = march_mon[s][next[s]];
-    ok = a.we == (e.kind == SM_OPK_WRITE) && a.addr == e.addr;
+    ok = a.we == (e.kind == SM_OPK_WRITE) && a.addr == e.addr && a.port == e.port;
     if (ok && a.we)
       ok = ((a.data ^ e.data) & slot_phys_mask(s)) == 0 &&
            (a.mask & slot_phys_mask(s)) == slot_phys_mask(s);
     if (!ok) begin
-      tb_error($sformatf("mem%0d access %0d: seen %s a%0d data %h mask %h, model %s a%0d data %h (elem%0d phase%0d pair%0d, operation %0d)",
-                         s, next[s], a.we ? "write" : "read", a.addr, a.data & slot_phys_mask(s),
-                         a.mask & slot_phys_mask(s), e.kind == SM_OPK_WRITE ? "write" : "read",
-                         e.addr, e.kind == SM_OPK_WRITE ? e.data : '0, e.elem, e.phase, e.pair,
+      tb_error($sformatf("mem%0d access %0d: seen %s a%0d port %s data %h mask %h, model %s a%0d port %s data %h (elem%0d phase%0d pair%0d, operation %0d)",
+                         s, next[s], a.we ? "write" : "read", a.addr, a.port ? "B" : "A",
+                         a.data & slot_phys_mask(s), a.mask & slot_phys_mask(s),
+                         e.kind == SM_OPK_WRITE ? "write" : "read", e.addr, e.port ? "B" : "A", e.kind == SM_OPK_WRITE ? e.data : '0, e.elem, e.phase, e.pair,
                          e.op_seq));
       march_access_context(m, s, next[s], i);
       bad[s] = 1;
