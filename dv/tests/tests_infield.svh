@@ -182,9 +182,10 @@ function automatic void te_engine_op(int s, bit port, bit we, int addr, march_wo
     te_word_addr[s] = addr;
     te_word_port[s] = port;
     te_word_acc[s].delete();
+    // the next word too, so that accesses also land in its ARM cycle
     if (te_follow[s]) begin
       owner[s].addr_lo = addr;
-      owner[s].addr_hi = addr;
+      owner[s].addr_hi = (addr + 1 < slot_words(s)) ? addr + 1 : addr;
     end
   end else if (addr != te_word_addr[s] || we != te_step[s][0] || port != te_word_port[s]) begin
     tb_error($sformatf("mem%0d engine operation %0d of word %0d seen as %s of %0d on port %s", s,
@@ -199,6 +200,13 @@ function automatic void te_engine_op(int s, bit port, bit we, int addr, march_wo
   end else te_step[s]++;
 endfunction
 
+function automatic void te_note_access(int s, bit take[2]);
+  if (take[0] && int'(func_addr[s*SM_ADDR_W+:SM_ADDR_W]) == te_word_addr[s])
+    te_word_acc[s].push_back('{t: longint'(cycle), port: 1'b0, we: func_we[s] === 1'b1});
+  if (take[1] && int'(func_b_addr[s*SM_ADDR_W+:SM_ADDR_W]) == te_word_addr[s])
+    te_word_acc[s].push_back('{t: longint'(cycle), port: 1'b1, we: func_b_we[s] === 1'b1});
+endfunction
+
 always @(posedge clk) begin
   if (te_mon_en && por_n === 1'b1) begin
     int ops;
@@ -207,6 +215,8 @@ always @(posedge clk) begin
       bit take[2];
       bit req[2];
       bit en[2];
+      bit first_b;
+      int step_before;
 
       // Once the core reset is over, a word whose CPL reached the array has
       // its restore pending and a word armed before that is dropped.
@@ -228,25 +238,29 @@ always @(posedge clk) begin
       en[0]   = mem_en[s] === 1'b1;
       en[1]   = mem_b_en[s] === 1'b1;
 
-      // functional accesses to the word in flight
-      if (te_step[s] != 0) begin
-        if (take[0] && int'(func_addr[s*SM_ADDR_W+:SM_ADDR_W]) == te_word_addr[s])
-          te_word_acc[s].push_back('{t: longint'(cycle), port: 1'b0, we: func_we[s] === 1'b1});
-        if (take[1] && int'(func_b_addr[s*SM_ADDR_W+:SM_ADDR_W]) == te_word_addr[s])
-          te_word_acc[s].push_back('{t: longint'(cycle), port: 1'b1, we: func_b_we[s] === 1'b1});
+      // functional accesses to the word in flight, or to a word armed in
+      // this very cycle
+      if (te_step[s] != 0) te_note_access(s, take);
+      step_before = te_step[s];
+
+      // engine operations, the one of the current word first when a
+      // restore and the next word's ARM meet on the two ports
+      first_b = en[0] && !take[0] && en[1] && !take[1] && te_step[s] != 0 &&
+                int'(mem_b_addr[s*SM_ADDR_W+:SM_ADDR_W]) == te_word_addr[s];
+      for (int n = 0; n < 2; n++) begin
+        bit p;
+        p = first_b ? 1'(1 - n) : 1'(n);
+        if (!en[p] || take[p]) continue;
+        if (p == 1'b0)
+          te_engine_op(s, 1'b0, mem_we[s] === 1'b1, int'(mem_addr[s*SM_ADDR_W+:SM_ADDR_W]),
+                       mem_wdata[s*SM_PHYS_W+:SM_PHYS_W], mem_wmask[s*SM_PHYS_W+:SM_PHYS_W]);
+        else
+          te_engine_op(s, 1'b1, mem_b_we[s] === 1'b1, int'(mem_b_addr[s*SM_ADDR_W+:SM_ADDR_W]),
+                       mem_b_wdata[s*SM_PHYS_W+:SM_PHYS_W], mem_b_wmask[s*SM_PHYS_W+:SM_PHYS_W]);
+        ops++;
       end
 
-      // engine operations
-      if (en[0] && !take[0]) begin
-        te_engine_op(s, 1'b0, mem_we[s] === 1'b1, int'(mem_addr[s*SM_ADDR_W+:SM_ADDR_W]),
-                     mem_wdata[s*SM_PHYS_W+:SM_PHYS_W], mem_wmask[s*SM_PHYS_W+:SM_PHYS_W]);
-        ops++;
-      end
-      if (en[1] && !take[1]) begin
-        te_engine_op(s, 1'b1, mem_b_we[s] === 1'b1, int'(mem_b_addr[s*SM_ADDR_W+:SM_ADDR_W]),
-                     mem_b_wdata[s*SM_PHYS_W+:SM_PHYS_W], mem_b_wmask[s*SM_PHYS_W+:SM_PHYS_W]);
-        ops++;
-      end
+      if (step_before == 0 && te_step[s] == 1) te_note_access(s, take);
 
       // functional wait per request, outside resets and test mode
       for (int p = 0; p < 2; p++) begin
