@@ -139,7 +139,7 @@ package sm_ref_te_pkg;
     int         order[$];          // memories tested, in order
     bit [15:0]  te_fail;
     bit [31:0]  fail_addr;
-    int         last_slot;
+    int         last_slot;         // memory of the last session request
     int         mismatches;
 
     function new();
@@ -236,10 +236,12 @@ package sm_ref_te_pkg;
       fail_addr  = '0;
       last_slot  = 0;
       mismatches = 0;
+      // SLOT follows the session requests, a timed-out memory included
       for (int m = 0; m < SM_SLOTS; m++) begin
-        if (!c.slots[m] || qtimed[m]) continue;
-        order.push_back(m);
+        if (!c.slots[m]) continue;
         last_slot = m;
+        if (qtimed[m]) continue;
+        order.push_back(m);
         for (int a = 0; a < g_words[m]; a++) run_word(c, m, a);
       end
     endfunction

@@ -888,7 +888,14 @@ task automatic te_errors();
   reg_write(SM_REG_TE_SHARE, sm_ref_te_pkg::te_share_word(8, 7));
   te_start(SM_TE_PORT_A, 1'b1, "START with W below N");
   reg_write(SM_REG_TE_SHARE, sm_ref_te_pkg::te_share_word(8, 64));
+  reg_write(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b0, 1'b0, SM_TE_PORT_B));
+  reg_check(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b0, 1'b0, SM_TE_PORT_B),
+            "TE_CTRL holds PORT");
   te_start(3, 1'b1, "START with PORT 3");
+  reg_check(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b0, 1'b0, SM_TE_PORT_B),
+            "TE_CTRL after a refused START keeps PORT");
+  reg_write_expect(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b1, 1'b1, SM_TE_PORT_A), 1'b1,
+                   "START with ABORT in one write");
   reg_write(SM_REG_TE_SLOTS, 32'd0);
   te_start(SM_TE_PORT_A, 1'b1, "START with no memory");
   set_slot(9, 1'b0, 1, 0);
