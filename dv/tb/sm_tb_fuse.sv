@@ -113,7 +113,7 @@ module sm_tb_fuse
 
   initial begin
     store         = new();
-    fuse          = store;
+    if (fuse == null) fuse = store;
     fuse_rd_data  = '0;
     fuse_rd_valid = 1'b0;
     fuse_pgm_done = 1'b0;

@@ -375,6 +375,20 @@ module tb;
     rst_n  = 1'b1;
     trst_n = 1'b1;
     wait_clk(12);
+    wait_fuse_load();
+  endtask
+
+  // The fuse load ends once its read request has stayed low for 16 cycles.
+  // Without a loader in the build the request never rises.
+  task automatic wait_fuse_load(int limit = 20000);
+    int quiet = 0;
+    int count = 0;
+    while (quiet < 16 && count < limit) begin
+      @(posedge clk);
+      count++;
+      quiet = (fuse_rd_req === 1'b0 && fuse_rd_valid === 1'b0) ? quiet + 1 : 0;
+    end
+    if (quiet < 16) tb_error($sformatf("fuse load still running after %0d cycles", limit));
   endtask
 
   // ==========================================================================

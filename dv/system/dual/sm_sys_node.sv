@@ -62,20 +62,38 @@ module sm_sys_node
 
   wire                      fuse_rd_req;
   wire  [6:0]               fuse_rd_addr;
-  logic [31:0]              fuse_rd_data;
-  logic                     fuse_rd_valid;
+  wire  [31:0]              fuse_rd_data;
+  wire                      fuse_rd_valid;
   wire                      fuse_pgm_req;
   wire  [6:0]               fuse_pgm_addr;
   wire  [31:0]              fuse_pgm_data;
-  logic                     fuse_pgm_done;
+  wire                      fuse_pgm_done;
   wire                      infield_alarm;
 
   initial begin
-    tms           = 1'b1;
-    tdi           = 1'b0;
-    fuse_rd_data  = '0;
-    fuse_rd_valid = 1'b0;
-    fuse_pgm_done = 1'b0;
+    tms = 1'b1;
+    tdi = 1'b0;
+  end
+
+  sm_tb_fuse u_fuse (
+      .clk          (clk),
+      .por_n        (por_n),
+      .fuse_rd_req  (fuse_rd_req),
+      .fuse_rd_addr (fuse_rd_addr),
+      .fuse_rd_data (fuse_rd_data),
+      .fuse_rd_valid(fuse_rd_valid),
+      .fuse_pgm_req (fuse_pgm_req),
+      .fuse_pgm_addr(fuse_pgm_addr),
+      .fuse_pgm_data(fuse_pgm_data),
+      .fuse_pgm_done(fuse_pgm_done)
+  );
+
+  // Fuse load finished: read request low for 16 cycles
+  int fuse_quiet;
+
+  always @(posedge clk) begin
+    if (por_n !== 1'b1 || fuse_rd_req !== 1'b0 || fuse_rd_valid !== 1'b0) fuse_quiet <= 0;
+    else if (fuse_quiet < 16) fuse_quiet <= fuse_quiet + 1;
   end
 
   // ==========================================================================

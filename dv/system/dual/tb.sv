@@ -744,6 +744,15 @@ module tb;
     rst_n  = '1;
     trst_n = 1'b1;
     repeat (12) @(posedge clk);
+    begin
+      int count;
+      count = 0;
+      while ((node_a.fuse_quiet < 16 || node_b.fuse_quiet < 16) && count < 20000) begin
+        @(posedge clk);
+        count++;
+      end
+      if (count >= 20000) tb_error("fuse load still running after 20000 cycles");
+    end
 
     run_named_test(name, found);
     if (!found) tb_error($sformatf("no test named %s", name));

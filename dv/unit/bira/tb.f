@@ -1,4 +1,7 @@
 +incdir+rtl/include
++define+SM_BIRA_DUT
+rtl/sm_bira.v
+dv/checkers/sm_bira_chk.sv
 dv/tb/sm_tb_pkg.sv
 dv/tb/sm_ref_repair_pkg.sv
 dv/unit/bira/bira_lane.sv
