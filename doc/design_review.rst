@@ -35,15 +35,21 @@ R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset 
                                                               held address and data.
 R4    A core reset alone reloads the fuses and drops serious  Repair registers and spare-word data are on    Repair unit bench: ``repair_load_reset``
       soft repair, so the port returns the faulty             por_n. The fuse load runs after por_n only.    (no reload), ``repair_merge`` (merged
-      word.                                                                                                  entries kept). The re-test through the
-                                                                                                             collar waits for the steering.
+      word.                                                                                                  entries kept). Top level:
+                                                                                                             ``repair_core_reset_keeps`` (soft repair,
+                                                                                                             core reset alone, re-test) and
+                                                                                                             ``repair_load_reset``, known issues until
+                                                                                                             the collars apply repair.
 R5    A session stopped on a fail keeps its tokens,  serious  A held session releases its tokens once its    ``sched_stop_tokens``,
       and another instance's token wait has no                operations drain and requests again before     ``sched_hold_limit``, scheduler unit
       bound.                                                  resuming. Grants are in request order and a    bench, request-order power manager model.
                                                               hold limit bounds the wait (see S5).           ``dual_stop_release``,
                                                                                                              ``dual_hold_limit``.
-R6    At read latency 2 a spare-word read returns    serious  The spare hit and value are sampled at issue   Not built yet (repair). Rule in interface
-      data written after it.                                  and delayed by the read latency in both paths. section 13.2.
+R6    At read latency 2 a spare-word read returns    serious  The spare hit and value are sampled at issue   ``repair_spare_read_write`` (March C-
+      data written after it.                                  and delayed by the read latency in both paths. re-test and a functional read then write
+                                                                                                             of spare words on latency-2 slots), a
+                                                                                                             known issue until the collars apply
+                                                                                                             repair.
 R7    One quiesce request cannot tell the owner to   serious  A per-slot ``quiesce_mode`` output, stable     Owner model checks the mode on every
       stop or to keep running.                                while the request is high.                     request in all top-level tests,
                                                                                                              destructive in the March tests and
@@ -52,15 +58,20 @@ R8    A complement sweep to the next power of two    serious  Each collar pairs 
       breaks the test-time bound, and a smaller               own count; the engine runs ceil(N/2) steps of  ``march_corner_1000``,
       memory sees no complement pairs.                        the largest count.                             ``march_ucode_rand`` (per-slot access
                                                                                                              stream checked), sequencer unit bench.
-R9    Running a full March sweep for each of the     serious  The reference model derives each map's fail    Not built yet (analyzer).
-      20,000 repair maps cannot fit the CI time.              stream from its defect list and the analyzer
-                                                              bench runs the maps back to back.
+R9    Running a full March sweep for each of the     serious  The reference model derives each map's fail    Analyzer bench ``dv/unit/bira`` and
+      20,000 repair maps cannot fit the CI time.              stream from its defect list and the analyzer   ``make bira-maps`` (100,000 maps, none
+                                                              bench runs the maps back to back.              unsound, all agreeing), top-level sample
+                                                                                                             ``repair_wafer_sort``, a known issue
+                                                                                                             until the collars apply repair.
 R10   The 64-entry tag ring wraps over a record      serious  Hold also rises when the issue tag leads the   ``march_fifo_full``, failure capture unit
       still queued while the FIFO is full.                    oldest queued tag by the ring depth less the   bench (tag-lead hold).
                                                               in-flight depth.
 R11   A short or corrupt fuse record leaves a slot   minor    Check field, commit bit programmed last, load  Repair unit bench: ``repair_load`` (each
       unrepaired without notice.                              error and alarm.                               record treatment, LOAD_ERR, alarm),
                                                                                                              ``repair_program`` (records load back).
+                                                                                                             Top level: ``repair_load_errors``, a
+                                                                                                             known issue until the REPAIR interrupt is
+                                                                                                             raised.
 R12   The backdoor needs test mode, but quiesce was  minor    TESTMODE places one memory in test mode        ``regs_backdoor``.
       raised only for sessions.                               outside any session.
 R13   "8 per element" has two readings.              minor    It counts every element executed (program      ``march_test_time``, sequencer unit bench.
@@ -79,10 +90,12 @@ S1    rst_n falls just before a clk edge while a     serious  rst_n is sampled b
       write is at the macro inputs. Flops on rst_n            macro enables are blocked at the third edge    phases, macro pins checked), reset
       change the macro pins and the retained state            and the core flops reset at the fourth, from a sequencer unit bench,
       inside their setup window.                              flop, so nothing changes near an edge.         ``sm_reset_ctrl_chk``.
-S2    A fuse record cut short before its commit bit  serious  A record is free only if all its bits are      Not built yet (fuse interface). Rule in
-      reads as blank and is programmed again, so its          unprogrammed. A partial record is ignored at   interface section 13.1.
-      blown bits mix with the new ones.                       load but counted as used, and a record is
-                                                              marked used before its first program request.
+S2    A fuse record cut short before its commit bit  serious  A record is free only if all its bits are      ``repair_load_errors``,
+      reads as blank and is programmed again, so its          unprogrammed. A partial record is ignored at   ``repair_por_mid_program``,
+      blown bits mix with the new ones.                       load but counted as used, and a record is      ``repair_core_reset_mid_program`` (a cut
+                                                              marked used before its first program request.  record is skipped by the next program).
+                                                                                                             Known issues until the REPAIR interrupt
+                                                                                                             is raised and the collars apply repair.
 S3    A core reset while tokens are held or a        serious  The token keeper is on por_n. After a core     ``reset_core_token_wait``, scheduler unit
       request is outstanding leaks tokens and blocks          reset it releases what it holds and releases a bench (core reset with tokens held and
       every other instance.                                   late grant at once.                            with a request outstanding).

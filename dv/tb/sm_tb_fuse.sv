@@ -25,6 +25,10 @@ package sm_tb_fuse_pkg;
     int pgm_min     = 6;
     int pgm_max     = 20;
     bit never_ack;
+    bit drop_ok;          // a dropped request is expected (core reset)
+
+    // handshake
+    int last_drop_high;   // cycles a dropped program request was high
 
     // log
     int        reads;
@@ -48,6 +52,7 @@ package sm_tb_fuse_pkg;
       programs.delete();
       partial         = 0;
       last_read_cycle = -1;
+      last_drop_high  = 0;
     endfunction
 
     function void preload(int addr, bit [31:0] value);
@@ -101,6 +106,8 @@ module sm_tb_fuse
 
   bit        rd_busy;
   bit        rd_rest;
+  bit        rd_gap;
+  bit        pgm_gap;
   int        rd_count;
   int        rd_addr;
   bit        pgm_busy;
@@ -136,8 +143,10 @@ module sm_tb_fuse
     end
     rd_busy       = 1'b0;
     rd_rest       = 1'b0;
+    rd_gap        = 1'b0;
     pgm_busy      = 1'b0;
     pgm_rest      = 1'b0;
+    pgm_gap       = 1'b0;
     commit_due    = -1;
     fuse_rd_valid = 1'b0;
     fuse_pgm_done = 1'b0;
@@ -151,8 +160,13 @@ module sm_tb_fuse
     if (por_n !== 1'b1) begin
       rd_busy = 1'b0;
       rd_rest = 1'b0;
-    end else if (rd_rest) rd_rest = 1'b0;
-    else if (rd_busy) begin
+    end else if (rd_rest) begin
+      rd_rest = 1'b0;
+      rd_gap  = 1'b1;
+    end else if (rd_gap && fuse_rd_req === 1'b1) begin
+      rd_gap = 1'b0;
+      tb_error($sformatf("fuse read request did not fall after the data of record %0d", rd_addr));
+    end else if (rd_busy) begin
       if (fuse_rd_req !== 1'b1)
         tb_error($sformatf("fuse read request of record %0d dropped before valid", rd_addr));
       else if (int'(fuse_rd_addr) != rd_addr)
@@ -165,7 +179,8 @@ module sm_tb_fuse
         rd_busy = 1'b0;
         rd_rest = 1'b1;
       end
-    end else if (fuse_rd_req === 1'b1) begin
+    end else if (rd_gap) rd_gap = 1'b0;
+    else if (fuse_rd_req === 1'b1) begin
       if ($isunknown(fuse_rd_addr)) tb_error("fuse read with unknown address");
       else begin
         rd_addr  = int'(fuse_rd_addr);
@@ -207,11 +222,25 @@ module sm_tb_fuse
     if (por_n !== 1'b1) begin
       pgm_busy = 1'b0;
       pgm_rest = 1'b0;
-    end else if (pgm_rest) pgm_rest = 1'b0;
-    else if (pgm_busy) begin
+    end else if (pgm_rest) begin
+      pgm_rest = 1'b0;
+      pgm_gap  = 1'b1;
+    end else if (pgm_gap && fuse_pgm_req === 1'b1) begin
+      pgm_gap = 1'b0;
+      tb_error($sformatf("fuse program request did not fall after done of record %0d", pgm_addr));
+    end else if (pgm_busy) begin
       if (fuse_pgm_req !== 1'b1) begin
-        if (!store.never_ack)
-          tb_error($sformatf("fuse program request of record %0d dropped before done", pgm_addr));
+        // a dropped request leaves part of its bits burnt
+        if (!store.never_ack) begin
+          bit [31:0] burnt;
+          if (!store.drop_ok)
+            tb_error($sformatf("fuse program request of record %0d dropped before done", pgm_addr));
+          burnt = pgm_data & 32'($urandom);
+          if (burnt == '0) burnt = pgm_data & -pgm_data;
+          store.cells[pgm_addr] |= burnt;
+          store.partial++;
+        end
+        store.last_drop_high = int'(longint'(cycle) - store.programs[pgm_index].start);
         pgm_busy   = 1'b0;
         commit_due = -1;
       end else begin
@@ -229,7 +258,8 @@ module sm_tb_fuse
           end
         end
       end
-    end else if (fuse_pgm_req === 1'b1) begin
+    end else if (pgm_gap) pgm_gap = 1'b0;
+    else if (fuse_pgm_req === 1'b1) begin
       fuse_pgm_t p;
       if ($isunknown({fuse_pgm_addr, fuse_pgm_data})) tb_error("fuse program with unknown address or data");
       else begin

@@ -408,12 +408,12 @@ module tb;
     rst_n  = 1'b1;
     trst_n = 1'b1;
     wait_clk(12);
-    wait_fuse_load();
+    wait_fuse_quiet();
   endtask
 
-  // The fuse load ends once its read request has stayed low for 16 cycles.
-  // Without a loader in the build the request never rises.
-  task automatic wait_fuse_load(int limit = 20000);
+  // The fuse load has ended once its read request has stayed low for 16
+  // cycles. This needs no register access, so power-on adds no APB traffic.
+  task automatic wait_fuse_quiet(int limit = 20000);
     int quiet = 0;
     int count = 0;
     while (quiet < 16 && count < limit) begin

@@ -2,18 +2,9 @@
 // tests_repair.svh : analyzer, repair registers and fuse tests
 // ============================================================================
 
-localparam int RP_LOADING     = 0;
-localparam int RP_LOADED      = 1;
-localparam int RP_BUSY        = 2;
-localparam int RP_MERGED      = 3;
-localparam int RP_PGM_DONE    = 4;
-localparam int RP_PGM_FULL    = 5;
-localparam int RP_PGM_TIMEOUT = 6;
-localparam int RP_LOAD_ERR    = 7;
-
-localparam bit [31:0] RP_MERGE   = 32'h1;
-localparam bit [31:0] RP_PROGRAM = 32'h2;
-localparam bit [31:0] RP_CLEAR   = 32'h4;
+localparam bit [31:0] RP_MERGE   = 32'h1 << SM_RCMD_MERGE;
+localparam bit [31:0] RP_PROGRAM = 32'h1 << SM_RCMD_PROGRAM;
+localparam bit [31:0] RP_CLEAR   = 32'h1 << SM_RCMD_CLEAR;
 
 // Expected repair state of the block, kept beside the design
 rr_block rp_block;
@@ -37,8 +28,8 @@ task automatic rp_wait_loaded(string what, int max_reads = 4000);
   do begin
     rp_status(status);
     count++;
-  end while ((status[RP_LOADING] || !status[RP_LOADED]) && count < max_reads);
-  if (status[RP_LOADING] || !status[RP_LOADED])
+  end while ((status[SM_RSTAT_LOADING] || !status[SM_RSTAT_LOADED]) && count < max_reads);
+  if (status[SM_RSTAT_LOADING] || !status[SM_RSTAT_LOADED])
     tb_error($sformatf("%s: fuse load not finished, REPAIR_STATUS 0x%02h", what, status[7:0]));
 endtask
 
@@ -47,14 +38,15 @@ task automatic rp_wait_idle(string what, int max_cycles, output int cycles);
   bit [31:0] status;
   longint    start = cycle;
   do rp_status(status);
-  while (status[RP_BUSY] && cycle - start < max_cycles);
+  while (status[SM_RSTAT_BUSY] && cycle - start < max_cycles);
   cycles = int'(cycle - start);
-  if (status[RP_BUSY])
+  if (status[SM_RSTAT_BUSY])
     tb_error($sformatf("%s: REPAIR_STATUS.BUSY after %0d cycles", what, cycles));
 endtask
 
 task automatic rp_command(bit [31:0] command, string what, int max_cycles = 200000);
   int cycles;
+  reg_write(SM_REG_INT_STATUS, 32'h1 << SM_INT_REPAIR);
   reg_write_expect(SM_REG_REPAIR_CTRL, command, 1'b0, what);
   rp_wait_idle(what, max_cycles, cycles);
 endtask
@@ -172,16 +164,43 @@ endfunction
 // ============================================================================
 // March C- on the given memories in one parallel session, solid background
 task automatic rp_march(bit [15:0] slots, bit raw, bit bira_en, string what,
-                        int max_cycles = 600000);
+                        int max_cycles = 600000, bit log_en = 1'b0);
   bit ok;
   reg_write(SM_REG_REPAIR_MODE, {30'd0, bira_en, raw});
-  reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_MARCHC, 1'b0));
+  reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_MARCHC, log_en));
   reg_write(SM_REG_BGSEL, 32'h1);
   reg_write(SM_REG_LOOPS, 32'h1);
   set_window(0, 16'h3FFF);
   set_slots(slots);
   reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, {what, ": START"});
   wait_done(max_cycles, ok);
+endtask
+
+// A run that must pass on the given memories, with the first fail records
+// printed when it does not. Only runs with LOG_EN have records.
+task automatic rp_expect_pass(bit [15:0] slots, string what);
+  bit [31:0] slot_fail;
+  bit [31:0] w0;
+  bit [31:0] w1;
+  reg_read(SM_REG_SLOT_FAIL, slot_fail);
+  if ((slot_fail & 32'(slots)) == '0) return;
+  tb_error($sformatf("%s: SLOT_FAIL 0x%04h on memories that must pass (0x%04h)", what,
+                     slot_fail[15:0], slots));
+  for (int n = 0; n < 8; n++) begin
+    reg_read(SM_REG_FIFO_DATA0, w0);
+    if (!w0[31]) break;
+    reg_read(SM_REG_FIFO_DATA1, w1);
+    $display("  fail record %0d: %s", n, sm_ref_pkg::rec_fields(w0, w1));
+  end
+endtask
+
+// The REPAIR interrupt of a load, merge or program end, then cleared
+task automatic rp_expect_irq(string what);
+  bit [31:0] data;
+  reg_read(SM_REG_INT_STATUS, data);
+  if (!data[SM_INT_REPAIR])
+    tb_error($sformatf("%s: INT_STATUS 0x%02h without the REPAIR interrupt", what, data[7:0]));
+  reg_write(SM_REG_INT_STATUS, 32'h1 << SM_INT_REPAIR);
 endtask
 
 // Expected verdicts of a run from each memory's map and the current repair,
@@ -222,10 +241,9 @@ task automatic rp_check_run(bit [15:0] slots, bit raw, bit bira_en, string what,
 
     if (slot_fail[m] !== (fails.size() != 0))
       tb_error($sformatf("%s: SLOT_FAIL %b", label, slot_fail[m]));
-    if (!bira_en) begin
-      if (rep[m] || unrep[m]) tb_error($sformatf("%s: verdict without BIRA_EN", label));
-      continue;
-    end
+    // a run without the analyzers keeps the last verdicts, which the
+    // callers check themselves
+    if (!bira_en) continue;
 
     if (rep[m] !== expected.feasible || unrep[m] !== !expected.feasible)
       tb_error($sformatf("%s: REPAIRABLE %b UNREPAIRABLE %b, expected %s", label, rep[m], unrep[m],
@@ -241,6 +259,7 @@ endtask
 task automatic rp_merge(bit [15:0] repairable, rr_alloc alloc[S], int order[S][$], string what);
   rp_command(RP_MERGE, {what, ": MERGE"}, 40);
   rp_expect_status(8'h0A, 8'h7C, {what, ": MERGED"});
+  rp_expect_irq({what, ": MERGE"});
   for (int m = 0; m < S; m++) if (repairable[m]) rp_block.merge(m, alloc[m], order[m]);
   rp_check_block({what, " after MERGE"});
   reg_check(SM_REG_REPAIRABLE, 32'h0, {what, ": REPAIRABLE cleared by MERGE"});
@@ -267,6 +286,7 @@ task automatic rp_program(string what, bit expect_full = 1'b0);
                          i, fuse.programs[first + i].addr, fuse.programs[first + i].data,
                          reqs[i].addr, reqs[i].data));
   rp_expect_status(full ? 8'h22 : 8'h12, 8'h7C, {what, ": program end"});
+  rp_expect_irq({what, ": PROGRAM"});
   rp_check_block({what, " after PROGRAM"});
 endtask
 
@@ -285,6 +305,7 @@ endtask
 task automatic rp_por_reload(string what);
   rp_por(4);
   rp_wait_loaded(what);
+  rp_expect_irq({what, ": load"});
   rp_block = fuse_load(fuse.cells);
   rp_check_block({what, " after the load"});
   tb_check(fuse.reads == SM_FUSE_RECORDS,
@@ -300,6 +321,7 @@ endtask
 // Start of every repair test: load of the array as preloaded
 task automatic rp_setup(string what);
   rp_wait_loaded(what);
+  rp_expect_irq({what, ": load"});
   rp_block = fuse_load(fuse.cells);
   foreach (rp_maps[m]) rp_maps[m] = new(m);
   rp_check_block({what, " after power-on"});
@@ -360,12 +382,17 @@ task automatic rp_preload_some();
   fuse.preload(126, fuse_record(0, 1'b0, 16383));
 endtask
 
-// func_ready low on every port while the load runs
+// Both functional ports not ready while the load runs, reported once a load
 bit rp_watch_ready;
+bit rp_ready_seen;
 
 always @(posedge clk) begin
-  if (rp_watch_ready && por_n === 1'b1 && fuse.reads < SM_FUSE_RECORDS && (func_ready !== '0))
-    tb_error($sformatf("functional port ready during the fuse load: %04h", func_ready));
+  if (rp_watch_ready && !rp_ready_seen && por_n === 1'b1 && fuse.reads < SM_FUSE_RECORDS &&
+      (func_ready !== '0 || func_b_ready !== '0)) begin
+    rp_ready_seen = 1'b1;
+    tb_error($sformatf("functional port ready during the fuse load, record %0d: A %04h B %04h",
+                       fuse.reads, func_ready, func_b_ready));
+  end
 end
 
 // Wait until the model has answered n reads since its log was reset
@@ -384,7 +411,7 @@ task automatic rp_first_access(string what, int expect_loading);
   bit        err;
   apb.read(SM_REG_REPAIR_STATUS, data, err);
   if (err) tb_error($sformatf("%s: first access refused", what));
-  else if (expect_loading >= 0 && data[RP_LOADING] !== 1'(expect_loading))
+  else if (expect_loading >= 0 && data[SM_RSTAT_LOADING] !== 1'(expect_loading))
     tb_error($sformatf("%s: first access reads REPAIR_STATUS 0x%02h, LOADING expected %b", what,
                        data[7:0], expect_loading));
 endtask
@@ -403,6 +430,7 @@ task automatic test_repair_load_reset();
     string what = $sformatf("por_n at record %0d", points[i]);
     rp_por(3);
     rp_watch_ready = 1'b1;
+    rp_ready_seen  = 1'b0;
     rp_wait_reads(points[i]);
     rp_por(3);
     @(posedge clk);
@@ -476,9 +504,11 @@ task automatic test_repair_core_reset_keeps();
   wait_clk(20);
   rp_check_block("after the core reset");
   reg_check(SM_REG_REPAIR_MODE, 32'h0, "REPAIR_MODE reset by the core reset");
+  rp_expect_status(8'h02, 8'h7F, "REPAIR_STATUS after the core reset");
+  reg_check(SM_REG_REPAIRABLE, 32'h0, "REPAIRABLE cleared by the core reset");
 
-  rp_march(slots, 1'b0, 1'b0, "re-test after the core reset");
-  reg_check(SM_REG_SLOT_FAIL, 32'h0, "re-test after the core reset passes");
+  rp_march(slots, 1'b0, 1'b0, "re-test after the core reset", 600000, 1'b1);
+  rp_expect_pass(slots, "re-test after the core reset");
 endtask
 
 // ============================================================================
@@ -507,8 +537,8 @@ task automatic test_repair_spare_read_write();
   end
 
   // test path: March C- reads then writes every word in consecutive cycles
-  rp_march(mask, 1'b0, 1'b0, "repaired March C-");
-  reg_check(SM_REG_SLOT_FAIL, 32'h0, "repaired March C- over stuck spare-word addresses");
+  rp_march(mask, 1'b0, 1'b0, "repaired March C-", 600000, 1'b1);
+  rp_expect_pass(mask, "repaired March C- over stuck spare-word addresses");
 
   // functional path: write X, read, write Y in the next cycle, read
   foreach (slots[i]) begin
@@ -550,7 +580,6 @@ task automatic test_repair_load_errors();
   fuse.preload(20, fuse_record(15, 1'b1, 0) & 32'h03FF_FFFF);        // cut short, highest
   rp_por_reload("load errors");
   rp_expect_status(8'h82, 8'h83, "load errors: LOAD_ERR in REPAIR_STATUS");
-  check_int(SM_INT_REPAIR, "fuse load end");
   tb_check(rp_block.fuse_used == 21, "model counts the cut-short record as used");
 
   // a new repair is programmed after the cut-short record, never into it
@@ -610,13 +639,16 @@ task automatic test_repair_pgm_timeout();
   rp_merge(repairable, alloc, order, "program timeout");
 
   fuse.never_ack = 1'b1;
+  reg_write(SM_REG_INT_STATUS, 32'h1 << SM_INT_REPAIR);
   reg_write_expect(SM_REG_REPAIR_CTRL, RP_PROGRAM, 1'b0, "PROGRAM unacknowledged");
   rp_wait_idle("PROGRAM unacknowledged", 6000, cycles);
-  tb_check(cycles >= SM_FUSE_PGM_TIMEOUT - 8,
+  tb_check(cycles >= SM_FUSE_PGM_TIMEOUT,
            $sformatf("program ended after %0d cycles, before the timeout", cycles));
   tb_check(fuse_pgm_req === 1'b0, "program request falls after the timeout");
-  rp_expect_status(8'h42, 8'h76, "PGM_TIMEOUT");
-  check_int(SM_INT_REPAIR, "program timeout");
+  tb_check(fuse.last_drop_high == SM_FUSE_PGM_TIMEOUT,
+           $sformatf("unacknowledged request high for %0d cycles", fuse.last_drop_high));
+  rp_expect_status(8'h42, 8'h7E, "PGM_TIMEOUT");
+  rp_expect_irq("program timeout");
 
   // the record counts as used, the entry stays unfused
   rp_block.fuse_used = 1;
@@ -625,8 +657,8 @@ task automatic test_repair_pgm_timeout();
   // the block still takes commands
   fuse.never_ack = 1'b0;
   rp_command(RP_CLEAR, "CLEAR after the timeout", 40);
-  rp_march(16'h0200, 1'b0, 1'b0, "re-test after the timeout");
-  reg_check(SM_REG_SLOT_FAIL, 32'h0, "soft repair still applied after the timeout");
+  rp_march(16'h0200, 1'b0, 1'b0, "re-test after the timeout", 600000, 1'b1);
+  rp_expect_pass(16'h0200, "soft repair still applied after the timeout");
 endtask
 
 // ============================================================================
@@ -669,8 +701,57 @@ task automatic test_repair_por_mid_program();
   rp_merge(repairable, alloc, order, "after the cut");
   rp_program("after the cut");
   rp_por_reload("after the cut");
-  rp_march(16'h0800, 1'b0, 1'b0, "test after the reload");
-  reg_check(SM_REG_SLOT_FAIL, 32'h0, "fused repair passes after the cut");
+  rp_march(16'h0800, 1'b0, 1'b0, "test after the reload", 600000, 1'b1);
+  rp_expect_pass(16'h0800, "fused repair passes after the cut");
+endtask
+
+// ============================================================================
+// rst_n during a program
+// ============================================================================
+task automatic test_repair_core_reset_mid_program();
+  bit [15:0] repairable;
+  rr_alloc   alloc[S];
+  int        order[S][$];
+  int        count;
+  bit [31:0] data;
+
+  rp_setup("rst_n mid-program");
+  rp_maps[12] = rp_cells(12, '{20, 21}, '{3, 7});
+  rp_march(16'h1000, 1'b1, 1'b1, "raw test");
+  rp_check_run(16'h1000, 1'b1, 1'b1, "raw test", alloc, order, repairable);
+  rp_merge(repairable, alloc, order, "rst_n mid-program");
+
+  // the core reset ends the program with no status and no interrupt
+  fuse.pgm_min = 200;
+  fuse.pgm_max = 200;
+  fuse.drop_ok = 1'b1;
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+  reg_write_expect(SM_REG_REPAIR_CTRL, RP_PROGRAM, 1'b0, "PROGRAM to be reset");
+  count = 0;
+  while (fuse_pgm_req !== 1'b1 && count < 2000) begin
+    wait_clk(1);
+    count++;
+  end
+  tb_check(fuse_pgm_req === 1'b1, "program request seen");
+  wait_clk(50);
+  pulse_rst(4);
+  wait_clk(20);
+  tb_check(fuse_pgm_req === 1'b0, "program request falls on the core reset");
+  tb_check(fuse.partial == 1, $sformatf("%0d records cut short by the core reset", fuse.partial));
+  rp_expect_status(8'h02, 8'h7F, "REPAIR_STATUS after the core reset");
+  reg_read(SM_REG_INT_STATUS, data);
+  tb_check(!data[SM_INT_REPAIR], "no REPAIR interrupt for a program ended by the core reset");
+  rp_block.fuse_used = 1;
+  rp_check_block("after the core reset");
+
+  // the next program writes the entries again in new records
+  fuse.drop_ok = 1'b0;
+  fuse.pgm_min = 6;
+  fuse.pgm_max = 20;
+  rp_program("after the core reset");
+  rp_por_reload("after the core reset");
+  rp_march(16'h1000, 1'b0, 1'b0, "test after the reload", 600000, 1'b1);
+  rp_expect_pass(16'h1000, "fused repair passes after the core reset");
 endtask
 
 // ============================================================================
@@ -730,6 +811,7 @@ task automatic rp_program_finish(string what);
            $sformatf("%s: %0d program requests, expected %0d", what, fuse.programs.size(),
                      reqs.size()));
   rp_expect_status(8'h12, 8'h7C, {what, ": program end"});
+  rp_expect_irq({what, ": PROGRAM"});
   rp_check_block({what, " after PROGRAM"});
 endtask
 
@@ -748,6 +830,7 @@ task automatic run_repair_test(input string name, output bit found);
     "repair_pgm_timeout":         test_repair_pgm_timeout();
     "repair_por_mid_program":     test_repair_por_mid_program();
     "repair_ctrl_pslverr":        test_repair_ctrl_pslverr();
+    "repair_core_reset_mid_program": test_repair_core_reset_mid_program();
     default:                      found = 1'b0;
   endcase
 endtask
