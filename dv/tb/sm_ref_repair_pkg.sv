@@ -246,7 +246,7 @@ package sm_ref_repair_pkg;
 
     // failing bits per word, replaced words left out
     foreach (fails[i]) begin
-      if (prior.holds(fails[i].addr)) continue;
+      if (prior.holds(fails[i].addr) || fails[i].vec == '0) continue;
       if (!fails[i].raw) all_raw = 1'b0;
       if (!failing.exists(fails[i].addr)) failing[fails[i].addr] = '0;
       failing[fails[i].addr] |= fails[i].vec;
@@ -334,7 +334,8 @@ package sm_ref_repair_pkg;
   endfunction
 
   function automatic bit fails_all_raw(const ref rr_fail_t fails[$], rr_prior prior);
-    foreach (fails[i]) if (!prior.holds(fails[i].addr) && !fails[i].raw) return 1'b0;
+    foreach (fails[i])
+      if (!prior.holds(fails[i].addr) && fails[i].vec != '0 && !fails[i].raw) return 1'b0;
     return 1'b1;
   endfunction
 

@@ -77,6 +77,7 @@ module bira_lane
   int    agree;
   int    misses;
   int    errors;
+  int    cases;
   int    repairable;
   int    with_column;
   longint fail_count;
@@ -132,6 +133,7 @@ module bira_lane
       fail_valid = 1'b1;
       fail_addr  = SM_ADDR_W'(fails[i].addr);
       fail_vec   = fails[i].vec;
+      raw        = fails[i].raw;
       @(negedge clk);
       if (gap_pct > 0 && $urandom_range(99, 0) < gap_pct) begin
         fail_valid = 1'b0;
@@ -186,6 +188,7 @@ module bira_lane
     if (bad == "" && seen.feasible && !expected.feasible) unsafe = "no candidate is feasible";
 
     if (is_map) maps++;
+    else cases++;
     if (expected.feasible) repairable++;
     if (expected.feasible && expected.col_valid) with_column++;
 
@@ -401,12 +404,33 @@ module bira_lane
     score("after the core reset", prior, none, 1'b0);
   endtask
 
+  // One fail from a repaired test rules out a new column for the rest of
+  // the analysis. Fails without a bit set are not taken at all.
+  task automatic case_mixed_raw();
+    rr_prior  prior = new();
+    rr_fail_t fails[$];
+    for (int i = 0; i < 5; i++) fails.push_back(mk_fail(4 * i + 1, onebit(2)));
+    run_stream(prior, 1'b1, fails);
+    score("five words at one bit, raw", prior, fails, 1'b0);
+
+    fails.push_back(mk_fail(40, onebit(2), 1'b0));
+    run_stream(prior, 1'b1, fails);
+    score("then one fail from a repaired test", prior, fails, 1'b0);
+
+    fails.delete();
+    for (int i = 0; i < 5; i++) fails.push_back(mk_fail(4 * i + 1, onebit(2)));
+    for (int i = 0; i < 6; i++) fails.push_back(mk_fail(50 + i, '0, 1'b0));
+    run_stream(prior, 1'b1, fails);
+    score("empty fails from a repaired test", prior, fails, 1'b0);
+  endtask
+
   task automatic run_directed();
     case_unrepairable();
     case_spare_col_raw();
     case_prior_repair();
     case_prior_word_ignored();
     case_ties();
+    case_mixed_raw();
     case_enable_clear();
   endtask
 

@@ -49,6 +49,9 @@ module tb;
         "bira_directed": u_lane.run_directed();
         default: ;
       endcase
+      if (name == "bira_directed")
+        $display("bira directed: slot=%0d cases=%0d errors=%0d", CLASS_SLOT[i], u_lane.cases,
+                 u_lane.errors);
       if (name == "bira_maps")
         $display("bira maps: slot=%0d maps=%0d unsound=%0d agree_pct=%0.2f misses=%0d repairable=%0d column=%0d fails=%0d",
                  CLASS_SLOT[i], u_lane.maps, u_lane.unsound, u_lane.agree_pct(), u_lane.misses,
