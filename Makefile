@@ -75,11 +75,13 @@ BIRA_DIR     := $(BUILD)/bira-maps
 bira-maps:
 	@mkdir -p $(BIRA_DIR)
 	$(SIM_COMPILE) dv/unit/bira/tb.f tb $(BIRA_DIR)/cache
-	@$(SIM_RUN) dv/unit/bira/tb.f tb $(BIRA_DIR)/cache 1 +TEST=bira_maps +MAPS=$(BIRA_MAPS) \
+	@start=$$(date +%s); \
+	  $(SIM_RUN) dv/unit/bira/tb.f tb $(BIRA_DIR)/cache 1 +TEST=bira_maps +MAPS=$(BIRA_MAPS) \
 	  > $(BIRA_DIR)/bira_maps.log 2>&1; status=$$?; \
 	  grep -h '^MISS\|^FAIL' $(BIRA_DIR)/bira_maps.log; \
 	  grep -h '^bira maps:' $(BIRA_DIR)/bira_maps.log \
 	    || { echo "bira-maps: the run printed no figure" >&2; exit 1; }; \
+	  echo "bira maps: run time $$(( $$(date +%s) - start )) s"; \
 	  grep -q '^TEST bira_maps PASSED' $(BIRA_DIR)/bira_maps.log && [ $$status -eq 0 ]
 
 # ----------------------------------------------------------------------------
