@@ -132,9 +132,10 @@ module sm_repair_fuse (
   // ==========================================================================
   // Fuse load state, on por_n
   // ==========================================================================
-  localparam [1:0] LD_READ = 2'd0;
-  localparam [1:0] LD_TREAT = 2'd1;
-  localparam [1:0] LD_DONE = 2'd2;
+  localparam [1:0] LD_START = 2'd0;
+  localparam [1:0] LD_READ = 2'd1;
+  localparam [1:0] LD_TREAT = 2'd2;
+  localparam [1:0] LD_DONE = 2'd3;
 
   localparam LAST_RECORD_I = SM_FUSE_RECORDS - 1;
   localparam [SM_FUSE_ADDR_W-1:0] LAST_RECORD = LAST_RECORD_I[SM_FUSE_ADDR_W-1:0];
@@ -227,7 +228,7 @@ module sm_repair_fuse (
 
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
-      rep_ld_state_q   <= LD_READ;
+      rep_ld_state_q   <= LD_START;
       rep_ld_addr_q    <= {SM_FUSE_ADDR_W{1'b0}};
       rep_ld_data_q    <= 32'd0;
       rep_ld_pending_q <= 1'b0;
@@ -236,6 +237,9 @@ module sm_repair_fuse (
       loaded           <= 1'b0;
     end else begin
       case (rep_ld_state_q)
+        // the first request rises one cycle after por_n release
+        LD_START: rep_ld_state_q <= LD_READ;
+
         LD_READ: begin
           if (fuse_rd_valid) begin
             rep_ld_data_q  <= fuse_rd_data;

@@ -55,6 +55,9 @@ module sm_repair_chk #(
 
   a_read_only_loading : assert property (fuse_rd_req |-> loading);
 
+  a_no_request_in_reset : assert property (disable iff (1'b0)
+      !por_n |-> !fuse_rd_req && !fuse_pgm_req);
+
   a_one_port_at_a_time : assert property (!(fuse_rd_req && fuse_pgm_req));
 
   // ==========================================================================

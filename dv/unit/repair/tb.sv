@@ -15,9 +15,10 @@ module tb;
   // ==========================================================================
   // Clock, resets, watchdog
   // ==========================================================================
+  // The resets fall after time zero, so that the asynchronous resets see an edge.
   logic clk = 1'b0;
-  logic por_n = 1'b0;
-  logic rst_n = 1'b0;
+  logic por_n = 1'b1;
+  logic rst_n = 1'b1;
   int   cycle = 0;
   int   max_cycles;
   int   errors = 0;
@@ -25,6 +26,12 @@ module tb;
 
   always #5 clk = ~clk;
   always @(posedge clk) cycle++;
+
+  initial begin
+    #1;
+    por_n = 1'b0;
+    rst_n = 1'b0;
+  end
 
   initial begin
     if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200_000;
