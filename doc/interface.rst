@@ -907,7 +907,8 @@ otherwise                                 loaded into the next free spare-word
                                           entry or the column entry, FUSED set
 ========================================= ====================================
 
-``fuse_rd_req`` falls for at least one cycle after every ``fuse_rd_valid``.
+``fuse_rd_req`` is low while por_n is applied, and falls for at least one
+cycle after every ``fuse_rd_valid``.
 A column record whose bit is ``D_m`` or above is corrupt, the spare column
 included.
 
