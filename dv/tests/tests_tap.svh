@@ -148,9 +148,21 @@ task automatic test_tap_regs();
                          regs[i].reset));
   end
 
-  // unmapped offsets answer ERROR as APB answers PSLVERR
+  // any offset: the TAP answers as APB does
+  for (int k = 0; k < 16; k++) begin
+    addr = 12'($urandom);
+    tap_read(addr, tap_data, status);
+    apb_transfer(1'b0, addr, 32'd0, apb_data, err, waits);
+    tb_check((status == TAP_ERROR) == err && status inside {TAP_OK, TAP_ERROR},
+             $sformatf("read of 0x%03h: TAP %s, APB pslverr=%b", addr,
+                       sm_tb_jtag_pkg::status_name(status), err));
+    if (!err) tb_check_eq(tap_data, apb_data, $sformatf("read of 0x%03h, TAP against APB", addr));
+  end
+
+  // offsets the map leaves free answer ERROR as APB answers PSLVERR
   for (int k = 0; k < 24; k++) begin
-    do addr = {10'($urandom), 2'($urandom)}; while (is_mapped(addr, regs));
+    if ($urandom_range(1, 0)) addr = 12'h08C + 12'(4 * $urandom_range(12, 0));
+    else addr = 12'($urandom_range(12'hFFF, 12'h500));
     tap_read(addr, tap_data, status);
     apb_transfer(1'b0, addr, 32'd0, apb_data, err, waits);
     tb_check(status == TAP_ERROR && err, $sformatf("unmapped 0x%03h: TAP %s, APB pslverr=%b",
