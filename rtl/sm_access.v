@@ -32,6 +32,7 @@ module sm_access (
     busy,
     slot_test,
     sess_active,
+    te_busy,
     dir_req,
     dir_we,
     dir_addr,
@@ -90,6 +91,7 @@ module sm_access (
   input wire busy;
   input wire [S-1:0] slot_test;
   input wire sess_active;
+  input wire te_busy;
 
   // collar direct-access port
   output wire [S-1:0] dir_req;
@@ -210,7 +212,7 @@ module sm_access (
   wire                 acc_bd_slot_test = slot_test[acc_bd_slot_q];
   wire                 acc_bd_slot_ready = dir_ready[acc_bd_slot_q];
   wire                 acc_bd_slot_rvalid = dir_rvalid[acc_bd_slot_q];
-  wire                 acc_bd_allowed = ~busy & ~sess_active & acc_bd_slot_test;
+  wire                 acc_bd_allowed = ~busy & ~sess_active & ~te_busy & acc_bd_slot_test;
   wire                 acc_bd_refuse = (acc_bd_state_q == BD_CHECK) & ~acc_bd_allowed;
   wire                 acc_bd_asking = ((acc_bd_state_q == BD_CHECK) & acc_bd_allowed) | (acc_bd_state_q == BD_REQ);
   wire                 acc_bd_lost = (acc_bd_state_q == BD_REQ) & ~acc_bd_slot_ready & ~acc_bd_slot_test;

@@ -206,6 +206,9 @@ module sm_top (
   wire [31:0]                          rf_reg_rdata;
   wire                                 rf_reg_err;
 
+  // TE_STATUS.BUSY refuses the backdoor
+  wire                                 te_busy;
+
   // register targets
   wire                                 rd_reg_ready;
   wire                                 rd_reg_rvalid;
@@ -346,6 +349,7 @@ module sm_top (
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
+      .te_busy      (te_busy),
       .dir_req      (acc_dir_req),
       .dir_we       (acc_dir_we),
       .dir_addr     (acc_dir_addr),
@@ -723,7 +727,7 @@ module sm_top (
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
 
   // in-field engine, idle until it is built
-  wire                                 te_busy  = 1'b0;
+  assign                               te_busy  = 1'b0;
   wire                                 te_alarm = 1'b0;
 
   sm_repair u_repair (

@@ -18,6 +18,7 @@ module sm_access_chk (
     input logic [ 1:0] bd_state,
     input logic        busy,
     input logic        sess_active,
+    input logic        te_busy,
     input logic [15:0] slot_test,
     input logic [15:0] dir_req,
     input logic [15:0] dir_ready,
@@ -73,7 +74,7 @@ module sm_access_chk (
 
   a_dir_allowed :
   assert property ((dir_req != 0) && $past(dir_req) == 0 |->
-    !busy && !sess_active && (dir_req & slot_test) != 0);
+    !busy && !sess_active && !te_busy && (dir_req & slot_test) != 0);
 
   c_dir_stall : cover property ((dir_req & ~dir_ready) != 0);
   c_both_masters : cover property (apb_valid && tap_valid && !tap_pend_q && bd_state == 2'd0);
@@ -97,6 +98,7 @@ bind sm_access sm_access_chk u_sm_access_chk (
     .bd_state     (acc_bd_state_q),
     .busy         (busy),
     .sess_active  (sess_active),
+    .te_busy      (te_busy),
     .slot_test    (slot_test),
     .dir_req      (dir_req),
     .dir_ready    (dir_ready),

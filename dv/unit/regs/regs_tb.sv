@@ -52,6 +52,7 @@ module tb;
   logic                     seq_run_end = 0;
   logic                     seq_aborted = 0;
   logic                     seq_sess_active = 0;
+  logic                     te_busy = 0;
   logic [31:0]              seq_sess_cycles = 0;
   logic [31:0]              seq_run_cycles = 0;
   logic [15:0]              seq_sess_count = 0;
@@ -187,6 +188,7 @@ module tb;
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
+      .te_busy      (te_busy),
       .dir_req      (dir_req),
       .dir_we       (dir_we),
       .dir_addr     (dir_addr),
@@ -569,6 +571,7 @@ module tb;
     @(negedge clk);
     seq_busy        = model.seq_busy;
     seq_sess_active = model.sess_active;
+    te_busy         = model.te_busy;
     seq_sess_cycles = model.sess_cycles;
     seq_run_cycles  = model.run_cycles;
     seq_sess_count  = model.sess_count;
@@ -1029,6 +1032,10 @@ module tb;
     drive_status();
     wr(A_BD_CMD, 32'h1);
     model.sess_active = 0;
+    model.te_busy = 1;
+    drive_status();
+    wr(A_BD_CMD, 32'h1);
+    model.te_busy = 0;
     drive_status();
     rd_check(A_STATUS);
     // GO clear does nothing
@@ -1269,6 +1276,7 @@ module tb;
       else if (choice < 86) begin
         model.seq_busy = $urandom_range(0, 3) == 0;
         model.sess_active = $urandom_range(0, 3) == 0;
+        model.te_busy = $urandom_range(0, 3) == 0;
         model.slot_test = $urandom_range(0, 1) ? 16'(1) << slot_pick() : 16'($urandom);
         drive_status();
       end else if (choice < 90) push_records($urandom_range(1, 12));

@@ -246,6 +246,7 @@ package regs_tb_pkg;
     // inputs from the other units
     bit        seq_busy;
     bit        sess_active;
+    bit        te_busy;            // TE_STATUS.BUSY, refuses the backdoor
     bit [31:0] sess_cycles;
     bit [31:0] run_cycles;
     bit [15:0] sess_count;
@@ -609,7 +610,7 @@ package regs_tb_pkg;
             r.bd_go = 1;
             bd_addr = store[A_BD_ADDR];
             slot    = int'(bd_addr[19:16]);
-            if (busy() || sess_active || !slot_test[slot]) r.err = 1;
+            if (busy() || sess_active || te_busy || !slot_test[slot]) r.err = 1;
             else begin
               dir_op_t op;
               op.slot  = slot;
