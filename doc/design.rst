@@ -478,10 +478,12 @@ The bound is in section 16.2 of the interface specification.
 -----------
 
 The TAP side of the handshake is cleared by por_n alone, so trst_n never
-touches an access in flight. On the core side the request, issue and
-acknowledgement flops are on the core reset, while the flag is on por_n and
-the answer registers have no reset. A reset in either domain therefore never
-changes an answer while the TAP side may be sampling it.
+touches an access in flight. On the core side the flops that record a low
+request level, the issue and the acknowledgement are on the core reset. The
+synchronizers and the flag are on por_n, so the core never sees a request
+level that its own reset made up, and the answer registers have no reset, so
+a reset in either domain never changes an answer while the TAP side may be
+sampling it.
 
 The core-reset flag rises while the core is in reset. The TAP side sets
 CORE_RESET at every edge the synchronized flag is high, ends a pending
