@@ -206,6 +206,9 @@ module sm_top (
   wire [31:0]                          rf_reg_rdata;
   wire                                 rf_reg_err;
 
+  // TE_STATUS.BUSY refuses the backdoor
+  wire                                 te_busy;
+
   // register targets
   wire                                 rd_reg_ready;
   wire                                 rd_reg_rvalid;
@@ -346,6 +349,7 @@ module sm_top (
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
+      .te_busy      (te_busy),
       .dir_req      (acc_dir_req),
       .dir_we       (acc_dir_we),
       .dir_addr     (acc_dir_addr),
@@ -724,7 +728,6 @@ module sm_top (
   // STATUS.BUSY rises with the START pulse and stays up with the sequencer
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
 
-  wire                                 te_busy;
   wire                                 te_alarm;
 
   sm_repair u_repair (
