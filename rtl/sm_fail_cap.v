@@ -43,8 +43,6 @@ module sm_fail_cap (
   localparam SUM_W      = SM_SLOT_W + 1;
   localparam PTR_W      = SM_FIFO_LVL_W - 1;
   localparam STORE_W    = SM_REC_W - 1;
-  localparam NODES      = 2 * S - 1;
-  localparam LEAF0      = S - 1;
 
   localparam [CNT_W-1:0]         CNT_MAX    = {CNT_W{1'b1}};
   localparam [SM_FIFO_LVL_W-1:0] FIFO_FULL  = SM_FIFO_DEPTH;
@@ -103,7 +101,8 @@ module sm_fail_cap (
   output wire                     infield_ready;
 
   genvar slot_index;
-  genvar node;
+  genvar row;
+  genvar col;
 
   // ==========================================================================
   // Clear commands
@@ -117,44 +116,52 @@ module sm_fail_cap (
   // ==========================================================================
   // Ages are counted back from issue_tag. Every tag still outstanding lies in
   // the 64 tags before issue_tag, so this gives the same order as counting
-  // from the oldest outstanding tag. The tree keeps the lower slot on a tie.
-  // It stays combinational from the queue heads to fq_pop, because a popped
-  // queue shows its next head only in the following cycle and a registered
-  // choice would lose a cycle at every change of head.
+  // from the oldest outstanding tag. Every pair of heads is compared at once,
+  // and the head that beats all others is taken, the lower slot winning a
+  // tie. The choice stays combinational from the queue heads to fq_pop,
+  // because a popped queue shows its next head only in the following cycle,
+  // and one compare level keeps that path short.
   wire [SM_TAG_W-1:0]  fc_head_tag   [0:S-1];
   wire [SM_BIT_W-1:0]  fc_head_bit   [0:S-1];
   wire                 fc_head_multi [0:S-1];
-
-  wire                 fc_node_valid [0:NODES-1];
-  wire [SM_TAG_W-1:0]  fc_node_lead  [0:NODES-1];
-  wire [SM_SLOT_W-1:0] fc_node_slot  [0:NODES-1];
+  wire [SM_TAG_W-1:0]  fc_lead       [0:S-1];
+  wire [S*S-1:0]       fc_beats;
+  wire [S-1:0]         fc_sel_onehot;
+  wire [S-1:0]         fc_lead_far;
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_head
-      localparam [SM_SLOT_W-1:0] SLOT_ID = slot_index;
-
       assign fc_head_tag[slot_index]   = fq_data[slot_index*FQ_W+FQ_TAG_LSB+:SM_TAG_W];
       assign fc_head_bit[slot_index]   = fq_data[slot_index*FQ_W+FQ_BIT_LSB+:SM_BIT_W];
       assign fc_head_multi[slot_index] = fq_data[slot_index*FQ_W+FQ_MULTI];
 
-      assign fc_node_valid[LEAF0+slot_index] = fq_valid[slot_index];
-      assign fc_node_lead[LEAF0+slot_index]  = issue_tag - fc_head_tag[slot_index];
-      assign fc_node_slot[LEAF0+slot_index]  = SLOT_ID;
+      assign fc_lead[slot_index] = issue_tag - fc_head_tag[slot_index];
+      assign fc_lead_far[slot_index] = fq_valid[slot_index] & (fc_lead[slot_index] >= LEAD_LIMIT - 1'b1);
+      assign fc_beats[slot_index*S+slot_index] = 1'b1;
     end
 
-    for (node = 0; node < LEAF0; node = node + 1) begin : g_tree
-      wire fc_take_left = fc_node_valid[2*node+1]
-          & (~fc_node_valid[2*node+2] | (fc_node_lead[2*node+1] >= fc_node_lead[2*node+2]));
+    for (row = 0; row < S; row = row + 1) begin : g_row
+      for (col = row + 1; col < S; col = col + 1) begin : g_col
+        wire fc_row_older = (fc_lead[row] >= fc_lead[col]);
 
-      assign fc_node_valid[node] = fc_node_valid[2*node+1] | fc_node_valid[2*node+2];
-      assign fc_node_lead[node]  = fc_take_left ? fc_node_lead[2*node+1] : fc_node_lead[2*node+2];
-      assign fc_node_slot[node]  = fc_take_left ? fc_node_slot[2*node+1] : fc_node_slot[2*node+2];
+        assign fc_beats[row*S+col] = ~fq_valid[col] | fc_row_older;
+        assign fc_beats[col*S+row] = ~fq_valid[row] | ~fc_row_older;
+      end
+
+      assign fc_sel_onehot[row] = fq_valid[row] & (&fc_beats[row*S+:S]);
     end
   endgenerate
 
-  wire                 fc_sel_valid = fc_node_valid[0];
-  wire [SM_TAG_W-1:0]  fc_sel_lead  = fc_node_lead[0];
-  wire [SM_SLOT_W-1:0] fc_sel_slot  = fc_node_slot[0];
+  wire                 fc_sel_valid = |fq_valid;
+  reg  [SM_SLOT_W-1:0] fc_sel_slot;
+  integer              slot_scan;
+
+  always @(*) begin
+    fc_sel_slot = {SM_SLOT_W{1'b0}};
+    for (slot_scan = 0; slot_scan < S; slot_scan = slot_scan + 1) begin
+      if (fc_sel_onehot[slot_scan]) fc_sel_slot = fc_sel_slot | slot_scan[SM_SLOT_W-1:0];
+    end
+  end
 
   // ==========================================================================
   // Queue pop
@@ -166,7 +173,7 @@ module sm_fail_cap (
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_pop
-      assign fq_pop[slot_index] = fc_pop_take & (fc_sel_slot == slot_index);
+      assign fq_pop[slot_index] = fc_pop_take & fc_sel_onehot[slot_index];
     end
   endgenerate
 
@@ -383,7 +390,7 @@ module sm_fail_cap (
   reg  fc_lead_hold_q;
 
   wire [SM_TAG_W-1:0] fc_lead_s1 = issue_tag - fc_rec_tag_s1;
-  wire fc_lead_near = (fc_sel_valid & (fc_sel_lead >= LEAD_LIMIT - 1'b1))
+  wire fc_lead_near = (|fc_lead_far)
                     | (fc_rec_valid_s1 & (fc_lead_s1 >= LEAD_LIMIT - 1'b1));
 
   always @(posedge clk or negedge rst_n) begin
