@@ -101,8 +101,8 @@ module sm_fail_cap (
   output wire                     infield_ready;
 
   genvar slot_index;
-  genvar row;
-  genvar col;
+  genvar first;
+  genvar second;
 
   // ==========================================================================
   // Clear commands
@@ -140,15 +140,15 @@ module sm_fail_cap (
       assign fc_beats[slot_index*S+slot_index] = 1'b1;
     end
 
-    for (row = 0; row < S; row = row + 1) begin : g_row
-      for (col = row + 1; col < S; col = col + 1) begin : g_col
-        wire fc_row_older = (fc_lead[row] >= fc_lead[col]);
+    for (first = 0; first < S; first = first + 1) begin : g_row
+      for (second = first + 1; second < S; second = second + 1) begin : g_col
+        wire fc_first_older = (fc_lead[first] >= fc_lead[second]);
 
-        assign fc_beats[row*S+col] = ~fq_valid[col] | fc_row_older;
-        assign fc_beats[col*S+row] = ~fq_valid[row] | ~fc_row_older;
+        assign fc_beats[first*S+second] = ~fq_valid[second] | fc_first_older;
+        assign fc_beats[second*S+first] = ~fq_valid[first] | ~fc_first_older;
       end
 
-      assign fc_sel_onehot[row] = fq_valid[row] & (&fc_beats[row*S+:S]);
+      assign fc_sel_onehot[first] = fq_valid[first] & (&fc_beats[first*S+:S]);
     end
   endgenerate
 
