@@ -76,10 +76,38 @@ module sm_te_share (
   end
 
   // ==========================================================================
+  // Gap to the previous run
+  // ==========================================================================
+  // The timers restart with every run, because N and W may have changed. The
+  // first take of a run therefore waits until the last take of the previous
+  // run is W cycles old, so no window ever holds takes of both runs.
+  reg  [SM_TE_WIN_W-1:0] te_quiet_q;
+  reg                    te_fresh_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_quiet_q <= {SM_TE_WIN_W{1'b1}};
+      te_fresh_q <= 1'b0;
+    end else begin
+      if (take) begin
+        te_quiet_q <= {{(SM_TE_WIN_W - 1) {1'b0}}, 1'b1};
+      end else if (te_quiet_q != {SM_TE_WIN_W{1'b1}}) begin
+        te_quiet_q <= te_quiet_q + 1'b1;
+      end
+      if (clear) begin
+        te_fresh_q <= 1'b1;
+      end else if (take) begin
+        te_fresh_q <= 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Share check
   // ==========================================================================
   // A take in the cycle after a take is never allowed, so a functional access
   // waits at most one extra cycle for the port.
-  assign allow = (te_timer_q[te_ptr_q] == {SM_TE_WIN_W{1'b0}}) & ~te_last_take_q;
+  assign allow = (te_timer_q[te_ptr_q] == {SM_TE_WIN_W{1'b0}}) & ~te_last_take_q
+               & (~te_fresh_q | (te_quiet_q >= share_w));
 
 endmodule

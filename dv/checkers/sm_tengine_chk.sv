@@ -79,23 +79,40 @@ module sm_tengine_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      te_hist_q       <= '0;
-      te_win_count_q  <= 0;
-      te_since_take_q <= WIN_MAX;
+      te_hist_q      <= '0;
+      te_win_count_q <= 0;
     end else if (run_start) begin
-      te_hist_q       <= '0;
-      te_win_count_q  <= 0;
-      te_since_take_q <= WIN_MAX;
+      te_hist_q      <= '0;
+      te_win_count_q <= 0;
     end else begin
-      te_hist_q       <= {te_hist_q[WIN_MAX-2:0], te_take};
-      te_win_count_q  <= te_win_count;
+      te_hist_q      <= {te_hist_q[WIN_MAX-2:0], te_take};
+      te_win_count_q <= te_win_count;
+    end
+  end
+
+  // cycles since the last take and the first take of a run, across runs
+  logic te_fresh_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_since_take_q <= WIN_MAX;
+      te_fresh_q      <= 1'b0;
+    end else begin
       te_since_take_q <= te_take ? 1 : (te_since_take_q < WIN_MAX ? te_since_take_q + 1 : WIN_MAX);
+      if (run_start) te_fresh_q <= 1'b1;
+      else if (te_take) te_fresh_q <= 1'b0;
     end
   end
 
   a_share_window :
   assert property (@(posedge clk) disable iff (!rst_n || run_start)
     te_take |-> (te_win_count <= int'(share_n)));
+
+  // The window restarts with the run, so the first take of a run keeps W
+  // cycles from the last take of the one before.
+  a_run_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (te_take && te_fresh_q) |-> (te_since_take_q >= int'(share_w)));
 
   a_no_consecutive_takes :
   assert property (@(posedge clk) disable iff (!rst_n) te_take |=> !te_take);

@@ -66,7 +66,7 @@ module te_collar_model #(
   int          words_done [S];
 
   longint      cycle;
-  longint      take_times [$];
+  longint      take_times [$];   // kept across runs, whose takes share no window
   longint      exact_base;      // takes before this are left out of the exactness check
   longint      last_take;
   int          takes;
@@ -121,7 +121,6 @@ module te_collar_model #(
       next_addr[s]  = 0;
       words_done[s] = 0;
     end
-    take_times.delete();
     exact_base   = cycle;
     last_take    = -10;
     takes        = 0;

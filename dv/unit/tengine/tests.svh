@@ -46,6 +46,27 @@
       u_collar.exact_check = 1'b0;
     end
     if (u_collar.shared_takes == 0) fail("no take waited for the share");
+
+    // a run started at once after another keeps clear of its last takes
+    grant_delay_min = 1;
+    grant_delay_max = 1;
+    prepare(0, 16, 16, 100);
+    start(S'(1) << 12, 0);
+    wait_idle(300000, "first of two runs");
+    check_run(S'(1) << 12, '0, 1'b1, 1'b0, "first of two runs");
+    begin
+      longint last_take;
+      last_take = u_collar.last_take;
+      prepare(0, 1, 1023, 100);
+      start(S'(1) << 9, 0);
+      wait (u_collar.takes > 0);
+      if (u_collar.take_times[u_collar.take_times.size() - 1] < last_take + 1023)
+        fail($sformatf("first take %0d cycles after the previous run's last",
+                       u_collar.take_times[u_collar.take_times.size() - 1] - last_take));
+    end
+    wait_idle(600000, "second of two runs");
+    check_run(S'(1) << 9, '0, 1'b1, 1'b0, "second of two runs");
+    grant_delay_max = 8;
   endtask
 
   task automatic test_share_ready();
