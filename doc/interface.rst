@@ -1107,7 +1107,9 @@ An operation of the engine takes its port for one macro cycle. In that cycle
 the port's functional ready is low. The engine never takes a port in two
 consecutive cycles, so a functional access waits at most one extra cycle, and
 it issues at most N operations in any W consecutive cycles, counted at the
-macro pins. The other port is never stalled by the engine.
+macro pins. The other port is never stalled by the engine. The share holds
+across runs as well, because the first operation of a run waits until the last
+operation of the previous run is W cycles old, W being the new run's window.
 
 15.4 Word in flight
 -------------------
