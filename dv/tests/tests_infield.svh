@@ -477,8 +477,20 @@ task automatic te_run(te_model_t m, bit [15:0] slots, int port, int share_n, int
     reg_read(SM_REG_TE_STATUS, status);
     if (status[sm_ref_te_pkg::TE_ST_DONE] && !status[sm_ref_te_pkg::TE_ST_BUSY]) ok = 1'b1;
   end while (!ok && longint'(cycle) - t0 < limit);
-  if (!ok) tb_error($sformatf("in-field run not done after %0d cycles, TE_STATUS %08h", limit,
-                              status));
+  if (!ok) begin
+    bit [31:0] after;
+    tb_error($sformatf("in-field run not done after %0d cycles, TE_STATUS %08h", limit, status));
+
+    // end it, so that the next run of the test starts clean
+    reg_write(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b0, 1'b1, port));
+    for (int n = 0; n < 200; n++) begin
+      wait_clk(16);
+      reg_read(SM_REG_TE_STATUS, after);
+      if (!after[sm_ref_te_pkg::TE_ST_BUSY]) break;
+    end
+    if (after[sm_ref_te_pkg::TE_ST_BUSY])
+      tb_error($sformatf("in-field run still busy after ABORT, TE_STATUS %08h", after));
+  end
   if (drain) begin
     wait_clk(64);
     te_drain(m);
@@ -940,7 +952,18 @@ task automatic te_errors();
   te_start(SM_TE_PORT_B, 1'b1, "START while the engine is busy");
   reg_write_expect(SM_REG_TE_SHARE, sm_ref_te_pkg::te_share_word(4, 64), 1'b1, "TE_SHARE while busy");
   reg_write_expect(SM_REG_TE_SLOTS, 32'h0200, 1'b1, "TE_SLOTS while busy");
-  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "March START while the engine is busy");
+  begin
+    bit err;
+    apb.write(SM_REG_CTRL, 32'h1 << SM_CMD_START, 4'hF, PROT_PRIV, err);
+    if (!err) begin
+      tb_error("March START while the engine is busy: accepted, expected PSLVERR");
+      te_mon_en = 1'b0;
+      reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+      wait_done(200000, ok);
+      te_mon_clear();
+      te_mon_en = 1'b1;
+    end
+  end
   reg_write_expect(SM_REG_REPAIR_CTRL, 32'h4, 1'b1, "REPAIR_CTRL while the engine is busy");
 
   // ABORT once CPL of a word has reached the array
