@@ -835,8 +835,8 @@ endtask
 // The run is started on one memory, rst_n falls a swept number of cycles
 // after the ARM of word 3, and port B keeps issuing from the first cycle
 // after the reset. Afterwards every word must hold its mission value.
-task automatic te_core_reset(int slot);
-  for (int offset = 0; offset < 40; offset += 2) begin
+task automatic te_core_reset(int slot, int port);
+  for (int offset = 0; offset < 40; offset++) begin
     bit [15:0] slots;
     bit [31:0] status;
     int        count;
@@ -848,10 +848,10 @@ task automatic te_core_reset(int slot);
     owner[slot].addr_hi   = 7;
     te_mon_clear();
     te_take_snapshot(slots);
-    te_program(slots, SM_TE_PORT_A, 8, 64, 1'b0);
+    te_program(slots, port, 8, 64, 1'b0);
     owners_traffic(slots, 1'b1);
     te_mon_en = 1'b1;
-    te_start(SM_TE_PORT_A, 1'b0, "in-field START");
+    te_start(port, 1'b0, "in-field START");
     count = 0;
     while (te_words_seen[slot] < 3 || te_step[slot] == 0) begin
       wait_clk(1);
@@ -998,8 +998,8 @@ task automatic run_infield_test(input string name, output bit found);
     "te_write_every_16": te_write_every_16();
     "te_qtimeout":       te_qtimeout();
     "te_port_b_fault":   te_port_b_fault();
-    "te_core_reset_l1":  te_core_reset(9);
-    "te_core_reset_l2":  te_core_reset(11);
+    "te_core_reset_l1":  te_core_reset(9, SM_TE_PORT_A);
+    "te_core_reset_l2":  te_core_reset(11, SM_TE_PORT_B);
     "te_errors":         te_errors();
     default:             found = 1'b0;
   endcase
