@@ -337,6 +337,7 @@ task automatic test_repair_wafer_sort();
   rr_alloc   alloc[S];
   int        order[S][$];
   int        count_rep;
+  string     fused[S];
 
   if (!$value$plusargs("REPAIR_SLOTS=%h", slots)) slots = 16'hFFFF;
   rp_setup("wafer sort");
@@ -359,9 +360,14 @@ task automatic test_repair_wafer_sort();
   reg_check(SM_REG_SLOT_FAIL, 32'h0, "re-test: every repairable memory passes",
             32'(repairable));
 
-  // fuse it, power-cycle, reload and test again
+  // fuse it, power-cycle, reload the same repair and test again
   rp_program("wafer sort");
+  foreach (fused[m]) fused[m] = rp_block.slot[m].describe();
   rp_por_reload("wafer sort");
+  foreach (fused[m])
+    tb_check(rp_block.slot[m].describe() == fused[m],
+             $sformatf("memory %0d reloads %s, programmed %s", m, rp_block.slot[m].describe(),
+                       fused[m]));
   rp_march(slots, 1'b0, 1'b1, "test after reload");
   rp_check_run(slots, 1'b0, 1'b1, "test after reload", alloc, order, retest_pass);
   reg_check(SM_REG_SLOT_FAIL, 32'h0, "after reload: every repairable memory passes",
