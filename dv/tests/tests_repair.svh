@@ -777,6 +777,13 @@ task automatic test_repair_ctrl_pslverr();
   reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "START while LOADING");
   rp_setup("refusals");
 
+  // a START taken by mistake is ended, so the later checks stand alone
+  begin
+    bit [31:0] status;
+    read_status(status);
+    if (status[SM_ST_BUSY]) abort_run();
+  end
+
   // more than one command bit
   foreach (pairs[i])
     reg_write_expect(SM_REG_REPAIR_CTRL, pairs[i], 1'b1, $sformatf("REPAIR_CTRL 0x%0h", pairs[i]));
@@ -792,6 +799,24 @@ task automatic test_repair_ctrl_pslverr();
   reg_write_expect(SM_REG_REPAIR_MODE, 32'h1, 1'b1, "REPAIR_MODE while STATUS.BUSY");
   abort_run();
 
+  // while an in-field run is busy
+  set_slot(12, 1'b1, 1, 0);
+  reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
+  reg_check(SM_REG_TE_STATUS, 32'h1, "in-field run busy", 32'h1);
+  reg_write_expect(SM_REG_REPAIR_CTRL, RP_CLEAR, 1'b1, "REPAIR_CTRL while TE_STATUS.BUSY");
+  reg_write(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_ABORT);
+  begin
+    bit [31:0] te_status;
+    int        count;
+    count = 0;
+    do begin
+      reg_read(SM_REG_TE_STATUS, te_status);
+      count++;
+    end while (te_status[0] && count < 5000);
+    tb_check(!te_status[0], "in-field run ended on ABORT");
+  end
+
   // while a program is busy
   rp_maps[12] = rp_cells(12, '{30}, '{4});
   rp_march(16'h1000, 1'b1, 1'b1, "raw test");
@@ -804,6 +829,11 @@ task automatic test_repair_ctrl_pslverr();
   reg_write_expect(SM_REG_REPAIR_CTRL, RP_CLEAR, 1'b1, "REPAIR_CTRL while REPAIR_STATUS.BUSY");
   reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "START while REPAIR_STATUS.BUSY");
   rp_program_finish("refusals");
+  begin
+    bit [31:0] status;
+    read_status(status);
+    if (status[SM_ST_BUSY]) abort_run();
+  end
 endtask
 
 // End of a program started by hand, checked against the model
