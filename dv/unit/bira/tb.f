@@ -1,5 +1,5 @@
-+incdir+rtl/include
 +define+SM_BIRA_DUT
++incdir+rtl/include
 rtl/sm_bira.v
 dv/checkers/sm_bira_chk.sv
 dv/tb/sm_tb_pkg.sv
