@@ -337,6 +337,7 @@ task automatic test_repair_wafer_sort();
   rr_alloc   alloc[S];
   int        order[S][$];
   int        count_rep;
+  string     fused[S];
 
   if (!$value$plusargs("REPAIR_SLOTS=%h", slots)) slots = 16'hFFFF;
   rp_setup("wafer sort");
@@ -359,9 +360,14 @@ task automatic test_repair_wafer_sort();
   reg_check(SM_REG_SLOT_FAIL, 32'h0, "re-test: every repairable memory passes",
             32'(repairable));
 
-  // fuse it, power-cycle, reload and test again
+  // fuse it, power-cycle, reload the same repair and test again
   rp_program("wafer sort");
+  foreach (fused[m]) fused[m] = rp_block.slot[m].describe();
   rp_por_reload("wafer sort");
+  foreach (fused[m])
+    tb_check(rp_block.slot[m].describe() == fused[m],
+             $sformatf("memory %0d reloads %s, programmed %s", m, rp_block.slot[m].describe(),
+                       fused[m]));
   rp_march(slots, 1'b0, 1'b1, "test after reload");
   rp_check_run(slots, 1'b0, 1'b1, "test after reload", alloc, order, retest_pass);
   reg_check(SM_REG_SLOT_FAIL, 32'h0, "after reload: every repairable memory passes",
@@ -771,6 +777,13 @@ task automatic test_repair_ctrl_pslverr();
   reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "START while LOADING");
   rp_setup("refusals");
 
+  // a START taken by mistake is ended, so the later checks stand alone
+  begin
+    bit [31:0] status;
+    read_status(status);
+    if (status[SM_ST_BUSY]) abort_run();
+  end
+
   // more than one command bit
   foreach (pairs[i])
     reg_write_expect(SM_REG_REPAIR_CTRL, pairs[i], 1'b1, $sformatf("REPAIR_CTRL 0x%0h", pairs[i]));
@@ -786,6 +799,24 @@ task automatic test_repair_ctrl_pslverr();
   reg_write_expect(SM_REG_REPAIR_MODE, 32'h1, 1'b1, "REPAIR_MODE while STATUS.BUSY");
   abort_run();
 
+  // while an in-field run is busy
+  set_slot(12, 1'b1, 1, 0);
+  reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
+  reg_check(SM_REG_TE_STATUS, 32'h1, "in-field run busy", 32'h1);
+  reg_write_expect(SM_REG_REPAIR_CTRL, RP_CLEAR, 1'b1, "REPAIR_CTRL while TE_STATUS.BUSY");
+  reg_write(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_ABORT);
+  begin
+    bit [31:0] te_status;
+    int        count;
+    count = 0;
+    do begin
+      reg_read(SM_REG_TE_STATUS, te_status);
+      count++;
+    end while (te_status[0] && count < 5000);
+    tb_check(!te_status[0], "in-field run ended on ABORT");
+  end
+
   // while a program is busy
   rp_maps[12] = rp_cells(12, '{30}, '{4});
   rp_march(16'h1000, 1'b1, 1'b1, "raw test");
@@ -798,6 +829,11 @@ task automatic test_repair_ctrl_pslverr();
   reg_write_expect(SM_REG_REPAIR_CTRL, RP_CLEAR, 1'b1, "REPAIR_CTRL while REPAIR_STATUS.BUSY");
   reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "START while REPAIR_STATUS.BUSY");
   rp_program_finish("refusals");
+  begin
+    bit [31:0] status;
+    read_status(status);
+    if (status[SM_ST_BUSY]) abort_run();
+  end
 endtask
 
 // End of a program started by hand, checked against the model
