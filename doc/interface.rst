@@ -922,7 +922,8 @@ otherwise                                 loaded into the next free spare-word
                                           entry or the column entry, FUSED set
 ========================================= ====================================
 
-``fuse_rd_req`` falls for at least one cycle after every ``fuse_rd_valid``.
+``fuse_rd_req`` is low while por_n is applied, and falls for at least one
+cycle after every ``fuse_rd_valid``.
 A column record whose bit is ``D_m`` or above is corrupt, the spare column
 included.
 
@@ -1122,7 +1123,9 @@ An operation of the engine takes its port for one macro cycle. In that cycle
 the port's functional ready is low. The engine never takes a port in two
 consecutive cycles, so a functional access waits at most one extra cycle, and
 it issues at most N operations in any W consecutive cycles, counted at the
-macro pins. The other port is never stalled by the engine.
+macro pins. The other port is never stalled by the engine. The share holds
+across runs as well, because the first operation of a run waits until the last
+operation of the previous run is W cycles old, W being the new run's window.
 
 15.4 Word in flight
 -------------------

@@ -206,6 +206,9 @@ module sm_top (
   wire [31:0]                          rf_reg_rdata;
   wire                                 rf_reg_err;
 
+  // TE_STATUS.BUSY refuses the backdoor
+  wire                                 te_busy;
+
   // register targets
   wire                                 rd_reg_ready;
   wire                                 rd_reg_rvalid;
@@ -291,9 +294,11 @@ module sm_top (
   wire [S-1:0]                         sch_qtimed;
   wire [S-1:0]                         sch_slot_done;
   wire [S-1:0]                         sch_slot_test;
-  wire                                 te_busy;
   wire                                 te_done_event;
   wire                                 te_fail_event;
+  wire                                 rep_loading;
+  wire                                 rep_busy;
+  wire                                 rep_event;
 
   sm_apb u_apb (
       .clk          (clk),
@@ -350,6 +355,7 @@ module sm_top (
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
+      .te_busy      (te_busy),
       .dir_req      (acc_dir_req),
       .dir_we       (acc_dir_we),
       .dir_addr     (acc_dir_addr),
@@ -360,14 +366,13 @@ module sm_top (
       .dir_rdata    (col_dir_rdata)
   );
 
-  // in-field engine window, answered by the register file until it is built
-  wire                                 te_reg_ready  = 1'b1;
-  wire                                 te_reg_rvalid = 1'b0;
-  wire [31:0]                          te_reg_rdata  = 32'd0;
-  wire                                 te_reg_err    = 1'b0;
+  wire                                 te_reg_ready;
+  wire                                 te_reg_rvalid;
+  wire [31:0]                          te_reg_rdata;
+  wire                                 te_reg_err;
 
   sm_reg_decode #(
-      .TE_PRESENT(0)
+      .TE_PRESENT(1)
   ) u_reg_decode (
       .reg_valid    (acc_reg_valid),
       .reg_addr     (acc_reg_addr),
@@ -635,11 +640,8 @@ module sm_top (
   wire [S-1:0]                         rep_col_valid;
   wire [S*SM_BIT_W-1:0]                rep_col_bit;
   wire                                 rep_raw;
-  wire                                 rep_loading;
-  wire                                 rep_busy;
   wire                                 rep_bira_en;
   wire                                 rep_bira_clear;
-  wire                                 rep_event;
   wire                                 rep_load_alarm;
 
   // analyzer verdicts and allocations
@@ -753,15 +755,7 @@ module sm_top (
   // STATUS.BUSY rises with the START pulse and stays up with the sequencer
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
 
-  // in-field engine, idle until it is built
-  wire                                 te_alarm = 1'b0;
-  assign te_busy       = 1'b0;
-  assign te_done_event = 1'b0;
-  assign te_fail_event = 1'b0;
-  assign te_sess_req   = 1'b0;
-  assign te_sess_slot  = {SM_SLOT_W{1'b0}};
-  assign te_sess_done  = 1'b0;
-  assign te_word_idle  = 1'b1;
+  wire                                 te_alarm;
 
   sm_repair u_repair (
       .clk            (clk),
@@ -908,24 +902,81 @@ module sm_top (
   );
 
   // ==========================================================================
-  // Units not yet built: transparent engine
+  // Transparent in-field engine
   // ==========================================================================
-  assign te_rec_valid  = 1'b0;
-  assign te_rec_data   = {SM_REC_W{1'b0}};
+  // The collars' in-field operations are not built yet, so the engine's
+  // operations reach no collar.
+  wire [S-1:0]                         col_te_ready  = {S{1'b0}};
+  wire [S-1:0]                         col_te_rvalid = {S{1'b0}};
+  wire [S*SM_DATA_W-1:0]               col_te_rdata  = {S * SM_DATA_W{1'b0}};
 
-  // inputs of unbuilt units, and repair outputs whose readers are unbuilt
+  wire [S-1:0]                         te_dir_req;
+  wire [SM_DOP_W-1:0]                  te_dir_op;
+  wire                                 te_dir_port;
+  wire [SM_ADDR_W-1:0]                 te_dir_addr;
+  wire [SM_DATA_W-1:0]                 te_dir_wdata;
+  wire [SM_BE_W-1:0]                   te_dir_be;
+
+  sm_tengine u_tengine (
+      .clk           (clk),
+      .rst_n         (rst_core_n),
+      .reg_valid     (rd_te_valid),
+      .reg_write     (acc_reg_write),
+      .reg_addr      (acc_reg_addr),
+      .reg_wdata     (acc_reg_wdata),
+      .reg_strb      (acc_reg_strb),
+      .reg_ready     (te_reg_ready),
+      .reg_rvalid    (te_reg_rvalid),
+      .reg_rdata     (te_reg_rdata),
+      .reg_err       (te_reg_err),
+      .march_busy    (rf_status_busy),
+      .testmode_en   (rf_testmode_en),
+      .repair_loading(rep_loading),
+      .repair_busy   (rep_busy),
+      .log_en        (rf_log_en),
+      .fifo_clr      (rf_cmd_fifo_clr),
+      .budget        (rf_budget),
+      .slot_weight   (rf_slot_weight),
+      .slot_enable   (rf_slot_enable),
+      .sess_req      (te_sess_req),
+      .sess_slot     (te_sess_slot),
+      .sess_grant    (sch_te_grant),
+      .sess_qtimed   (sch_te_qtimed),
+      .sess_hold     (sch_te_hold),
+      .word_idle     (te_word_idle),
+      .sess_done     (te_sess_done),
+      .dir_req       (te_dir_req),
+      .dir_op        (te_dir_op),
+      .dir_port      (te_dir_port),
+      .dir_addr      (te_dir_addr),
+      .dir_wdata     (te_dir_wdata),
+      .dir_be        (te_dir_be),
+      .dir_ready     (col_te_ready),
+      .dir_rvalid    (col_te_rvalid),
+      .dir_rdata     (col_te_rdata),
+      .rec_valid     (te_rec_valid),
+      .rec_data      (te_rec_data),
+      .rec_ready     (fc_te_rec_ready),
+      .busy          (te_busy),
+      .done_event    (te_done_event),
+      .fail_event    (te_fail_event),
+      .alarm         (te_alarm)
+  );
+
+  // outputs whose readers are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    fc_te_rec_ready,
-    rd_te_valid,
     rep_loading,
     rep_busy,
     rep_event,
+    te_dir_req,
+    te_dir_op,
+    te_dir_port,
+    te_dir_addr,
+    te_dir_wdata,
+    te_dir_be,
     rf_run_busy,
-    sch_te_grant,
-    sch_te_qtimed,
-    sch_te_hold,
     sch_slot_transparent
   };
   /* verilator lint_on UNUSEDSIGNAL */

@@ -48,10 +48,12 @@ module tb;
   // ==========================================================================
   sm_apb_if apb_bus (.clk(clk));
 
-  logic                     tms;
-  logic                     tdi;
+  sm_jtag_if jtag_bus (.tck(tck));
   wire                      tdo;
   wire                      tdo_en;
+
+  assign jtag_bus.tdo    = tdo;
+  assign jtag_bus.tdo_en = tdo_en;
 
   wire  [S-1:0]             func_req;
   wire  [S-1:0]             func_we;
@@ -123,8 +125,8 @@ module tb;
       .prdata        (apb_bus.prdata),
       .pready        (apb_bus.pready),
       .pslverr       (apb_bus.pslverr),
-      .tms           (tms),
-      .tdi           (tdi),
+      .tms           (jtag_bus.tms),
+      .tdi           (jtag_bus.tdi),
       .tdo           (tdo),
       .tdo_en        (tdo_en),
       .func_req      (func_req),
@@ -201,6 +203,10 @@ module tb;
     end
   endtask
 
+  // Set by the in-field monitor when a core reset leaves a restore pending,
+  // which the collar writes with both ports not ready
+  bit te_restore_due[S];
+
   for (genvar s = 0; s < S; s++) begin : g_slot
     sm_tb_mem #(
         .SLOT(s)
@@ -253,7 +259,11 @@ module tb;
     localparam bit TWO_PORT = (sm_cfg_two_port(s) != 0);
 
     always @(posedge clk) begin
-      if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1) begin
+      if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1 && te_restore_due[s] &&
+          func_ready[s] !== 1'b1 && func_b_ready[s] !== 1'b1 &&
+          (mem_we[s] === 1'b1 || mem_b_we[s] === 1'b1))
+        te_restore_due[s] = 1'b0;
+      else if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1) begin
         mission_port_check(s, "A", mem_en[s], mem_we[s], mem_addr[s*SM_ADDR_W +: SM_ADDR_W],
                            mem_wdata[s*SM_PHYS_W +: SM_PHYS_W],
                            mem_wmask[s*SM_PHYS_W +: SM_PHYS_W], func_req[s], func_ready[s],
@@ -301,13 +311,8 @@ module tb;
   );
 
   // ==========================================================================
-  // Fuse macro and JTAG
+  // Fuse macro
   // ==========================================================================
-  initial begin
-    tms = 1'b1;
-    tdi = 1'b0;
-  end
-
   sm_tb_fuse u_fuse (
       .clk          (clk),
       .por_n        (por_n),
@@ -325,9 +330,11 @@ module tb;
   // Environment handles
   // ==========================================================================
   sm_apb_master apb;
+  sm_tb_jtag_pkg::sm_jtag_driver jtag;
 
   initial begin
-    apb = new(apb_bus);
+    apb  = new(apb_bus);
+    jtag = new(jtag_bus);
     apb.idle_bus();
   end
 
@@ -408,6 +415,20 @@ module tb;
     rst_n  = 1'b1;
     trst_n = 1'b1;
     wait_clk(12);
+    wait_fuse_quiet();
+  endtask
+
+  // The fuse load has ended once its read request has stayed low for 16
+  // cycles. This needs no register access, so power-on adds no APB traffic.
+  task automatic wait_fuse_quiet(int limit = 20000);
+    int quiet = 0;
+    int count = 0;
+    while (quiet < 16 && count < limit) begin
+      @(posedge clk);
+      count++;
+      quiet = (fuse_rd_req === 1'b0 && fuse_rd_valid === 1'b0) ? quiet + 1 : 0;
+    end
+    if (quiet < 16) tb_error($sformatf("fuse load still running after %0d cycles", limit));
   endtask
 
   // ==========================================================================
