@@ -459,9 +459,9 @@ module sm_top (
       .te_busy      (te_busy),
       .te_done_event(te_done_event),
       .te_fail_event(te_fail_event),
-      .rep_loading  (1'b0),
-      .rep_busy     (1'b0),
-      .rep_event    (1'b0),
+      .rep_loading  (rep_loading),
+      .rep_busy     (rep_busy),
+      .rep_event    (rep_event),
       .run_busy     (rf_run_busy),
       .irq          (irq),
       .run_done     (run_done),
@@ -967,9 +967,6 @@ module sm_top (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    rep_loading,
-    rep_busy,
-    rep_event,
     te_dir_req,
     te_dir_op,
     te_dir_port,
