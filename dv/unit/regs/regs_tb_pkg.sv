@@ -246,7 +246,7 @@ package regs_tb_pkg;
     // inputs from the other units
     bit        seq_busy;
     bit        sess_active;
-    bit        te_busy;            // TE_STATUS.BUSY, refuses the backdoor
+    bit        te_busy;            // TE_STATUS.BUSY, refuses the backdoor and START
     bit [31:0] sess_cycles;
     bit [31:0] run_cycles;
     bit [15:0] sess_count;
@@ -261,7 +261,6 @@ package regs_tb_pkg;
     bit [15:0] slot_done;
     bit [15:0] slot_test;
     bit        overflow;
-    bit        te_busy;
     bit        rep_loading;
     bit        rep_busy;
     bit [45:0] fifo[$];
