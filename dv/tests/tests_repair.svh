@@ -521,11 +521,11 @@ endtask
 // R6: read of a spare word, then a write of it in the next cycle
 // ============================================================================
 // Spare words on latency-2 slots whose macro words are stuck, so only the
-// spare register can give the right data
+// spare register can give the right data. Slots 3 and 11 have two ports.
 task automatic test_repair_spare_read_write();
-  int        slots[3] = '{0, 5, 13};
-  int        addr[3]  = '{4097, 200, 4999};
-  bit [15:0] mask     = 16'h2021;
+  int        slots[5] = '{0, 5, 13, 3, 11};
+  int        addr[5]  = '{4097, 200, 4999, 1500, 1023};
+  bit [15:0] mask     = 16'h2829;
 
   fuse.clear();
   foreach (slots[i]) fuse.preload(i, fuse_record(slots[i], 1'b0, addr[i]));
@@ -542,25 +542,52 @@ task automatic test_repair_spare_read_write();
     rp_maps[slots[i]] = rp_cells(slots[i], addrs, bits);
   end
 
-  // test path: March C- reads then writes every word in consecutive cycles
+  // test path: March C- reads then writes every word in consecutive cycles,
+  // on both ports of the two-port slots
   rp_march(mask, 1'b0, 1'b0, "repaired March C-", 600000, 1'b1);
   rp_expect_pass(mask, "repaired March C- over stuck spare-word addresses");
 
-  // functional path: write X, read, write Y in the next cycle, read
+  // functional path: write X, then a read and a write of Y in consecutive
+  // cycles on one port. On a two-port slot port B reads while port A writes,
+  // and the owner model expects the data as of the cycle its read is taken.
   foreach (slots[i]) begin
+    int                 m = slots[i];
     bit [SM_DATA_W-1:0] x = {$urandom, $urandom, $urandom};
     bit [SM_DATA_W-1:0] y = ~x;
-    owner[slots[i]].forget();
-    owner[slots[i]].push_write(addr[i], x, 9'h1FF);
-    owner[slots[i]].push_read(addr[i]);
-    owner[slots[i]].push_write(addr[i], y, 9'h1FF);
-    owner[slots[i]].push_read(addr[i]);
+    owner[m].forget();
+    owner[m].reset_counters();
+    owner[m].push_write(addr[i], x, 9'h1FF);
+    owner_drain_one(m);
+    if (slot_two_port(m) == 0) begin
+      owner[m].push_read(addr[i]);
+      owner[m].push_write(addr[i], y, 9'h1FF);
+      owner[m].push_read(addr[i]);
+    end else begin
+      owner[m].push_read(addr[i]);
+      owner[m].push_write(addr[i], y, 9'h1FF);
+      owner_drain_one(m);
+      owner[m].push_read(addr[i]);
+      owner[m].push_write((addr[i] + 1) % slot_words(m), x, 9'h1FF);
+      owner[m].push_write(addr[i], x, 9'h1FF);
+      owner_drain_one(m);
+      owner[m].push_read(addr[i]);
+    end
   end
   owners_drain();
   foreach (slots[i])
     tb_check(owner[slots[i]].mismatches == 0 && owner[slots[i]].reads_checked >= 2,
              $sformatf("slot %0d: %0d of %0d spare-word reads wrong", slots[i],
                        owner[slots[i]].mismatches, owner[slots[i]].reads_checked));
+endtask
+
+task automatic owner_drain_one(int m, int max_cycles = 2000);
+  int count = 0;
+  while (!owner[m].idle() && count < max_cycles) begin
+    wait_clk(1);
+    count++;
+  end
+  if (!owner[m].idle()) tb_error($sformatf("owner%0d did not drain", m));
+  wait_clk(4);
 endtask
 
 // ============================================================================
