@@ -178,8 +178,9 @@ and the sequencer resumes exactly where it held.
 =======================
 
 ``sm_sched`` forms sessions under the programmed power budget with per-memory
-weights and exclusion groups, oldest memory first, and ages the memories left
-out. It raises the quiesce requests with the quiesce mode, drops an owner that
+weights and exclusion groups, taking the first member in round-robin order. A
+loop pass ends only when every pending memory has been tested or dropped, so
+no memory can starve and no ages are kept. It raises the quiesce requests with the quiesce mode, drops an owner that
 does not acknowledge in time, and then requests the session weight from the
 chip power manager all at once. It never holds tokens while waiting and never
 asks for more while it holds some, so instances sharing one pool cannot
@@ -478,10 +479,12 @@ The bound is in section 16.2 of the interface specification.
 -----------
 
 The TAP side of the handshake is cleared by por_n alone, so trst_n never
-touches an access in flight. On the core side the request, issue and
-acknowledgement flops are on the core reset, while the flag is on por_n and
-the answer registers have no reset. A reset in either domain therefore never
-changes an answer while the TAP side may be sampling it.
+touches an access in flight. On the core side the flops that record a low
+request level, the issue and the acknowledgement are on the core reset. The
+synchronizers and the flag are on por_n, so the core never sees a request
+level that its own reset made up, and the answer registers have no reset, so
+a reset in either domain never changes an answer while the TAP side may be
+sampling it.
 
 The core-reset flag rises while the core is in reset. The TAP side sets
 CORE_RESET at every edge the synchronized flag is high, ends a pending

@@ -206,6 +206,9 @@ module sm_top (
   wire [31:0]                          rf_reg_rdata;
   wire                                 rf_reg_err;
 
+  // TE_STATUS.BUSY refuses the backdoor
+  wire                                 te_busy;
+
   // register targets
   wire                                 rd_reg_ready;
   wire                                 rd_reg_rvalid;
@@ -240,6 +243,7 @@ module sm_top (
   // configuration and commands
   wire                                 rf_parallel;
   wire                                 rf_log_en;
+  wire [1:0]                           rf_port_mode;
   wire [SM_BG_KINDS-1:0]               rf_bg_sel;
   wire [15:0]                          rf_loops;
   wire [SM_ADDR_W-1:0]                 rf_addr_lo;
@@ -247,7 +251,6 @@ module sm_top (
   wire [23:0]                          rf_pause_len;
   wire [15:0]                          rf_stop_n;
   wire [SM_TOK_W-1:0]                  rf_budget;
-  wire [SM_AGE_W-1:0]                  rf_age_limit;
   wire [23:0]                          rf_wait_limit;
   wire [23:0]                          rf_hold_limit;
   wire [15:0]                          rf_qtimeout;
@@ -346,6 +349,7 @@ module sm_top (
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
+      .te_busy      (te_busy),
       .dir_req      (acc_dir_req),
       .dir_we       (acc_dir_we),
       .dir_addr     (acc_dir_addr),
@@ -401,6 +405,7 @@ module sm_top (
       .reg_err      (rf_reg_err),
       .parallel     (rf_parallel),
       .log_en       (rf_log_en),
+      .port_mode    (rf_port_mode),
       .bg_sel       (rf_bg_sel),
       .loops        (rf_loops),
       .addr_lo      (rf_addr_lo),
@@ -408,7 +413,6 @@ module sm_top (
       .pause_len    (rf_pause_len),
       .stop_n       (rf_stop_n),
       .budget       (rf_budget),
-      .age_limit    (rf_age_limit),
       .wait_limit   (rf_wait_limit),
       .hold_limit   (rf_hold_limit),
       .qtimeout     (rf_qtimeout),
@@ -463,6 +467,7 @@ module sm_top (
   wire [SM_WORDS_W-1:0]                sch_sess_words;
   wire [SM_BIT_W-1:0]                  sch_sess_width;
   wire [SM_FOLD_W-1:0]                 sch_sess_fold;
+  wire                                 sch_sess_two_port;
   wire                                 sch_loop_done;
   wire                                 sch_issue_ok;
   wire [S-1:0]                         sch_slot_sel;
@@ -474,7 +479,6 @@ module sm_top (
       .por_n        (rst_por_n),
       .parallel     (rf_parallel),
       .budget       (rf_budget),
-      .age_limit    (rf_age_limit),
       .wait_limit   (rf_wait_limit),
       .hold_limit   (rf_hold_limit),
       .qtimeout     (rf_qtimeout),
@@ -492,6 +496,7 @@ module sm_top (
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
+      .sess_two_port(sch_sess_two_port),
       .sess_ack     (seq_sess_ack),
       .sess_done    (seq_sess_done),
       .loop_done    (sch_loop_done),
@@ -543,6 +548,7 @@ module sm_top (
       .addr_lo      (rf_addr_lo),
       .addr_hi      (rf_addr_hi),
       .pause_len    (rf_pause_len),
+      .port_mode    (rf_port_mode),
       .prog_idx     (seq_prog_idx),
       .prog_elem    (rf_prog_elem),
       .prog_count   (rf_prog_count),
@@ -552,6 +558,7 @@ module sm_top (
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
+      .sess_two_port(sch_sess_two_port),
       .sess_ack     (seq_sess_ack),
       .sess_done    (seq_sess_done),
       .loop_done    (sch_loop_done),
@@ -721,7 +728,6 @@ module sm_top (
   // STATUS.BUSY rises with the START pulse and stays up with the sequencer
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
 
-  wire                                 te_busy;
   wire                                 te_alarm;
 
   sm_repair u_repair (
