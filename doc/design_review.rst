@@ -126,9 +126,16 @@ Row   Failing case                                   Severity Fix               
 B1    The broadcast bus carried no complement flag,  serious  The sequencer sends a complement-sweep flag    ``march_corner_1000``,
       so a memory smaller than the session took               with every operation.                          ``march_test_time``, ``march_ucode_rand``.
       first-half steps it should skip.
-B2    Within a loop pass every pending memory has    minor    None in this release. The age rules take       Listed as a known issue.
-      the same age, so the age limit never changes a          effect once memories request at different
-      session.                                                times (in-field engine).
+B2    Within a loop pass every pending memory has    minor    AGE_LIMIT and the ages are removed. Interface  ``sched_random``, ``sched_groups``,       
+      the same age, so the age limit never changes a          section 7.1 states how starvation is           scheduler unit bench (round-robin first
+      session.                                                excluded without them.                         member, every memory tested per pass).
+B3    The first synthesis run missed the 64 MHz      serious  The oldest-head choice compares every pair of  ``make synth`` (figure in the README),
+      clock by 2.2 ns on the path from the fail               queue heads at once instead of a tree of       failure capture unit bench, ``march_fifo_full``.
+      queue levels through the oldest-head tree to            compare levels.
+      the queue pops.
+B4    The fuse read request was high while por_n was minor    The loader's reset state requests nothing, and Repair unit bench, ``sm_repair_chk`` (no
+      applied, because the reset state was the read.          the first read follows por_n release by one    request in reset), ``repair_load_reset``.
+                                                              cycle.
 ===== ============================================== ======== ============================================== ==========================================
 
 5. Review of the two-port change
