@@ -185,10 +185,13 @@ endtask
 task automatic check_reset_values(string when);
   reg_info_t regs[$];
   build_reg_table(regs);
+  // The end of a fuse load raises the REPAIR source, so that bit depends on
+  // which reset came last and is checked by the callers.
   foreach (regs[i])
     if (regs[i].check_reset)
       reg_check(regs[i].addr, regs[i].reset, $sformatf("%s reset value of %s", when,
-                                                        regs[i].name));
+                                                        regs[i].name),
+                (regs[i].addr == SM_REG_INT_STATUS) ? ~(32'h1 << SM_INT_REPAIR) : 32'hFFFF_FFFF);
   tb_check(irq === 1'b0 && run_done === 1'b0 && run_pass === 1'b0 && infield_alarm === 1'b0,
            $sformatf("%s status outputs not low", when));
   wait_fuse_load();
@@ -200,6 +203,8 @@ endtask
 
 task automatic test_regs_reset_values();
   check_reset_values("after power-on");
+  reg_check(SM_REG_INT_STATUS, 32'h1 << SM_INT_REPAIR, "REPAIR source after the power-on fuse load",
+            32'h1 << SM_INT_REPAIR);
 endtask
 
 // ----------------------------------------------------------------------------
