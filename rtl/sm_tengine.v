@@ -352,6 +352,11 @@ module sm_tengine (
   wire te_word_start = (te_state_q == ST_RUN) & ~te_word_q & ~te_last_word_q & ~te_abort_q
                      & sess_grant & ~sess_hold & ~te_rec_valid_q;
   wire te_word_end   = te_op_last & (te_op_q == OP_RESTORE);
+
+  // A word whose ARM has not been taken has not touched the memory, so ABORT
+  // or HOLD drops it at once instead of waiting for the port.
+  wire te_word_drop  = te_word_q & (te_op_q == OP_ARM) & ~te_op_wait_q & ~te_take
+                     & (te_abort_q | sess_hold);
   wire te_sess_over  = (te_state_q == ST_RUN) & ~te_word_q & (te_last_word_q | te_abort_q);
 
   sm_te_share u_share (
@@ -497,6 +502,8 @@ module sm_tengine (
       end else if (te_take) begin
         te_op_wait_q <= 1'b1;
         te_wait_q    <= OP_WAIT;
+      end else if (te_word_drop) begin
+        te_word_q <= 1'b0;
       end else if (te_op_wait_q) begin
         te_wait_q <= te_wait_q - 1'b1;
         if (te_op_last) begin

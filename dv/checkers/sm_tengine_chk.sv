@@ -5,6 +5,7 @@ module sm_tengine_chk (
     clk,
     rst_n,
     run_start,
+    aborting,
     share_n,
     share_w,
     sess_req,
@@ -38,6 +39,7 @@ module sm_tengine_chk (
   input logic                      clk;
   input logic                      rst_n;
   input logic                      run_start;
+  input logic                      aborting;
   input logic [SM_TE_N_W-1:0]      share_n;
   input logic [SM_TE_WIN_W-1:0]    share_w;
   input logic                      sess_req;
@@ -120,9 +122,10 @@ module sm_tengine_chk (
   a_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dir_req));
 
+  // an ARM not yet taken may be dropped on ABORT or HOLD
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n || run_start)
-    ((dir_req != '0) && !te_take) |=>
+    ((dir_req != '0) && !te_take && !(dir_op == SM_DOP_ARM && (aborting || sess_hold))) |=>
       (dir_req == $past(dir_req) && dir_op == $past(dir_op) && dir_port == $past(dir_port)
        && dir_addr == $past(dir_addr) && dir_wdata == $past(dir_wdata) && dir_be == $past(dir_be)));
 
@@ -223,6 +226,7 @@ bind sm_tengine sm_tengine_chk u_sm_tengine_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .run_start (te_start),
+    .aborting  (te_abort_q),
     .share_n   (te_share_n_q),
     .share_w   (te_share_w_q),
     .sess_req  (sess_req),

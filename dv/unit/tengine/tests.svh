@@ -178,6 +178,17 @@
     grant_delay_min = 1;
     grant_delay_max = 8;
 
+    // granted, but the collar never takes the ARM
+    prepare(0, 8, 64, 0);
+    start(S'(1) << 12, 0);
+    wait (sess_grant && dir_req != '0);
+    repeat (20) @(negedge clk);
+    write_ok(SM_REG_TE_CTRL, 32'h2);
+    wait_idle(20000, "abort before the ARM is taken");
+    check_run(S'(1) << 12, '0, 1'b1, 1'b1, "abort before the ARM is taken");
+    if (u_collar.takes != 0) fail("take with the port never ready");
+    u_collar.ready_pct = 100;
+
     // while idle: no effect and no error
     write_err(SM_REG_TE_CTRL, 32'h2, 1'b0, "ABORT while idle");
     read_reg(SM_REG_TE_STATUS, status);
