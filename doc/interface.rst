@@ -1111,7 +1111,9 @@ taken. DONE is set only after the last record has entered the FIFO, and
 FIFO_CLR drops a record that waits.
 
 A word is started only while its session is granted and not held
-(``sch_te_hold``), and once started it runs through its RESTORE. The engine
+(``sch_te_hold``), and once its ARM has been taken it runs through its
+RESTORE. A word whose ARM has not been taken yet is dropped by ABORT or a hold
+and started again later from its ARM. The engine
 issues each operation of a word at least ``SM_DIR_LAT + 1`` cycles after the
 previous one, and reports the word idle ``SM_DIR_LAT`` cycles after the
 RESTORE is taken, so the restore has reached the macro when the session ends.
