@@ -1112,8 +1112,8 @@ FIFO_CLR drops a record that waits.
 
 A word is started only while its session is granted and not held
 (``sch_te_hold``), and once its ARM has been taken it runs through its
-RESTORE. A word whose ARM has not been taken yet is dropped by ABORT or a hold
-and started again later from its ARM. The engine
+RESTORE. A word whose ARM has not been taken yet is dropped by ABORT, and by a
+hold, after which it starts again from its ARM. The engine
 issues each operation of a word at least ``SM_DIR_LAT + 1`` cycles after the
 previous one, and reports the word idle ``SM_DIR_LAT`` cycles after the
 RESTORE is taken, so the restore has reached the macro when the session ends.
