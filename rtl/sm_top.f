@@ -17,6 +17,7 @@ rtl/sm_addr_map.v
 rtl/sm_data_expand.v
 rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
+rtl/sm_collar_test.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
 rtl/sm_bira.v

@@ -262,6 +262,6 @@ bind sm_collar sm_collar_chk #(
     .fq_pop        (fq_pop),
     .fq_flush      (fq_flush),
     .fq_hiwater    (fq_hiwater),
-    .fq_push       (col_fq_push),
-    .fq_level      (col_fq_level)
+    .fq_push       (u_test.col_fq_push),
+    .fq_level      (u_test.col_fq_level)
 );

@@ -4,6 +4,7 @@ rtl/sm_addr_map.v
 rtl/sm_data_expand.v
 rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
+rtl/sm_collar_test.v
 rtl/sm_collar.v
 dv/checkers/sm_collar_chk.sv
 dv/unit/collar/collar_ref_pkg.sv
