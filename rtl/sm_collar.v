@@ -3,6 +3,7 @@
 // ============================================================================
 module sm_collar (
     clk,
+    por_n,
     rst_n,
     core_block,
     sel,
@@ -64,7 +65,13 @@ module sm_collar (
     fq_hiwater,
     bira_valid,
     bira_addr,
-    bira_vec
+    bira_vec,
+    rep_word_valid,
+    rep_word_addr,
+    rep_col_valid,
+    rep_col_bit,
+    rep_raw,
+    rep_loading
 );
 
   parameter SLOT = 0;
@@ -76,19 +83,17 @@ module sm_collar (
   // ==========================================================================
   // Slot geometry
   // ==========================================================================
-  localparam WIDTH    = sm_cfg_width(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
   localparam RD_LAT   = sm_cfg_rd_lat(SLOT);
   localparam FQ_W     = SM_TAG_W + SM_BIT_W + 1;
 
   localparam [0:0]           IS_TWO_PORT = TWO_PORT[0];
-  localparam [SM_DATA_W-1:0] DATA_MASK   = {SM_DATA_W{1'b1}} >> (SM_DATA_W - WIDTH);
-  localparam [SM_PHYS_W-1:0] PHYS_MASK   = {SM_PHYS_W{1'b1}} >> (SM_PHYS_W - WIDTH - 1);
 
   // ==========================================================================
   // Ports
   // ==========================================================================
   input  wire                   clk;
+  input  wire                   por_n;
   input  wire                   rst_n;
   input  wire                   core_block;
   input  wire                   sel;
@@ -169,6 +174,14 @@ module sm_collar (
   output wire                   bira_valid;
   output wire [SM_ADDR_W-1:0]   bira_addr;
   output wire [SM_PHYS_W-1:0]   bira_vec;
+
+  // current repair
+  input  wire [SM_SPARE_WORDS-1:0]           rep_word_valid;
+  input  wire [SM_SPARE_WORDS*SM_ADDR_W-1:0] rep_word_addr;
+  input  wire                                rep_col_valid;
+  input  wire [SM_BIT_W-1:0]                 rep_col_bit;
+  input  wire                                rep_raw;
+  input  wire                                rep_loading;
   // verilog_format: on
 
   // ==========================================================================
@@ -203,32 +216,29 @@ module sm_collar (
   // ==========================================================================
   // Functional ports
   // ==========================================================================
+  // Ready depends on state only. The fuse load holds both ports, because an
+  // unrepaired memory would return wrong data.
   wire                 col_func_a_take;
   wire                 col_func_b_take;
+  wire [SM_DATA_W-1:0] col_func_a_lmask;
+  wire [SM_DATA_W-1:0] col_func_b_lmask;
   wire [SM_PHYS_W-1:0] col_func_a_mask;
   wire [SM_PHYS_W-1:0] col_func_b_mask;
   wire [SM_PHYS_W-1:0] col_func_a_data;
   wire [SM_PHYS_W-1:0] col_func_b_data;
 
-  assign func_ready      = col_open && !test_mode;
-  assign func_b_ready    = IS_TWO_PORT && col_open && !test_mode;
+  assign func_ready      = col_open && !test_mode && !rep_loading;
+  assign func_b_ready    = IS_TWO_PORT && col_open && !test_mode && !rep_loading;
 
   assign col_func_a_take = func_req && func_ready;
   assign col_func_b_take = func_b_req && func_b_ready;
-  assign col_func_a_data = {1'b0, func_wdata & DATA_MASK};
-  assign col_func_b_data = {1'b0, func_b_wdata & DATA_MASK};
 
-  // byte enables to bit masks
+  // byte enables to logical bit masks
   genvar b;
   generate
-    for (b = 0; b < SM_PHYS_W; b = b + 1) begin : g_func_mask
-      if (b < WIDTH) begin : g_data_bit
-        assign col_func_a_mask[b] = func_be[b/8];
-        assign col_func_b_mask[b] = func_b_be[b/8];
-      end else begin : g_spare_bit
-        assign col_func_a_mask[b] = 1'b0;
-        assign col_func_b_mask[b] = 1'b0;
-      end
+    for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_func_mask
+      assign col_func_a_lmask[b] = func_be[b/8];
+      assign col_func_b_lmask[b] = func_b_be[b/8];
     end
   endgenerate
 
@@ -248,13 +258,84 @@ module sm_collar (
     end
   end
 
+  // ==========================================================================
+  // Repair steering
+  // ==========================================================================
+  // Every functional and direct access is steered. The spare registers see
+  // the macro pins, so a spare word follows exactly what reached the macro.
+  wire [SM_PHYS_W-1:0] col_rdata_a;
+  wire [SM_PHYS_W-1:0] col_rdata_b;
+  wire [SM_DATA_W-1:0] col_log_rdata_a;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SM_DATA_W-1:0] col_log_rdata_b;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SM_DATA_W-1:0] col_dir_lmask;
+  wire [SM_PHYS_W-1:0] col_dir_data;
+  wire [SM_PHYS_W-1:0] col_dir_mask;
+  wire [SM_PHYS_W-1:0] col_cmp_mask;
+  wire [SM_PHYS_W-1:0] col_dir_rdata_s5;
+  wire [SM_DATA_W-1:0] col_dir_log_rdata_s5;
+
+  generate
+    for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_dir_mask
+      assign col_dir_lmask[b] = dir_be[b/8];
+    end
+  endgenerate
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_a (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (func_wdata),
+      .log_mask  (col_func_a_lmask),
+      .phys_wdata(col_func_a_data),
+      .phys_wmask(col_func_a_mask),
+      .phys_rdata(col_rdata_a),
+      .log_rdata (col_log_rdata_a),
+      .cmp_mask  ()
+  );
+
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_b (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (func_b_wdata),
+      .log_mask  (col_func_b_lmask),
+      .phys_wdata(col_func_b_data),
+      .phys_wmask(col_func_b_mask),
+      .phys_rdata(col_rdata_b),
+      .log_rdata (col_log_rdata_b),
+      .cmp_mask  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_dir (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (dir_wdata),
+      .log_mask  (col_dir_lmask),
+      .phys_wdata(col_dir_data),
+      .phys_wmask(col_dir_mask),
+      .phys_rdata(col_dir_rdata_s5),
+      .log_rdata (col_dir_log_rdata_s5),
+      .cmp_mask  (col_cmp_mask)
+  );
+
   assign func_rvalid = col_func_a_rd_q[RD_LAT-1];
-  assign func_rdata  = mem_rdata[SM_DATA_W-1:0] & DATA_MASK;
+  assign func_rdata  = col_log_rdata_a;
 
   generate
     if (TWO_PORT != 0) begin : g_port_b_read
       assign func_b_rvalid = col_func_b_rd_q[RD_LAT-1];
-      assign func_b_rdata  = mem_b_rdata[SM_DATA_W-1:0] & DATA_MASK;
+      assign func_b_rdata  = col_log_rdata_b;
     end else begin : g_no_port_b_read
       assign func_b_rvalid = 1'b0;
       assign func_b_rdata  = {SM_DATA_W{1'b0}};
@@ -264,19 +345,6 @@ module sm_collar (
   // ==========================================================================
   // Test pipeline and direct access
   // ==========================================================================
-  // Direct writes use the byte lanes below the width.
-  wire [SM_PHYS_W-1:0] col_dir_mask;
-
-  generate
-    for (b = 0; b < SM_PHYS_W; b = b + 1) begin : g_dir_mask
-      if (b < WIDTH) begin : g_data_bit
-        assign col_dir_mask[b] = dir_be[b/8];
-      end else begin : g_spare_bit
-        assign col_dir_mask[b] = 1'b0;
-      end
-    end
-  endgenerate
-
   assign dir_ready = col_open && test_mode && !sel;
 
   wire                  col_dir_take = dir_req && dir_ready;
@@ -285,17 +353,14 @@ module sm_collar (
   wire                  col_mac_en_s2;
   wire                  col_mac_we_s2;
   wire                  col_mac_port_s2;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                  col_mac_dir_s2;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SM_DOP_W-1:0]   col_mac_op_s2;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ SM_ADDR_W-1:0] col_mac_addr_s2;
   wire [ SM_PHYS_W-1:0] col_mac_wdata_s2;
   wire [ SM_PHYS_W-1:0] col_mac_wmask_s2;
   wire                  col_dir_read_s5;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [ SM_PHYS_W-1:0] col_dir_rdata_s5;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // The backdoor uses port A. A read counts only if it reached the macro pins.
   sm_collar_test #(
@@ -322,7 +387,7 @@ module sm_collar (
       .dir_op        (col_dir_op),
       .dir_port      (1'b0),
       .dir_addr      (dir_addr),
-      .dir_wdata     ({1'b0, dir_wdata & DATA_MASK}),
+      .dir_wdata     (col_dir_data),
       .dir_wmask     (col_dir_mask),
       .mac_en        (col_mac_en_s2),
       .mac_we        (col_mac_we_s2),
@@ -333,9 +398,9 @@ module sm_collar (
       .mac_wdata     (col_mac_wdata_s2),
       .mac_wmask     (col_mac_wmask_s2),
       .mac_issued    (test_mode && !core_block),
-      .rdata_a       (mem_rdata),
-      .rdata_b       (mem_b_rdata),
-      .cmp_mask      (PHYS_MASK),
+      .rdata_a       (col_rdata_a),
+      .rdata_b       (col_rdata_b),
+      .cmp_mask      (col_cmp_mask),
       .dir_rvalid    (dir_rvalid),
       .dir_read      (col_dir_read_s5),
       .dir_rdata     (col_dir_rdata_s5),
@@ -349,7 +414,7 @@ module sm_collar (
       .bira_vec      (bira_vec)
   );
 
-  assign dir_rdata  = col_dir_read_s5 ? (col_dir_rdata_s5[SM_DATA_W-1:0] & DATA_MASK) : {SM_DATA_W{1'b0}};
+  assign dir_rdata  = col_dir_read_s5 ? col_dir_log_rdata_s5 : {SM_DATA_W{1'b0}};
   assign bira_valid = fail_valid;
 
   // ==========================================================================
@@ -376,5 +441,49 @@ module sm_collar (
   assign mem_b_addr  = !IS_TWO_PORT ? {SM_ADDR_W{1'b0}} : test_mode ? col_mac_addr_s2 : func_b_addr;
   assign mem_b_wdata = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_mac_wdata_s2 : col_func_b_data;
   assign mem_b_wmask = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_mac_wmask_s2 : col_func_b_mask;
+
+  // ==========================================================================
+  // Spare words
+  // ==========================================================================
+  // A raw March operation is not steered, so it reaches the macro word even
+  // at a spare-word address.
+  wire col_raw_a = rep_raw && test_mode && col_mac_en_s2 && !col_mac_dir_s2 && !col_mac_port_s2;
+  wire col_raw_b = rep_raw && test_mode && col_mac_en_s2 && !col_mac_dir_s2 && col_mac_port_s2;
+  wire                 col_spare_a_rd;
+  wire                 col_spare_b_rd;
+  wire [SM_PHYS_W-1:0] col_spare_a_data;
+  wire [SM_PHYS_W-1:0] col_spare_b_data;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sm_collar_spare #(
+      .SLOT(SLOT)
+  ) u_spare (
+      .clk       (clk),
+      .por_n     (por_n),
+      .word_valid(rep_word_valid),
+      .word_addr (rep_word_addr),
+      .a_en      (mem_en),
+      .a_we      (mem_we),
+      .a_addr    (mem_addr),
+      .a_wdata   (mem_wdata),
+      .a_wmask   (mem_wmask),
+      .a_steer   (!col_raw_a),
+      .a_hit     (),
+      .a_rd_hit  (col_spare_a_rd),
+      .a_rd_data (col_spare_a_data),
+      .b_en      (mem_b_en),
+      .b_we      (mem_b_we),
+      .b_addr    (mem_b_addr),
+      .b_wdata   (mem_b_wdata),
+      .b_wmask   (mem_b_wmask),
+      .b_steer   (!col_raw_b),
+      .b_hit     (),
+      .b_rd_hit  (col_spare_b_rd),
+      .b_rd_data (col_spare_b_data)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign col_rdata_a = col_spare_a_rd ? col_spare_a_data : mem_rdata;
+  assign col_rdata_b = col_spare_b_rd ? col_spare_b_data : mem_b_rdata;
 
 endmodule

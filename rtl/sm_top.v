@@ -627,6 +627,7 @@ module sm_top (
           .SLOT(slot)
       ) u_collar (
           .clk          (clk),
+          .por_n        (rst_por_n),
           .rst_n        (rst_core_n),
           .core_block   (rst_block),
           .sel          (sch_slot_sel[slot]),
@@ -688,7 +689,13 @@ module sm_top (
           .fq_hiwater   (col_fq_hiwater[slot]),
           .bira_valid   (col_bira_valid[slot]),
           .bira_addr    (col_bira_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
-          .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W])
+          .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .rep_word_valid(rep_word_valid[slot*SM_SPARE_WORDS+:SM_SPARE_WORDS]),
+          .rep_word_addr(rep_word_addr[slot*SPARE_ADDR_W+:SPARE_ADDR_W]),
+          .rep_col_valid(rep_col_valid[slot]),
+          .rep_col_bit  (rep_col_bit[slot*SM_BIT_W+:SM_BIT_W]),
+          .rep_raw      (rep_raw),
+          .rep_loading  (rep_loading)
       );
 
       sm_bira #(
@@ -882,7 +889,6 @@ module sm_top (
     1'b0,
     fc_te_rec_ready,
     rd_te_valid,
-    rep_loading,
     rep_busy,
     rep_event
   };

@@ -40,7 +40,9 @@ module sm_collar_chk (
     fq_flush,
     fq_hiwater,
     fq_push,
-    fq_level
+    fq_level,
+    rep_col_valid,
+    rep_col_bit
 );
 
   parameter SLOT = 0;
@@ -91,6 +93,8 @@ module sm_collar_chk (
   input logic                     fq_hiwater;
   input logic                     fq_push;
   input logic [SM_FQ_LVL_W-1:0]   fq_level;
+  input logic                     rep_col_valid;
+  input logic [SM_BIT_W-1:0]      rep_col_bit;
   // verilog_format: on
 
   localparam WIDTH = sm_cfg_width(SLOT);
@@ -116,11 +120,15 @@ module sm_collar_chk (
   a_no_test_write_in_mission_b :
   assert property (p_no_test_write_in_mission_b);
 
-  a_mission_spare_untouched :
-  assert property (@(posedge clk) !(mem_en && mem_we && !test_mode && mem_wmask[WIDTH]));
+  // The physical bit left out by the steering is the repaired column, or
+  // the spare column without one. A functional write never sets it.
+  wire [SM_BIT_W-1:0] cut = rep_col_valid ? rep_col_bit : SM_BIT_W'(WIDTH);
 
-  a_mission_spare_untouched_b :
-  assert property (@(posedge clk) !(mem_b_en && mem_b_we && !test_mode && mem_b_wmask[WIDTH]));
+  a_mission_cut_untouched :
+  assert property (@(posedge clk) !(mem_en && mem_we && !test_mode && mem_wmask[cut]));
+
+  a_mission_cut_untouched_b :
+  assert property (@(posedge clk) !(mem_b_en && mem_b_we && !test_mode && mem_b_wmask[cut]));
 
   a_block_pins :
   assert property (@(posedge clk) core_block |-> !mem_en && !mem_we && !mem_b_en && !mem_b_we);
@@ -263,5 +271,7 @@ bind sm_collar sm_collar_chk #(
     .fq_flush      (fq_flush),
     .fq_hiwater    (fq_hiwater),
     .fq_push       (u_test.col_fq_push),
-    .fq_level      (u_test.col_fq_level)
+    .fq_level      (u_test.col_fq_level),
+    .rep_col_valid (rep_col_valid),
+    .rep_col_bit   (rep_col_bit)
 );

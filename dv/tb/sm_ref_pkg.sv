@@ -232,6 +232,7 @@ package sm_ref_pkg;
     int        weight[SM_SLOTS];
     int        group[SM_SLOTS];
     bit        enable[SM_SLOTS];
+    bit        raw;          // REPAIR_MODE.RAW, the spare column is compared
 
     function new();
       parallel   = 0;
@@ -803,7 +804,9 @@ package sm_ref_pkg;
           trace.push_back('{op_seq: op_seq - 1, slot: m, addr: addrs[m], kind: kind, pair: pair,
                             elem: elem, phase: phase, port: port, data: got});
         if (kind != SM_OPK_READ) continue;
+        // Without a repair the spare column is compared only in a raw test.
         diff = (got ^ exp) & g_phys_mask[m];
+        if (!cfg.raw) diff[g_width[m]] = 1'b0;
         if (diff == 0) continue;
 
         // failing compare

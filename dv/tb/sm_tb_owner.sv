@@ -60,6 +60,7 @@ package sm_tb_owner_pkg;
     bit         never_ack;
     bit         expect_mode;       // 0 destructive, 1 transparent
     bit         check_ready  = 1'b1;
+    bit         fuse_loading;      // set by the bench while the fuse load runs
 
     // shadow image of the words this owner wrote
     data_word_t shadow[int];
@@ -358,7 +359,7 @@ module sm_tb_owner
     logic [13:0] next_addr_a;
 
     edge_index++;
-    in_reset = (por_n !== 1'b1) || (rst_n !== 1'b1);
+    in_reset = (por_n !== 1'b1) || (rst_n !== 1'b1) || h.fuse_loading;
 
     // reset tracking
     if (in_reset) begin

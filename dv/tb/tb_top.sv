@@ -308,6 +308,18 @@ module tb;
     tdi = 1'b0;
   end
 
+  // The fuse load after por_n holds every functional port. It ends once
+  // the last record has been read and treated, which the owners are told.
+  longint fuse_last_read = -1;
+
+  always @(posedge clk) begin
+    if (por_n !== 1'b1) fuse_last_read = -1;
+    else if (fuse_rd_valid === 1'b1 && fuse_rd_addr === 7'd127) fuse_last_read = longint'(cycle);
+    for (int s = 0; s < S; s++)
+      if (owner[s] != null)
+        owner[s].fuse_loading = (fuse_last_read < 0) || (longint'(cycle) < fuse_last_read + 4);
+  end
+
   sm_tb_fuse u_fuse (
       .clk          (clk),
       .por_n        (por_n),

@@ -173,6 +173,8 @@ task automatic probe_in_test(int slot);
 endtask
 
 task automatic test_mission_not_ready_in_test();
+  // the functional ports are held until the fuse load has ended
+  wait_fuse_load();
   // single-port latency 2, two-port latency 1, two-port latency 2
   probe_in_test(0);
   probe_in_test(2);

@@ -154,7 +154,8 @@ task automatic cpl_pair_run(string label, bit [15:0] slots, int lo, int hi, int 
     pf[s].forward = forward;
     pf[s].f.kind      = FK_CFID;
     pf[s].f.slot      = s;
-    pf[s].f.bit_idx   = $urandom_range(slot_width(s), 0);
+    // the spare column is compared only in a raw test
+    pf[s].f.bit_idx   = $urandom_range(slot_width(s) - 1, 0);
     pf[s].f.aggr_bit  = pf[s].f.bit_idx;
     pf[s].f.addr      = forward ? pf[s].high : pf[s].low;
     pf[s].f.aggr_addr = forward ? pf[s].low : pf[s].high;

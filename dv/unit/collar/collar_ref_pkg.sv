@@ -143,4 +143,42 @@ package collar_ref_pkg;
     return n > 1;
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Repair steering
+  // --------------------------------------------------------------------------
+  // Logical bit i sits on physical bit i below the cut and on i+1 from the
+  // cut up. The cut is the repaired column, or the spare column without one.
+  function automatic int steer_cut(geom_t g, bit col_valid, int col_bit);
+    return col_valid ? col_bit : g.width;
+  endfunction
+
+  function automatic logic [72:0] place(geom_t g, int cut, logic [71:0] v);
+    logic [72:0] p;
+    p = '0;
+    for (int i = 0; i < g.width; i++) p[(i < cut) ? i : i + 1] = v[i];
+    return p;
+  endfunction
+
+  function automatic logic [71:0] gather(geom_t g, int cut, logic [72:0] p);
+    logic [71:0] v;
+    v = '0;
+    for (int i = 0; i < g.width; i++) v[i] = p[(i < cut) ? i : i + 1];
+    return v;
+  endfunction
+
+  function automatic logic [71:0] byte_bits(logic [8:0] be);
+    logic [71:0] m;
+    for (int i = 0; i < 72; i++) m[i] = be[i/8];
+    return m;
+  endfunction
+
+  // Bits compared by a March read: all with a raw test, otherwise all but
+  // the cut.
+  function automatic logic [72:0] steer_cmp_mask(geom_t g, bit raw, int cut);
+    logic [72:0] m;
+    m = phys_mask(g);
+    if (!raw) m[cut] = 1'b0;
+    return m;
+  endfunction
+
 endpackage

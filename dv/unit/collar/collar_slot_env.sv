@@ -5,6 +5,7 @@ module collar_slot_env #(
     parameter int SLOT = 0
 ) (
     input  logic        clk,
+    input  logic        por_n,
     input  logic        rst_n,
     input  logic        core_block,
     input  int          cycle,
@@ -28,6 +29,8 @@ module collar_slot_env #(
     input  int          func_bank,
     input  int          dir_rate,
     input  int          pop_rate,
+    input  logic        repair_on,
+    input  logic        raw,
     output logic        hiwater,
     output logic        dir_busy,
     output int          fq_size
@@ -91,11 +94,18 @@ module collar_slot_env #(
   logic         bira_valid;
   logic  [13:0] bira_addr;
   logic  [72:0] bira_vec;
+  logic  [ 3:0] rep_word_valid;
+  logic  [55:0] rep_word_addr;
+  logic         rep_col_valid;
+  logic  [ 6:0] rep_col_bit;
+  logic         rep_raw;
+  logic         rep_loading = 1'b0;
 
   sm_collar #(
       .SLOT(SLOT)
   ) u_dut (
       .clk           (clk),
+      .por_n         (por_n),
       .rst_n         (rst_n),
       .core_block    (core_block),
       .sel           (sel),
@@ -157,7 +167,13 @@ module collar_slot_env #(
       .fq_hiwater    (fq_hiwater),
       .bira_valid    (bira_valid),
       .bira_addr     (bira_addr),
-      .bira_vec      (bira_vec)
+      .bira_vec      (bira_vec),
+      .rep_word_valid(rep_word_valid),
+      .rep_word_addr (rep_word_addr),
+      .rep_col_valid (rep_col_valid),
+      .rep_col_bit   (rep_col_bit),
+      .rep_raw       (rep_raw),
+      .rep_loading   (rep_loading)
   );
 
   collar_macro #(
@@ -240,6 +256,57 @@ module collar_slot_env #(
       u_macro.stuck_value[i] = fault_value[i];
     end
   end
+
+  // ==========================================================================
+  // Repair
+  // ==========================================================================
+  // Three spare words in the hot address range and a column half the time.
+  // The model keeps its own spare registers.
+  int          spare_addr  [4];
+  bit          spare_valid [4];
+  logic [72:0] spare_model [4];
+  bit          col_used;
+  int          col_at;
+
+  initial begin
+    spare_addr  = '{2, 13, WORDS - 3, 0};
+    spare_valid = '{1'b1, 1'b1, 1'b1, 1'b0};
+    foreach (spare_model[k]) spare_model[k] = '0;
+    col_used = $urandom_range(1);
+    col_at   = $urandom_range(WIDTH - 1);
+  end
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      rep_word_valid[k]        = repair_on && spare_valid[k];
+      rep_word_addr[k*14+:14]  = 14'(spare_addr[k]);
+    end
+    rep_col_valid = repair_on && col_used;
+    rep_col_bit   = 7'(col_at);
+    rep_raw       = raw;
+  end
+
+  function automatic int cut();
+    return steer_cut(g, repair_on && col_used, col_at);
+  endfunction
+
+  function automatic int spare_hit(int a, bit steer);
+    if (!steer || !repair_on) return -1;
+    foreach (spare_addr[k]) if (spare_valid[k] && spare_addr[k] == a) return k;
+    return -1;
+  endfunction
+
+  // Physical word as a steered or raw read sees it
+  function automatic logic [72:0] phys_read(int a, bit steer);
+    int k = spare_hit(a, steer);
+    return (k >= 0) ? spare_model[k] : model_read(a);
+  endfunction
+
+  function automatic void phys_write(int a, bit steer, logic [72:0] d, logic [72:0] m);
+    int k = spare_hit(a, steer);
+    shadow[a] = (shadow[a] & ~m) | (d & m);
+    if (k >= 0) spare_model[k] = (spare_model[k] & ~m) | (d & m);
+  endfunction
 
   // ==========================================================================
   // Functional, direct and queue traffic
@@ -356,6 +423,7 @@ module collar_slot_env #(
   int              n_qual_skip = 0;
   int              n_test_b = 0;
   int              n_func_b = 0;
+  int              n_spare = 0;
 
   access_t         exp_pin          [int];
   fail_t           exp_fail         [int];
@@ -422,7 +490,7 @@ module collar_slot_env #(
                   p.mask)
               ));
           if (!p.is_dir) check(wdata == p.data, tagline("test write data above the width"));
-          shadow[p.addr] = (shadow[p.addr] & ~p.mask) | (p.data & p.mask);
+          phys_write(p.addr, p.is_dir || !raw, p.data, p.mask);
           if (p.is_dir) n_dir_write++;
           else n_test_write++;
           if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b0, known: 1'b1, data: '0};
@@ -430,12 +498,18 @@ module collar_slot_env #(
           check(en && !we && addr == p.addr, tagline(
                 $sformatf("read port %0d a=%0d pins en%0b we%0b a=%0d", p.port, p.addr, en, we,
                           addr)));
-          r = model_read(p.addr);
+          r = phys_read(p.addr, p.is_dir || !raw);
           if (p.is_dir) n_dir_read++;
           else if (p.cmp) n_test_cmp++;
           if (p.port) n_test_b++;
-          if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b1, known: 1'b1, data: r[71:0] & dmask};
-          else if (p.cmp) exp_fail[c+4] = '{vec: (r ^ p.data) & pmask, addr: p.addr, tag: p.tag};
+          if (spare_hit(p.addr, p.is_dir || !raw) >= 0) n_spare++;
+          if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b1, known: 1'b1, data: gather(g, cut(), r)};
+          else if (p.cmp)
+            exp_fail[c+4] = '{
+                vec: (r ^ p.data) & steer_cmp_mask(g, raw, cut()),
+                addr: p.addr,
+                tag: p.tag
+            };
         end
       end else begin
         check(!mem_en && !mem_we && !mem_b_en && !mem_b_we, tagline("macro idle in test mode"));
@@ -445,8 +519,8 @@ module collar_slot_env #(
     end else begin
       a_take  = func_req && port_open;
       b_take  = TWO_PORT && func_b_req && port_open;
-      lanes   = lane_mask(g, func_be);
-      lanes_b = lane_mask(g, func_b_be);
+      lanes   = place(g, cut(), byte_bits(func_be));
+      lanes_b = place(g, cut(), byte_bits(func_b_be));
       check(mem_en == a_take && mem_we == (a_take && func_we) && mem_b_en == b_take &&
               mem_b_we == (b_take && func_b_we), tagline(
             $sformatf(
@@ -463,30 +537,30 @@ module collar_slot_env #(
       if (a_take) begin
         check(mem_addr == func_addr, tagline("functional port A address"));
         if (func_we)
-          check(mem_wmask == lanes && ((mem_wdata & lanes) == ({1'b0, func_wdata} & lanes)),
+          check(mem_wmask == lanes && ((mem_wdata & lanes) == (place(g, cut(), func_wdata) & lanes)),
                 tagline("functional port A write pins"));
       end
       if (b_take) begin
         check(mem_b_addr == func_b_addr, tagline("functional port B address"));
         if (func_b_we)
           check(mem_b_wmask == lanes_b &&
-                  ((mem_b_wdata & lanes_b) == ({1'b0, func_b_wdata} & lanes_b)),
+                  ((mem_b_wdata & lanes_b) == (place(g, cut(), func_b_wdata) & lanes_b)),
                 tagline("functional port B write pins"));
       end
 
       // both reads see the word before the writes of the same cycle
       if (a_take && !func_we) begin
-        r                     = model_read(func_addr);
-        exp_func_rd[c+RD_LAT] = r[71:0] & dmask;
+        r                     = phys_read(func_addr, 1'b1);
+        exp_func_rd[c+RD_LAT] = gather(g, cut(), r);
+        n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
-        r_b                     = model_read(func_b_addr);
-        exp_port_b_rd[c+RD_LAT] = r_b[71:0] & dmask;
+        r_b                     = phys_read(func_b_addr, 1'b1);
+        exp_port_b_rd[c+RD_LAT] = gather(g, cut(), r_b);
+        n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
-      if (a_take && func_we)
-        shadow[func_addr] = (shadow[func_addr] & ~lanes) | ({1'b0, func_wdata} & lanes);
-      if (b_take && func_b_we)
-        shadow[func_b_addr] = (shadow[func_b_addr] & ~lanes_b) | ({1'b0, func_b_wdata} & lanes_b);
+      if (a_take && func_we) phys_write(func_addr, 1'b1, place(g, cut(), func_wdata), lanes);
+      if (b_take && func_b_we) phys_write(func_b_addr, 1'b1, place(g, cut(), func_b_wdata), lanes_b);
       n_func_read += (a_take && !func_we) + (b_take && !func_b_we);
       n_func_write += (a_take && func_we) + (b_take && func_b_we);
       n_func_b += b_take;
@@ -611,8 +685,8 @@ module collar_slot_env #(
             is_dir: 1'b1,
             cmp: 1'b0,
             addr: dir_addr,
-            data: {1'b0, dir_wdata & dmask},
-            mask: lane_mask(g, dir_be),
+            data: place(g, cut(), dir_wdata),
+            mask: place(g, cut(), byte_bits(dir_be)),
             tag: 0
         };
       end
@@ -635,9 +709,9 @@ module collar_slot_env #(
 
   final begin
     $display(
-        "slot%0d: %0d test writes, %0d compares, %0d fails (%0d multi-bit), %0d queued, %0d pair halves, %0d skipped, direct %0d/%0d, functional %0d/%0d (read/write), port B %0d test reads, %0d functional",
+        "slot%0d: %0d test writes, %0d compares, %0d fails (%0d multi-bit), %0d queued, %0d pair halves, %0d skipped, direct %0d/%0d, functional %0d/%0d (read/write), port B %0d test reads, %0d functional, %0d spare-word reads",
         SLOT, n_test_write, n_test_cmp, n_fails, n_multi, n_pushes, n_pair, n_qual_skip,
-        n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b);
+        n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b, n_spare);
     if (TWO_PORT) check(n_test_b > 0 && n_func_b > 0, tagline("port B never used"));
     check(u_macro.protocol_errors == 0, tagline("macro protocol errors"));
   end

@@ -20,6 +20,7 @@ module tb;
   always #5 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
+  logic          por_n;
   logic          rst_n;
   logic          core_block;
   logic [NS-1:0] sel;
@@ -45,6 +46,8 @@ module tb;
   logic [NS-1:0] hiwater;
   logic [NS-1:0] dir_busy;
   int            fq_size        [NS];
+  logic          repair_on;
+  logic          raw;
 
   genvar s;
   generate
@@ -53,6 +56,7 @@ module tb;
           .SLOT(SLOT_LIST[s])
       ) u_env (
           .clk           (clk),
+          .por_n         (por_n),
           .rst_n         (rst_n),
           .core_block    (core_block),
           .cycle         (cycle),
@@ -76,6 +80,8 @@ module tb;
           .func_bank     (func_bank),
           .dir_rate      (dir_rate[s]),
           .pop_rate      (pop_rate),
+          .repair_on     (repair_on),
+          .raw           (raw),
           .hiwater       (hiwater[s]),
           .dir_busy      (dir_busy[s]),
           .fq_size       (fq_size[s])
@@ -223,8 +229,10 @@ module tb;
       addr_lo = 0;
       addr_hi = 14'h3FFF;
     end
-    log_en = ($urandom_range(99) < 80);
-    kind   = $urandom_range(4);
+    log_en    = ($urandom_range(99) < 80);
+    repair_on = $urandom_range(1);
+    raw       = ($urandom_range(99) < 30);
+    kind      = $urandom_range(4);
     idx    = $urandom_range(72);
     for (int i = 0; i < NS; i++) dir_rate[i] = sel[i] ? 0 : 30;
     @(negedge clk);
@@ -251,6 +259,7 @@ module tb;
   // ==========================================================================
   initial begin
     int seed_cycles;
+    por_n          = 1'b0;
     rst_n          = 1'b0;
     core_block     = 1'b1;
     sel            = '0;
@@ -259,6 +268,8 @@ module tb;
     addr_hi        = 14'h3FFF;
     log_en         = 1'b1;
     fq_flush       = 1'b0;
+    repair_on      = 1'b0;
+    raw            = 1'b0;
     bus_valid      = 1'b0;
     bus_op         = 0;
     bus_addr       = 0;
@@ -281,6 +292,7 @@ module tb;
     e_r0   = '{'{op: 2'd1, pol: 1'b0}, '{op: 2'd2, pol: 1'b1}};
 
     repeat (3) @(negedge clk);
+    por_n = 1'b1;
     rst_n = 1'b1;
     @(negedge clk);
     core_block = 1'b0;
@@ -303,6 +315,19 @@ module tb;
     repeat (600) @(negedge clk);
     wait_dir_idle();
 
+    // Mission traffic through the repair, spare words and column in use.
+    $display("phase: mission traffic with repair");
+    test_mode = '0;
+    repair_on = 1'b1;
+    foreach (func_rate[i]) func_rate[i] = 70;
+    repeat (1500) @(negedge clk);
+    foreach (func_rate[i]) func_rate[i] = 0;
+    repeat (6) @(negedge clk);
+    test_mode = '1;
+    foreach (dir_rate[i]) dir_rate[i] = 70;
+    repeat (600) @(negedge clk);
+    wait_dir_idle();
+
     // March-like sessions over complete and windowed ranges.
     $display("phase: sessions");
     for (int r = 0; r < 8; r++) run_session(1024, 1'b0);
@@ -314,6 +339,8 @@ module tb;
     // Solid background on the low words, so that only the stuck cells fail
     // (single bits, the spare column and one two-bit word).
     $display("phase: stuck cells");
+    repair_on     = 1'b0;
+    raw           = 1'b1;
     sel           = '1;
     addr_lo       = 0;
     addr_hi       = 63;
