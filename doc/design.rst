@@ -126,14 +126,49 @@ Architecture for Memory BIST", section 2.1).
 5.1 Modes
 ---------
 
-A slot is in mission mode or in test mode. In mission mode the functional
-port drives the macro through a combinational path (mux and byte-enable to
-bit-mask expansion), so mission accesses keep the macro's own latency. A slot
-enters test mode when its owner acknowledges a destructive quiesce. Its
-functional port is then not ready, and only the test pipeline and the backdoor
-drive the macro.
+A slot is in mission mode, test mode or transparent mode. In mission mode the
+functional ports drive the macro through a combinational path (repair
+steering and byte-enable to bit-mask expansion), so mission accesses keep the
+macro's own latency. A slot enters test mode when its owner acknowledges a
+destructive quiesce. Its functional ports are then not ready, and only the
+test pipeline and the backdoor drive the macro. In transparent mode both
+functional ports stay live and the in-field engine borrows one port for one
+macro cycle at a time. A slot that owes a restore after a core reset counts
+as transparent until the collar has written it.
 
-5.2 Test pipeline
+5.2 Structure
+-------------
+
+The collar is split into the modules listed below.
+
+===================== ========================================================
+Module                Contents
+===================== ========================================================
+``sm_collar``         port readiness, functional ports A and B, steering of
+                      the functional and direct words, macro pin multiplexer,
+                      spare-word registers
+``sm_collar_test``    bus register, qualify, map and expand, macro input
+                      register shared by March and direct operations, read
+                      capture, compare and fail queue
+``sm_collar_flight``  record of the transparent word in flight and its
+                      restore after a core reset
+``sm_collar_cmp``     two-stage compare and fail summary
+``sm_addr_map``       step qualification and address scramble
+``sm_data_expand``    physical background word
+``sm_fail_queue``     per-slot fail summary queue
+``sm_col_steer``      column repair placement, gather and compare mask
+``sm_collar_spare``   four spare-word registers serving both ports
+===================== ========================================================
+
+Each port of the macro carries, in order of priority, the collar's own
+restore after a core reset (port A), the registered March or direct
+operation, or the functional request of the cycle. Functional ready is low
+whenever one of the first two holds the port, so the multiplexer never has to
+drop a request that was taken. The spare-word registers watch the macro pins
+of both ports, so a spare word follows exactly what reached the macro, and
+their read data replaces the macro's at the read latency.
+
+5.3 Test pipeline
 -----------------
 
 The test path is registered. The stages are listed below, counted from the
@@ -155,6 +190,44 @@ A latency-1 collar delays its read data by one stage, so every collar presents
 the result for one operation in the same cycle (``SM_CMP_LAT`` = 6). That fixed
 compare latency makes the fail order across memories deterministic and lets the
 failure capture find the address of a fail from its tag alone.
+
+A March operation of a two-port slot runs on the port carried by the bus, and
+a single-port slot runs every operation on port A. March words are physical.
+Unless the test is raw, a March access at a spare-word address reaches the
+spare register and the compare mask leaves out the cut bit (the repaired
+column, or the spare column without one). Direct operations enter the macro
+input register one cycle after their take, as logical words placed by the
+steering, and their read data returns gathered at ``SM_DIR_LAT``.
+
+5.4 Word in flight
+------------------
+
+``sm_collar_flight`` keeps the record of the transparent word on por_n: a
+pending flag, the address, the port of the ARM read, the saved value and the
+bits written while the read is outstanding. The record moves through the
+phases below, counted from the ARM's macro cycle m.
+
+============== ============================================================
+Cycles         Record
+============== ============================================================
+m to m+L-1     functional writes of the word reach the array and their
+               bits are also kept
+m+L            v arrives on the ARM's port and the kept bits are laid over
+               it
+m+L to restore the record stands for the word: reads of either port get the
+               saved value of their cycle at the read latency, writes are
+               merged into it and kept off the array
+restore        the engine's RESTORE writes the saved value with a
+               same-cycle write of the other port merged in; the record
+               clears after that edge
+============== ============================================================
+
+The engine's data for a RESTORE is not used. A core reset is seen through
+the macro block, which covers it, so the record's registers take no data from
+the core reset. During the block a record whose complement has not reached
+the array is dropped, and one whose complement has is kept and marked due.
+Both ports then stay not ready, and in the first unblocked cycle the collar
+writes the saved value on port A, steered like a functional write.
 
 6. Failure capture
 ==================

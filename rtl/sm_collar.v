@@ -8,6 +8,7 @@ module sm_collar (
     core_block,
     sel,
     test_mode,
+    transparent,
     addr_lo,
     addr_hi,
     log_en,
@@ -50,7 +51,8 @@ module sm_collar (
     mem_b_wmask,
     mem_b_rdata,
     dir_req,
-    dir_we,
+    dir_op,
+    dir_port,
     dir_addr,
     dir_wdata,
     dir_be,
@@ -88,6 +90,7 @@ module sm_collar (
   localparam FQ_W     = SM_TAG_W + SM_BIT_W + 1;
 
   localparam [0:0]           IS_TWO_PORT = TWO_PORT[0];
+  localparam [SM_DATA_W-1:0] DATA_MASK   = {SM_DATA_W{1'b1}} >> (SM_DATA_W - sm_cfg_width(SLOT));
 
   // ==========================================================================
   // Ports
@@ -98,6 +101,7 @@ module sm_collar (
   input  wire                   core_block;
   input  wire                   sel;
   input  wire                   test_mode;
+  input  wire                   transparent;
   input  wire [SM_ADDR_W-1:0]   addr_lo;
   input  wire [SM_ADDR_W-1:0]   addr_hi;
   input  wire                   log_en;
@@ -152,7 +156,8 @@ module sm_collar (
 
   // direct access
   input  wire                   dir_req;
-  input  wire                   dir_we;
+  input  wire [SM_DOP_W-1:0]    dir_op;
+  input  wire                   dir_port;
   input  wire [SM_ADDR_W-1:0]   dir_addr;
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [SM_DATA_W-1:0]   dir_wdata;
@@ -227,8 +232,21 @@ module sm_collar (
   wire [SM_PHYS_W-1:0] col_func_a_data;
   wire [SM_PHYS_W-1:0] col_func_b_data;
 
-  assign func_ready      = col_open && !test_mode && !rep_loading;
-  assign func_b_ready    = IS_TWO_PORT && col_open && !test_mode && !rep_loading;
+  // The engine's operation takes its port for the macro cycle, which the
+  // macro input register already holds, so ready stays a function of state.
+  wire                 col_fix;
+  wire                 col_eng_a_s2;
+  wire                 col_eng_b_s2;
+  wire                 col_serve_a;
+  wire [SM_DATA_W-1:0] col_serve_a_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 col_serve_b;
+  wire [SM_DATA_W-1:0] col_serve_b_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire col_func_open = col_open && !test_mode && !rep_loading && !col_fix;
+
+  assign func_ready      = col_func_open && !col_eng_a_s2;
+  assign func_b_ready    = IS_TWO_PORT && col_func_open && !col_eng_b_s2;
 
   assign col_func_a_take = func_req && func_ready;
   assign col_func_b_take = func_b_req && func_b_ready;
@@ -266,9 +284,7 @@ module sm_collar (
   wire [SM_PHYS_W-1:0] col_rdata_a;
   wire [SM_PHYS_W-1:0] col_rdata_b;
   wire [SM_DATA_W-1:0] col_log_rdata_a;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SM_DATA_W-1:0] col_log_rdata_b;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SM_DATA_W-1:0] col_dir_lmask;
   wire [SM_PHYS_W-1:0] col_dir_data;
   wire [SM_PHYS_W-1:0] col_dir_mask;
@@ -330,12 +346,12 @@ module sm_collar (
   );
 
   assign func_rvalid = col_func_a_rd_q[RD_LAT-1];
-  assign func_rdata  = col_log_rdata_a;
+  assign func_rdata  = col_serve_a ? col_serve_a_data : col_log_rdata_a;
 
   generate
     if (TWO_PORT != 0) begin : g_port_b_read
       assign func_b_rvalid = col_func_b_rd_q[RD_LAT-1];
-      assign func_b_rdata  = col_log_rdata_b;
+      assign func_b_rdata  = col_serve_b ? col_serve_b_data : col_log_rdata_b;
     end else begin : g_no_port_b_read
       assign func_b_rvalid = 1'b0;
       assign func_b_rdata  = {SM_DATA_W{1'b0}};
@@ -345,18 +361,19 @@ module sm_collar (
   // ==========================================================================
   // Test pipeline and direct access
   // ==========================================================================
-  assign dir_ready = col_open && test_mode && !sel;
+  // The backdoor needs test mode, the engine transparent mode. The engine
+  // never gets the port in two consecutive cycles.
+  wire                  col_mac_en_s2;
+  wire                  col_mac_dir_s2;
+
+  assign dir_ready = col_open && ((test_mode && !sel) ||
+                                  (transparent && !test_mode && !col_mac_dir_s2 && !col_fix));
 
   wire                  col_dir_take = dir_req && dir_ready;
-  wire [SM_DOP_W-1:0]   col_dir_op = dir_we ? SM_DOP_WRITE : SM_DOP_READ;
 
-  wire                  col_mac_en_s2;
   wire                  col_mac_we_s2;
   wire                  col_mac_port_s2;
-  wire                  col_mac_dir_s2;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SM_DOP_W-1:0]   col_mac_op_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [ SM_ADDR_W-1:0] col_mac_addr_s2;
   wire [ SM_PHYS_W-1:0] col_mac_wdata_s2;
   wire [ SM_PHYS_W-1:0] col_mac_wmask_s2;
@@ -384,8 +401,8 @@ module sm_collar (
       .bus_port      (bus_port),
       .bus_tag       (bus_tag),
       .dir_take      (col_dir_take),
-      .dir_op        (col_dir_op),
-      .dir_port      (1'b0),
+      .dir_op        (dir_op),
+      .dir_port      (dir_port),
       .dir_addr      (dir_addr),
       .dir_wdata     (col_dir_data),
       .dir_wmask     (col_dir_mask),
@@ -397,7 +414,7 @@ module sm_collar (
       .mac_addr      (col_mac_addr_s2),
       .mac_wdata     (col_mac_wdata_s2),
       .mac_wmask     (col_mac_wmask_s2),
-      .mac_issued    (test_mode && !core_block),
+      .mac_issued    (!core_block && (test_mode || col_mac_dir_s2)),
       .rdata_a       (col_rdata_a),
       .rdata_b       (col_rdata_b),
       .cmp_mask      (col_cmp_mask),
@@ -418,29 +435,114 @@ module sm_collar (
   assign bira_valid = fail_valid;
 
   // ==========================================================================
+  // Word in flight
+  // ==========================================================================
+  // pending and serving are read by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 col_pending;
+  wire                 col_serving;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 col_fix_now;
+  wire [SM_ADDR_W-1:0] col_rec_addr;
+  wire [SM_DATA_W-1:0] col_rec_data;
+  wire                 col_merge_a;
+  wire                 col_merge_b;
+  wire [SM_PHYS_W-1:0] col_rec_pdata;
+  wire [SM_PHYS_W-1:0] col_rec_pmask;
+  wire                 col_eng_s2 = col_mac_en_s2 && col_mac_dir_s2 && !test_mode;
+
+  assign col_eng_a_s2 = col_eng_s2 && !col_mac_port_s2;
+  assign col_eng_b_s2 = col_eng_s2 && col_mac_port_s2;
+
+  sm_collar_flight #(
+      .SLOT(SLOT)
+  ) u_flight (
+      .clk         (clk),
+      .por_n       (por_n),
+      .rst_n       (rst_n),
+      .core_block  (core_block),
+      .eng_valid   (col_eng_s2 && !core_block),
+      .eng_op      (col_mac_op_s2),
+      .eng_port    (col_mac_port_s2),
+      .eng_addr    (col_mac_addr_s2),
+      .a_take      (col_func_a_take),
+      .a_we        (func_we),
+      .a_addr      (func_addr),
+      .a_wdata     (func_wdata & DATA_MASK),
+      .a_mask      (col_func_a_lmask & DATA_MASK),
+      .b_take      (col_func_b_take),
+      .b_we        (func_b_we),
+      .b_addr      (func_b_addr),
+      .b_wdata     (func_b_wdata & DATA_MASK),
+      .b_mask      (col_func_b_lmask & DATA_MASK),
+      .rdata_a     (col_log_rdata_a),
+      .rdata_b     (col_log_rdata_b),
+      .pending     (col_pending),
+      .serving     (col_serving),
+      .fix         (col_fix),
+      .fix_now     (col_fix_now),
+      .addr        (col_rec_addr),
+      .wdata       (col_rec_data),
+      .a_merge     (col_merge_a),
+      .b_merge     (col_merge_b),
+      .a_serve     (col_serve_a),
+      .a_serve_data(col_serve_a_data),
+      .b_serve     (col_serve_b),
+      .b_serve_data(col_serve_b_data)
+  );
+
+  // the saved value goes back as a whole logical word
+  /* verilator lint_off PINCONNECTEMPTY */
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_rec (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (col_rec_data),
+      .log_mask  (DATA_MASK),
+      .phys_wdata(col_rec_pdata),
+      .phys_wmask(col_rec_pmask),
+      .phys_rdata({SM_PHYS_W{1'b0}}),
+      .log_rdata (),
+      .cmp_mask  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
   // Macro pins
   // ==========================================================================
-  // Test mode selects the registered test path, mission mode the functional
-  // path, so no test or direct write can reach the macro in mission mode.
-  wire col_test_a_s2 = col_mac_en_s2 && !col_mac_port_s2;
-  wire col_test_b_s2 = col_mac_en_s2 && col_mac_port_s2;
+  // A port carries the registered test or engine operation, the collar's
+  // own restore after a core reset, or the functional request of the cycle.
+  // Functional ready is low whenever one of the others holds the port, and
+  // test and engine operations need test or transparent mode, so no test or
+  // direct write can reach the macro in mission mode. A functional write to
+  // the word in flight is merged into the record and kept off the array.
+  wire col_op_a_s2 = col_mac_en_s2 && !col_mac_port_s2 && (test_mode || col_mac_dir_s2);
+  wire col_op_b_s2 = col_mac_en_s2 && col_mac_port_s2 && (test_mode || col_mac_dir_s2);
+  wire col_rest_s2 = col_eng_s2 && (col_mac_op_s2 == SM_DOP_RESTORE);
+  wire col_rec_a = col_fix_now || (col_rest_s2 && !col_mac_port_s2);
+  wire col_rec_b = col_rest_s2 && col_mac_port_s2;
+  wire col_func_a_en = col_func_a_take && !col_merge_a;
+  wire col_func_b_en = col_func_b_take && !col_merge_b;
 
-  assign mem_en    = !core_block && (test_mode ? col_test_a_s2 : col_func_a_take);
-  assign mem_we    = !core_block && (test_mode ? (col_test_a_s2 && col_mac_we_s2) :
-                                                 (col_func_a_take && func_we));
-  assign mem_addr  = test_mode ? col_mac_addr_s2 : func_addr;
-  assign mem_wdata = test_mode ? col_mac_wdata_s2 : col_func_a_data;
-  assign mem_wmask = test_mode ? col_mac_wmask_s2 : col_func_a_mask;
+  assign mem_en    = !core_block && (col_fix_now || col_op_a_s2 || col_func_a_en);
+  assign mem_we    = !core_block && (col_fix_now || (col_op_a_s2 && col_mac_we_s2) ||
+                                     (col_func_a_en && func_we));
+  assign mem_addr  = col_fix_now ? col_rec_addr : col_op_a_s2 ? col_mac_addr_s2 : func_addr;
+  assign mem_wdata = col_rec_a ? col_rec_pdata : col_op_a_s2 ? col_mac_wdata_s2 : col_func_a_data;
+  assign mem_wmask = col_rec_a ? col_rec_pmask : col_op_a_s2 ? col_mac_wmask_s2 : col_func_a_mask;
 
   // port B of a single-port slot stays at 0
   wire col_b_live = IS_TWO_PORT && !core_block;
 
-  assign mem_b_en    = col_b_live && (test_mode ? col_test_b_s2 : col_func_b_take);
-  assign mem_b_we    = col_b_live && (test_mode ? (col_test_b_s2 && col_mac_we_s2) :
-                                                  (col_func_b_take && func_b_we));
-  assign mem_b_addr  = !IS_TWO_PORT ? {SM_ADDR_W{1'b0}} : test_mode ? col_mac_addr_s2 : func_b_addr;
-  assign mem_b_wdata = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_mac_wdata_s2 : col_func_b_data;
-  assign mem_b_wmask = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_mac_wmask_s2 : col_func_b_mask;
+  assign mem_b_en    = col_b_live && (col_op_b_s2 || col_func_b_en);
+  assign mem_b_we    = col_b_live && ((col_op_b_s2 && col_mac_we_s2) || (col_func_b_en && func_b_we));
+  assign mem_b_addr  = !IS_TWO_PORT ? {SM_ADDR_W{1'b0}} : col_op_b_s2 ? col_mac_addr_s2 : func_b_addr;
+  assign mem_b_wdata = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} :
+                       col_rec_b ? col_rec_pdata : col_op_b_s2 ? col_mac_wdata_s2 : col_func_b_data;
+  assign mem_b_wmask = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} :
+                       col_rec_b ? col_rec_pmask : col_op_b_s2 ? col_mac_wmask_s2 : col_func_b_mask;
 
   // ==========================================================================
   // Spare words

@@ -21,6 +21,7 @@ rtl/sm_data_expand.v
 rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
 rtl/sm_collar_test.v
+rtl/sm_collar_flight.v
 rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
 rtl/sm_collar.v

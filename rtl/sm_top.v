@@ -620,6 +620,11 @@ module sm_top (
 
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
+  // The backdoor drives the direct-access port on port A. Transparent mode
+  // stays off until the scheduler and the in-field engine drive it.
+  wire [SM_DOP_W-1:0]                  acc_dir_op = acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ;
+  wire [S-1:0]                         sch_slot_transparent = {S{1'b0}};
+
   genvar slot;
   generate
     for (slot = 0; slot < S; slot = slot + 1) begin : g_slot
@@ -632,6 +637,7 @@ module sm_top (
           .core_block   (rst_block),
           .sel          (sch_slot_sel[slot]),
           .test_mode    (sch_slot_test[slot]),
+          .transparent  (sch_slot_transparent[slot]),
           .addr_lo      (rf_addr_lo),
           .addr_hi      (rf_addr_hi),
           .log_en       (rf_log_en),
@@ -674,7 +680,8 @@ module sm_top (
           .mem_b_wmask  (mem_b_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_b_rdata  (mem_b_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .dir_req      (acc_dir_req[slot]),
-          .dir_we       (acc_dir_we),
+          .dir_op       (acc_dir_op),
+          .dir_port     (1'b0),
           .dir_addr     (acc_dir_addr),
           .dir_wdata    (acc_dir_wdata),
           .dir_be       (acc_dir_be),

@@ -3,31 +3,42 @@
 // ============================================================================
 module sm_collar_chk (
     clk,
+    por_n,
     rst_n,
     core_block,
     sel,
     test_mode,
+    transparent,
     bus_valid,
     func_req,
     func_we,
     func_addr,
+    func_wdata,
+    func_be,
     func_ready,
     func_rvalid,
+    func_rdata,
     func_b_req,
     func_b_we,
     func_b_addr,
+    func_b_wdata,
+    func_b_be,
     func_b_ready,
     func_b_rvalid,
+    func_b_rdata,
     mem_en,
     mem_we,
     mem_addr,
+    mem_wdata,
     mem_wmask,
     mem_b_en,
     mem_b_we,
     mem_b_addr,
+    mem_b_wdata,
     mem_b_wmask,
     dir_req,
-    dir_we,
+    dir_op,
+    dir_port,
     dir_addr,
     dir_wdata,
     dir_be,
@@ -42,7 +53,20 @@ module sm_collar_chk (
     fq_push,
     fq_level,
     rep_col_valid,
-    rep_col_bit
+    rep_col_bit,
+    rep_loading,
+    live,
+    eng_en,
+    eng_dir,
+    eng_op,
+    eng_port,
+    eng_addr,
+    rec_pending,
+    rec_serving,
+    rec_fix,
+    rec_addr,
+    spare_a_match,
+    spare_b_match
 );
 
   parameter SLOT = 0;
@@ -54,67 +78,98 @@ module sm_collar_chk (
   // ==========================================================================
   // Ports
   // ==========================================================================
-  input logic                     clk;
-  input logic                     rst_n;
-  input logic                     core_block;
-  input logic                     sel;
-  input logic                     test_mode;
-  input logic                     bus_valid;
-  input logic                     func_req;
-  input logic                     func_we;
-  input logic [SM_ADDR_W-1:0]     func_addr;
-  input logic                     func_ready;
-  input logic                     func_rvalid;
-  input logic                     func_b_req;
-  input logic                     func_b_we;
-  input logic [SM_ADDR_W-1:0]     func_b_addr;
-  input logic                     func_b_ready;
-  input logic                     func_b_rvalid;
-  input logic                     mem_en;
-  input logic                     mem_we;
-  input logic [SM_ADDR_W-1:0]     mem_addr;
-  input logic [SM_PHYS_W-1:0]     mem_wmask;
-  input logic                     mem_b_en;
-  input logic                     mem_b_we;
-  input logic [SM_ADDR_W-1:0]     mem_b_addr;
-  input logic [SM_PHYS_W-1:0]     mem_b_wmask;
-  input logic                     dir_req;
-  input logic                     dir_we;
-  input logic [SM_ADDR_W-1:0]     dir_addr;
-  input logic [SM_DATA_W-1:0]     dir_wdata;
-  input logic [SM_BE_W-1:0]       dir_be;
-  input logic                     dir_ready;
-  input logic                     dir_rvalid;
-  input logic                     fail_valid;
-  input logic                     bira_valid;
-  input logic                     fq_valid;
-  input logic                     fq_pop;
-  input logic                     fq_flush;
-  input logic                     fq_hiwater;
-  input logic                     fq_push;
-  input logic [SM_FQ_LVL_W-1:0]   fq_level;
-  input logic                     rep_col_valid;
-  input logic [SM_BIT_W-1:0]      rep_col_bit;
+  input logic                      clk;
+  input logic                      por_n;
+  input logic                      rst_n;
+  input logic                      core_block;
+  input logic                      sel;
+  input logic                      test_mode;
+  input logic                      transparent;
+  input logic                      bus_valid;
+  input logic                      func_req;
+  input logic                      func_we;
+  input logic [SM_ADDR_W-1:0]      func_addr;
+  input logic [SM_DATA_W-1:0]      func_wdata;
+  input logic [SM_BE_W-1:0]        func_be;
+  input logic                      func_ready;
+  input logic                      func_rvalid;
+  input logic [SM_DATA_W-1:0]      func_rdata;
+  input logic                      func_b_req;
+  input logic                      func_b_we;
+  input logic [SM_ADDR_W-1:0]      func_b_addr;
+  input logic [SM_DATA_W-1:0]      func_b_wdata;
+  input logic [SM_BE_W-1:0]        func_b_be;
+  input logic                      func_b_ready;
+  input logic                      func_b_rvalid;
+  input logic [SM_DATA_W-1:0]      func_b_rdata;
+  input logic                      mem_en;
+  input logic                      mem_we;
+  input logic [SM_ADDR_W-1:0]      mem_addr;
+  input logic [SM_PHYS_W-1:0]      mem_wdata;
+  input logic [SM_PHYS_W-1:0]      mem_wmask;
+  input logic                      mem_b_en;
+  input logic                      mem_b_we;
+  input logic [SM_ADDR_W-1:0]      mem_b_addr;
+  input logic [SM_PHYS_W-1:0]      mem_b_wdata;
+  input logic [SM_PHYS_W-1:0]      mem_b_wmask;
+  input logic                      dir_req;
+  input logic [SM_DOP_W-1:0]       dir_op;
+  input logic                      dir_port;
+  input logic [SM_ADDR_W-1:0]      dir_addr;
+  input logic [SM_DATA_W-1:0]      dir_wdata;
+  input logic [SM_BE_W-1:0]        dir_be;
+  input logic                      dir_ready;
+  input logic                      dir_rvalid;
+  input logic                      fail_valid;
+  input logic                      bira_valid;
+  input logic                      fq_valid;
+  input logic                      fq_pop;
+  input logic                      fq_flush;
+  input logic                      fq_hiwater;
+  input logic                      fq_push;
+  input logic [SM_FQ_LVL_W-1:0]    fq_level;
+  input logic                      rep_col_valid;
+  input logic [SM_BIT_W-1:0]       rep_col_bit;
+  input logic                      rep_loading;
+
+  // internal state, read through the bind
+  input logic                      live;
+  input logic                      eng_en;
+  input logic                      eng_dir;
+  input logic [SM_DOP_W-1:0]       eng_op;
+  input logic                      eng_port;
+  input logic [SM_ADDR_W-1:0]      eng_addr;
+  input logic                      rec_pending;
+  input logic                      rec_serving;
+  input logic                      rec_fix;
+  input logic [SM_ADDR_W-1:0]      rec_addr;
+  input logic [SM_SPARE_WORDS-1:0] spare_a_match;
+  input logic [SM_SPARE_WORDS-1:0] spare_b_match;
   // verilog_format: on
 
   localparam WIDTH = sm_cfg_width(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
   localparam RD_LAT = sm_cfg_rd_lat(SLOT);
 
+  // engine operation at each port's pins in this cycle
+  wire eng_a = eng_en && eng_dir && !test_mode && !eng_port && !core_block;
+  wire eng_b = eng_en && eng_dir && !test_mode && eng_port && !core_block;
+
   // ==========================================================================
   // Mode isolation
   // ==========================================================================
-  // Written as one expression with no reset term, so that the same property
-  // can be proved formally.
+  // Each written as one expression with no reset term, so that the same
+  // property can be proved formally. Mission mode is neither test mode nor
+  // transparent mode, nor a restore owed after a core reset.
   property p_no_test_write_in_mission;
-    @(posedge clk) !(mem_en && mem_we && !test_mode &&
+    @(posedge clk) !(mem_en && mem_we && !test_mode && !transparent && !rec_fix &&
                      !(func_req && func_ready && func_we && (mem_addr == func_addr)));
   endproperty
   a_no_test_write_in_mission :
   assert property (p_no_test_write_in_mission);
 
   property p_no_test_write_in_mission_b;
-    @(posedge clk) !(mem_b_en && mem_b_we && !test_mode &&
+    @(posedge clk) !(mem_b_en && mem_b_we && !test_mode && !transparent && !rec_fix &&
                      !(func_b_req && func_b_ready && func_b_we && (mem_b_addr == func_b_addr)));
   endproperty
   a_no_test_write_in_mission_b :
@@ -134,28 +189,174 @@ module sm_collar_chk (
   assert property (@(posedge clk) core_block |-> !mem_en && !mem_we && !mem_b_en && !mem_b_we);
 
   a_func_ready_mode :
-  assert property (@(posedge clk) func_ready |-> !test_mode && !core_block && rst_n);
+  assert property (
+    @(posedge clk) func_ready |-> !test_mode && !core_block && rst_n && !rep_loading && !rec_fix);
 
   a_func_b_ready_mode :
   assert property (
-    @(posedge clk) func_b_ready |-> (TWO_PORT != 0) && !test_mode && !core_block && rst_n);
+    @(posedge clk) func_b_ready |->
+      (TWO_PORT != 0) && !test_mode && !core_block && rst_n && !rep_loading && !rec_fix);
 
   a_dir_ready_mode :
-  assert property (@(posedge clk) dir_ready |-> test_mode && !sel && !core_block && rst_n);
+  assert property (
+    @(posedge clk) dir_ready |-> (test_mode && !sel || transparent) && !core_block && rst_n);
+
+  // ==========================================================================
+  // Port share in transparent mode
+  // ==========================================================================
+  a_engine_not_back_to_back :
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    dir_req && dir_ready && !test_mode |=> !(dir_req && dir_ready));
+
+  a_engine_port_not_ready :
+  assert property (@(posedge clk) !(eng_a && func_ready) && !(eng_b && func_b_ready));
+
+  // A functional request waits at most one extra cycle for the engine.
+  wire shared_open = transparent && !test_mode && !rep_loading && !rec_fix && live &&
+                     !core_block && rst_n;
+
+  a_func_wait_one :
+  assert property (
+    @(posedge clk) shared_open && func_req && !func_ready |=> !shared_open || func_ready);
+
+  a_func_b_wait_one :
+  assert property (
+    @(posedge clk) (TWO_PORT != 0) && shared_open && func_b_req && !func_b_ready |=>
+      !shared_open || func_b_ready);
+
+  // ==========================================================================
+  // Word in flight
+  // ==========================================================================
+  // While the record stands for the word, no functional write reaches the
+  // array at its address, only the engine's own complement and restore.
+  property p_flight_no_func_write;
+    @(posedge clk) !(rec_serving && mem_en && mem_we && (mem_addr == rec_addr) && !eng_a);
+  endproperty
+  a_flight_no_func_write :
+  assert property (p_flight_no_func_write);
+
+  property p_flight_no_func_write_b;
+    @(posedge clk) !(rec_serving && mem_b_en && mem_b_we && (mem_b_addr == rec_addr) && !eng_b);
+  endproperty
+  a_flight_no_func_write_b :
+  assert property (p_flight_no_func_write_b);
+
+  // After a core reset that caught the complement in the array both ports
+  // stay not ready until the collar has written the saved value.
+  a_fix_holds_ports :
+  assert property (@(posedge clk) rec_fix |-> !func_ready && !func_b_ready);
+
+  a_fix_is_pending :
+  assert property (@(posedge clk) rec_fix |-> rec_pending);
+
+  // Saved value rebuilt from the ports alone: v as the port returns it, the
+  // functional writes of the read window laid over it, and the writes merged
+  // up to the restore. The restore must write exactly that word.
+  function automatic logic [SM_DATA_W-1:0] byte_bits(logic [SM_BE_W-1:0] be);
+    logic [SM_DATA_W-1:0] m;
+    for (int i = 0; i < SM_DATA_W; i++) m[i] = be[i/8] && (i < WIDTH);
+    return m;
+  endfunction
+
+  function automatic logic [SM_PHYS_W-1:0] place(logic [SM_DATA_W-1:0] v);
+    logic [SM_PHYS_W-1:0] p;
+    p = '0;
+    for (int i = 0; i < WIDTH; i++) p[(i < cut) ? i : i + 1] = v[i];
+    return p;
+  endfunction
+
+  logic                 ck_armed;
+  logic                 ck_have;
+  logic                 ck_port;
+  int                   ck_age;
+  logic [SM_ADDR_W-1:0] ck_addr;
+  logic [SM_DATA_W-1:0] ck_data;
+  logic [SM_DATA_W-1:0] ck_mask;
+
+  wire                  take_a = func_req && func_ready;
+  wire                  take_b = func_b_req && func_b_ready;
+
+  always @(posedge clk or negedge por_n) begin
+    logic [SM_ADDR_W-1:0] word;
+    logic [SM_DATA_W-1:0] saved;
+    logic [SM_DATA_W-1:0] v;
+    if (!por_n) begin
+      ck_armed <= 1'b0;
+      ck_have  <= 1'b0;
+    end else if (core_block) begin
+      ck_armed <= ck_armed && rec_pending;
+    end else if (rec_fix && ck_armed) begin
+      // the collar's own restore, in the first unblocked cycle
+      a_fix_value :
+      assert (mem_en && mem_we && mem_addr == ck_addr && mem_wmask == place('1) &&
+              (mem_wdata & mem_wmask) == place(ck_data))
+      else $error("collar %0d restore of %0d after a core reset wrote %h under %h, saved value %h",
+                  SLOT, ck_addr, mem_wdata, mem_wmask, place(ck_data));
+      ck_armed <= 1'b0;
+    end else begin
+      word  = (eng_a || eng_b) && eng_op == SM_DOP_ARM ? eng_addr : ck_addr;
+      saved = ck_data;
+      if (ck_armed && !ck_have && ck_age == RD_LAT) begin
+        v     = ck_port ? func_b_rdata : func_rdata;
+        saved = (v & ~ck_mask) | (ck_data & ck_mask);
+      end
+      if (take_a && func_we && func_addr == word)
+        saved = (saved & ~byte_bits(func_be)) | (func_wdata & byte_bits(func_be));
+      if (take_b && func_b_we && func_b_addr == word)
+        saved = (saved & ~byte_bits(func_b_be)) | (func_b_wdata & byte_bits(func_b_be));
+
+      if ((eng_a || eng_b) && eng_op == SM_DOP_ARM) begin
+        ck_armed <= 1'b1;
+        ck_have  <= 1'b0;
+        ck_port  <= eng_b;
+        ck_age   <= 1;
+        ck_addr  <= eng_addr;
+        ck_data  <= saved & ((take_a && func_we && func_addr == word ? byte_bits(func_be) : '0) |
+                             (take_b && func_b_we && func_b_addr == word ? byte_bits(func_b_be) : '0));
+        ck_mask  <= (take_a && func_we && func_addr == word ? byte_bits(func_be) : '0) |
+                    (take_b && func_b_we && func_b_addr == word ? byte_bits(func_b_be) : '0);
+      end else if (ck_armed && !ck_have && ck_age < RD_LAT) begin
+        ck_age  <= ck_age + 1;
+        ck_data <= saved;
+        ck_mask <= ck_mask | (take_a && func_we && func_addr == word ? byte_bits(func_be) : '0) |
+                   (take_b && func_b_we && func_b_addr == word ? byte_bits(func_b_be) : '0);
+      end else if (ck_armed) begin
+        ck_have <= 1'b1;
+        ck_data <= saved;
+        if ((eng_a || eng_b) && eng_op == SM_DOP_RESTORE) begin
+          ck_armed <= 1'b0;
+          if (eng_a)
+            a_restore_value :
+            assert ((mem_wdata & mem_wmask) == place(saved) && mem_wmask == place('1) &&
+                    mem_addr == ck_addr)
+            else $error("collar %0d restore of %0d wrote %h under %h, saved value %h", SLOT,
+                        ck_addr, mem_wdata, mem_wmask, place(saved));
+          else
+            a_restore_value_b :
+            assert ((mem_b_wdata & mem_b_wmask) == place(saved) && mem_b_wmask == place('1) &&
+                    mem_b_addr == ck_addr)
+            else $error("collar %0d restore of %0d wrote %h under %h on port B, saved value %h",
+                        SLOT, ck_addr, mem_b_wdata, mem_b_wmask, place(saved));
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Spare words
+  // ==========================================================================
+  a_spare_onehot :
+  assert property (@(posedge clk) $onehot0(spare_a_match) && $onehot0(spare_b_match));
 
   // ==========================================================================
   // Direct-access handshake
   // ==========================================================================
   a_dir_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_req && !dir_ready |=> dir_req && $stable(
-      dir_we
-  ) && $stable(
-      dir_addr
-  ) && $stable(
-      dir_wdata
-  ) && $stable(
-      dir_be
-  ));
+  assert property (
+    @(posedge clk) disable iff (!rst_n)
+    dir_req && !dir_ready |=> dir_req && $stable(dir_op) && $stable(dir_port) &&
+                              $stable(dir_addr) && $stable(dir_wdata) && $stable(dir_be));
 
   a_dir_rvalid_latency :
   assert property (
@@ -233,45 +434,69 @@ endmodule
 bind sm_collar sm_collar_chk #(
     .SLOT(SLOT)
 ) u_collar_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .core_block    (core_block),
-    .sel           (sel),
-    .test_mode     (test_mode),
-    .bus_valid     (bus_valid),
-    .func_req      (func_req),
-    .func_we       (func_we),
-    .func_addr     (func_addr),
-    .func_ready    (func_ready),
-    .func_rvalid   (func_rvalid),
-    .func_b_req    (func_b_req),
-    .func_b_we     (func_b_we),
-    .func_b_addr   (func_b_addr),
-    .func_b_ready  (func_b_ready),
-    .func_b_rvalid (func_b_rvalid),
-    .mem_en        (mem_en),
-    .mem_we        (mem_we),
-    .mem_addr      (mem_addr),
-    .mem_wmask     (mem_wmask),
-    .mem_b_en      (mem_b_en),
-    .mem_b_we      (mem_b_we),
-    .mem_b_addr    (mem_b_addr),
-    .mem_b_wmask   (mem_b_wmask),
-    .dir_req       (dir_req),
-    .dir_we        (dir_we),
-    .dir_addr      (dir_addr),
-    .dir_wdata     (dir_wdata),
-    .dir_be        (dir_be),
-    .dir_ready     (dir_ready),
-    .dir_rvalid    (dir_rvalid),
-    .fail_valid    (fail_valid),
-    .bira_valid    (bira_valid),
-    .fq_valid      (fq_valid),
-    .fq_pop        (fq_pop),
-    .fq_flush      (fq_flush),
-    .fq_hiwater    (fq_hiwater),
-    .fq_push       (u_test.col_fq_push),
-    .fq_level      (u_test.col_fq_level),
-    .rep_col_valid (rep_col_valid),
-    .rep_col_bit   (rep_col_bit)
+    .clk          (clk),
+    .por_n        (por_n),
+    .rst_n        (rst_n),
+    .core_block   (core_block),
+    .sel          (sel),
+    .test_mode    (test_mode),
+    .transparent  (transparent),
+    .bus_valid    (bus_valid),
+    .func_req     (func_req),
+    .func_we      (func_we),
+    .func_addr    (func_addr),
+    .func_wdata   (func_wdata),
+    .func_be      (func_be),
+    .func_ready   (func_ready),
+    .func_rvalid  (func_rvalid),
+    .func_rdata   (func_rdata),
+    .func_b_req   (func_b_req),
+    .func_b_we    (func_b_we),
+    .func_b_addr  (func_b_addr),
+    .func_b_wdata (func_b_wdata),
+    .func_b_be    (func_b_be),
+    .func_b_ready (func_b_ready),
+    .func_b_rvalid(func_b_rvalid),
+    .func_b_rdata (func_b_rdata),
+    .mem_en       (mem_en),
+    .mem_we       (mem_we),
+    .mem_addr     (mem_addr),
+    .mem_wdata    (mem_wdata),
+    .mem_wmask    (mem_wmask),
+    .mem_b_en     (mem_b_en),
+    .mem_b_we     (mem_b_we),
+    .mem_b_addr   (mem_b_addr),
+    .mem_b_wdata  (mem_b_wdata),
+    .mem_b_wmask  (mem_b_wmask),
+    .dir_req      (dir_req),
+    .dir_op       (dir_op),
+    .dir_port     (dir_port),
+    .dir_addr     (dir_addr),
+    .dir_wdata    (dir_wdata),
+    .dir_be       (dir_be),
+    .dir_ready    (dir_ready),
+    .dir_rvalid   (dir_rvalid),
+    .fail_valid   (fail_valid),
+    .bira_valid   (bira_valid),
+    .fq_valid     (fq_valid),
+    .fq_pop       (fq_pop),
+    .fq_flush     (fq_flush),
+    .fq_hiwater   (fq_hiwater),
+    .fq_push      (u_test.col_fq_push),
+    .fq_level     (u_test.col_fq_level),
+    .rep_col_valid(rep_col_valid),
+    .rep_col_bit  (rep_col_bit),
+    .rep_loading  (rep_loading),
+    .live         (col_live_q),
+    .eng_en       (u_test.mac_en),
+    .eng_dir      (u_test.mac_dir),
+    .eng_op       (u_test.mac_op),
+    .eng_port     (u_test.mac_port),
+    .eng_addr     (u_test.mac_addr),
+    .rec_pending  (col_pending),
+    .rec_serving  (col_serving),
+    .rec_fix      (col_fix),
+    .rec_addr     (col_rec_addr),
+    .spare_a_match(u_spare.col_a_match),
+    .spare_b_match(u_spare.col_b_match)
 );

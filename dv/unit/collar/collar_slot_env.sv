@@ -31,6 +31,8 @@ module collar_slot_env #(
     input  int          pop_rate,
     input  logic        repair_on,
     input  logic        raw,
+    input  logic        transparent,
+    input  logic        eng_on,
     output logic        hiwater,
     output logic        dir_busy,
     output int          fq_size
@@ -80,6 +82,8 @@ module collar_slot_env #(
   logic  [72:0] mem_b_rdata;
   logic         dir_req;
   logic         dir_we;
+  logic  [ 2:0] dir_op;
+  logic         dir_port;
   logic  [13:0] dir_addr;
   logic  [71:0] dir_wdata;
   logic  [ 8:0] dir_be;
@@ -110,6 +114,7 @@ module collar_slot_env #(
       .core_block    (core_block),
       .sel           (sel),
       .test_mode     (test_mode),
+      .transparent   (transparent),
       .addr_lo       (addr_lo),
       .addr_hi       (addr_hi),
       .log_en        (log_en),
@@ -152,7 +157,8 @@ module collar_slot_env #(
       .mem_b_wmask   (mem_b_wmask),
       .mem_b_rdata   (mem_b_rdata),
       .dir_req       (dir_req),
-      .dir_we        (dir_we),
+      .dir_op        (dir_op),
+      .dir_port      (dir_port),
       .dir_addr      (dir_addr),
       .dir_wdata     (dir_wdata),
       .dir_be        (dir_be),
@@ -358,9 +364,10 @@ module collar_slot_env #(
     end
 
     // a request is held with its fields until it is taken
-    if (!dir_req || dir_taken) begin
+    if (!eng_on && !eng_busy && (!dir_req || dir_taken)) begin
       dir_req   <= ($urandom_range(99) < dir_rate);
       dir_we    <= $urandom_range(1);
+      dir_port  <= 1'b0;
       dir_addr  <= pick_addr();
       dir_wdata <= {$urandom, $urandom, $urandom};
       dir_be    <= $urandom;
@@ -370,6 +377,70 @@ module collar_slot_env #(
   end
 
   assign dir_busy = dir_req && !dir_taken;
+
+  // ==========================================================================
+  // In-field engine model
+  // ==========================================================================
+  // Four operations per word on the direct port, each requested SM_DIR_LAT
+  // cycles after the take of the one before, as the engine issues them.
+  logic [ 2:0] eng_op;
+  logic [71:0] eng_v       [int];
+  logic [71:0] arm_expect  [int];
+  int          n_eng_words = 0;
+  int          n_merged    = 0;
+  bit          eng_busy    = 1'b0;
+
+  assign dir_op = (eng_on || eng_busy) ? eng_op : (dir_we ? 3'd1 : 3'd0);
+
+  task automatic eng_issue(logic [2:0] op, bit port, int a, logic [71:0] wdata, logic [8:0] be);
+    @(negedge clk);
+    dir_req   <= 1'b1;
+    eng_op    <= op;
+    dir_port  <= port;
+    dir_addr  <= 14'(a);
+    dir_wdata <= wdata;
+    dir_be    <= be;
+    @(posedge clk);
+    while (!dir_ready) @(posedge clk);
+    @(negedge clk);
+    dir_req <= 1'b0;
+    repeat (SM_DIR_LAT - 1) @(negedge clk);
+  endtask
+
+  function automatic logic [71:0] fault_free(int a);
+    logic [72:0] stuck;
+    stuck = fault_mask.exists(a) ? fault_mask[a] : '0;
+    return ~gather(g, cut(), stuck) & dmask;
+  endfunction
+
+  initial begin
+    eng_op = 3'd0;
+    forever begin
+      @(negedge clk);
+      if (eng_on) begin
+        for (int w = 0; w < 24 && w < WORDS && eng_on; w++) begin
+          bit          port;
+          logic [71:0] v;
+          port     = TWO_PORT && $urandom_range(1);
+          eng_busy = 1'b1;
+          eng_issue(SM_DOP_ARM, port, w, '0, '0);
+          @(posedge clk);
+          v = dir_rdata;
+          check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
+                $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
+          eng_issue(SM_DOP_CPL, port, w, ~v, 9'h1FF);
+          eng_issue(SM_DOP_CHECK, port, w, '0, '0);
+          @(posedge clk);
+          check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
+                $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
+          eng_issue(SM_DOP_RESTORE, port, w, '0, '0);
+          eng_busy = 1'b0;
+          repeat ($urandom_range(3)) @(negedge clk);
+          n_eng_words++;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Scoreboard
@@ -424,6 +495,10 @@ module collar_slot_env #(
   int              n_test_b = 0;
   int              n_func_b = 0;
   int              n_spare = 0;
+  logic     [71:0] mission          [int];
+  bit              eng_arm_prev;
+  int              eng_arm_addr;
+  bit              was_transparent;
 
   access_t         exp_pin          [int];
   fail_t           exp_fail         [int];
@@ -570,6 +645,73 @@ module collar_slot_env #(
     exp_pin.delete(c);
   endtask
 
+  // In transparent mode the owner's view is checked, not the pins: every
+  // functional read returns the current mission value, whatever the engine
+  // is doing to the word. The macro and spare models follow the pins.
+  // Stuck bits read as don't-care, since the array never took the writes
+  // there.
+  function automatic logic [71:0] mission_read(int a);
+    logic [71:0] v;
+    logic [71:0] ok;
+    if (!mission.exists(a)) return 'x;
+    v  = mission[a];
+    ok = fault_free(a);
+    for (int i = 0; i < 72; i++) if (!ok[i] && i < WIDTH) v[i] = 1'bx;
+    return v;
+  endfunction
+
+  task automatic transparent_cycle(int c);
+    logic [72:0] lanes;
+    bit          a_take;
+    bit          b_take;
+    if (!was_transparent)
+      for (int a = 0; a < WORDS && a < 64; a++) mission[a] = gather(g, cut(), phys_read(a, 1'b1));
+
+    // the mission value at the ARM's macro cycle, before its writes
+    if (eng_arm_prev) arm_expect[eng_arm_addr] = mission[eng_arm_addr];
+    eng_arm_prev = dir_req && dir_ready && dir_op == SM_DOP_ARM;
+    eng_arm_addr = dir_addr;
+
+    a_take = func_req && func_ready;
+    b_take = TWO_PORT && func_b_req && func_b_ready;
+    if (a_take && !func_we) begin
+      exp_func_rd[c+RD_LAT] = mission_read(func_addr);
+      n_func_read++;
+    end
+    if (b_take && !func_b_we) begin
+      exp_port_b_rd[c+RD_LAT] = mission_read(func_b_addr);
+      n_func_read++;
+    end
+    if (a_take && func_we && mission.exists(func_addr)) begin
+      lanes = byte_bits(func_be) & dmask;
+      mission[func_addr] = (mission[func_addr] & ~lanes) | (func_wdata & lanes);
+      n_func_write++;
+      n_merged += (func_addr < 24);
+    end
+    if (b_take && func_b_we && mission.exists(func_b_addr)) begin
+      lanes = byte_bits(func_b_be) & dmask;
+      mission[func_b_addr] = (mission[func_b_addr] & ~lanes) | (func_b_wdata & lanes);
+      n_func_write++;
+    end
+
+    // macro and spare models from the pins
+    if (!core_block && mem_en && mem_we) phys_write(mem_addr, 1'b1, mem_wdata, mem_wmask);
+    if (!core_block && mem_b_en && mem_b_we) phys_write(mem_b_addr, 1'b1, mem_b_wdata, mem_b_wmask);
+    exp_pin.delete(c);
+  endtask
+
+  // Every word ends with its current mission value.
+  task automatic transparent_end();
+    logic [71:0] seen;
+    foreach (mission[a]) begin
+      seen = gather(g, cut(), phys_read(a, 1'b1));
+      check(((seen ^ mission[a]) & fault_free(a)) == '0, tagline(
+            $sformatf("word %0d holds %h after the in-field run, mission value %h", a, seen,
+                      mission[a])));
+    end
+    mission.delete();
+  endtask
+
   task automatic check_outputs(int c, output bit failed, output fail_t f);
     failed = exp_fail.exists(c) && (exp_fail[c].vec != '0);
     if (exp_fail.exists(c)) f = exp_fail[c];
@@ -592,13 +734,13 @@ module collar_slot_env #(
 
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
     if (exp_func_rd.exists(c))
-      check(func_rdata == exp_func_rd[c], tagline(
+      check(func_rdata ==? exp_func_rd[c], tagline(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
     exp_func_rd.delete(c);
 
     check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
     if (exp_port_b_rd.exists(c))
-      check(func_b_rdata == exp_port_b_rd[c], tagline(
+      check(func_b_rdata ==? exp_port_b_rd[c], tagline(
             $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
     if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
     exp_port_b_rd.delete(c);
@@ -647,15 +789,20 @@ module collar_slot_env #(
       dir_taken <= 1'b0;
     end else begin
       port_open = live && !core_block;
-      check(func_ready == (port_open && !test_mode), tagline($sformatf("func_ready %0b", func_ready)
-            ));
-      check(func_b_ready == (TWO_PORT && port_open && !test_mode), tagline("func_b_ready"));
-      check(dir_ready == (port_open && test_mode && !sel), tagline(
-            $sformatf("dir_ready %0b", dir_ready)));
+      if (!transparent) begin
+        check(func_ready == (port_open && !test_mode), tagline(
+              $sformatf("func_ready %0b", func_ready)));
+        check(func_b_ready == (TWO_PORT && port_open && !test_mode), tagline("func_b_ready"));
+        check(dir_ready == (port_open && test_mode && !sel), tagline(
+              $sformatf("dir_ready %0b", dir_ready)));
+      end
       if (core_block)
         check(!mem_en && !mem_we && !mem_b_en && !mem_b_we, tagline("macro blocked"));
 
-      check_pins(c, port_open);
+      if (transparent) transparent_cycle(c);
+      else check_pins(c, port_open);
+      if (was_transparent && !transparent) transparent_end();
+      was_transparent = transparent;
       check_outputs(c, failed, f);
       check_queue(failed, f);
 
@@ -677,7 +824,13 @@ module collar_slot_env #(
           };
         end
       end
-      if (dir_req && dir_ready) begin
+      if (dir_req && dir_ready && transparent) begin
+        exp_dir[c+SM_DIR_LAT] = '{
+            is_read: dir_op == SM_DOP_ARM || dir_op == SM_DOP_CHECK,
+            known: 1'b0,
+            data: '0
+        };
+      end else if (dir_req && dir_ready) begin
         check(!exp_pin.exists(c + 1), tagline("direct access meets a test access"));
         exp_pin[c+1] = '{
             write: dir_we,
@@ -713,6 +866,8 @@ module collar_slot_env #(
         SLOT, n_test_write, n_test_cmp, n_fails, n_multi, n_pushes, n_pair, n_qual_skip,
         n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b, n_spare);
     if (TWO_PORT) check(n_test_b > 0 && n_func_b > 0, tagline("port B never used"));
+    $display("slot%0d: %0d words tested in transparent mode", SLOT, n_eng_words);
+    check(n_eng_words > 0, tagline("no word tested in transparent mode"));
     check(u_macro.protocol_errors == 0, tagline("macro protocol errors"));
   end
 

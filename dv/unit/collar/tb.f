@@ -7,6 +7,7 @@ rtl/sm_fail_queue.v
 rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
 rtl/sm_collar_test.v
+rtl/sm_collar_flight.v
 rtl/sm_collar.v
 dv/checkers/sm_collar_chk.sv
 dv/unit/collar/collar_ref_pkg.sv

@@ -48,6 +48,8 @@ module tb;
   int            fq_size        [NS];
   logic          repair_on;
   logic          raw;
+  logic          transparent;
+  logic          eng_on;
 
   genvar s;
   generate
@@ -82,6 +84,8 @@ module tb;
           .pop_rate      (pop_rate),
           .repair_on     (repair_on),
           .raw           (raw),
+          .transparent   (transparent),
+          .eng_on        (eng_on),
           .hiwater       (hiwater[s]),
           .dir_busy      (dir_busy[s]),
           .fq_size       (fq_size[s])
@@ -270,6 +274,8 @@ module tb;
     fq_flush       = 1'b0;
     repair_on      = 1'b0;
     raw            = 1'b0;
+    transparent    = 1'b0;
+    eng_on         = 1'b0;
     bus_valid      = 1'b0;
     bus_op         = 0;
     bus_addr       = 0;
@@ -327,6 +333,26 @@ module tb;
     foreach (dir_rate[i]) dir_rate[i] = 70;
     repeat (600) @(negedge clk);
     wait_dir_idle();
+
+    // Transparent mode: the engine tests words 0 to 23 of every slot while
+    // both ports keep reading and writing the same words.
+    $display("phase: transparent");
+    foreach (dir_rate[i]) dir_rate[i] = 0;
+    test_mode   = '0;
+    transparent = 1'b1;
+    func_bank   = 24;
+    foreach (func_rate[i]) func_rate[i] = 60;
+    repeat (4) @(negedge clk);
+    eng_on = 1'b1;
+    repeat (2000) @(negedge clk);
+    eng_on = 1'b0;
+    repeat (80) @(negedge clk);
+    foreach (func_rate[i]) func_rate[i] = 0;
+    repeat (6) @(negedge clk);
+    transparent = 1'b0;
+    func_bank   = 0;
+    repeat (4) @(negedge clk);
+    test_mode = '1;
 
     // March-like sessions over complete and windowed ranges.
     $display("phase: sessions");
