@@ -1132,6 +1132,10 @@ saved value and the bytes written while the read is outstanding), on por_n.
 Every word therefore ends with its current mission value, under any legal
 mission traffic, and no word is abandoned.
 
+A functional read of the word in flight is still issued to the macro, and
+only its data is replaced by the saved value. A merged functional write does
+not enable the macro port at all.
+
 15.5 Core reset during an in-field run
 --------------------------------------
 
@@ -1139,9 +1143,10 @@ A core reset alone ends the in-field run without DONE. A memory whose complement
 has reached the array but whose restore has not keeps its record. Both of its
 ports stay not ready after the core reset until the collar has written the
 saved value itself, in the first cycle the macro is unblocked, so the restore
-is never a test write in mission mode. A record armed before its CPL reached
-the array is dropped, as the array still holds the mission value. por_n clears
-every record.
+is never a test write in mission mode. That write goes to port A with the
+whole logical word enabled. A record armed before its CPL reached the array is
+dropped, as the array still holds the mission value. por_n clears every
+record.
 
 16. TAP
 =======
