@@ -653,6 +653,23 @@ module sm_top (
 
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
+  // Direct-access port: the in-field engine while it is busy, otherwise the
+  // backdoor on port A. They never meet, as the backdoor needs test mode.
+  wire [SM_DOP_W-1:0]                  acc_dir_op = acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ;
+  wire [S-1:0]                         te_dir_req;
+  wire [SM_DOP_W-1:0]                  te_dir_op;
+  wire                                 te_dir_port;
+  wire [SM_ADDR_W-1:0]                 te_dir_addr;
+  wire [SM_DATA_W-1:0]                 te_dir_wdata;
+  wire [SM_BE_W-1:0]                   te_dir_be;
+
+  wire [S-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
+  wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
+  wire                                 col_dir_port  = te_busy & te_dir_port;
+  wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
+  wire [SM_DATA_W-1:0]                 col_dir_wdata = te_busy ? te_dir_wdata : acc_dir_wdata;
+  wire [SM_BE_W-1:0]                   col_dir_be    = te_busy ? te_dir_be : acc_dir_be;
+
   genvar slot;
   generate
     for (slot = 0; slot < S; slot = slot + 1) begin : g_slot
@@ -660,10 +677,12 @@ module sm_top (
           .SLOT(slot)
       ) u_collar (
           .clk          (clk),
+          .por_n        (rst_por_n),
           .rst_n        (rst_core_n),
           .core_block   (rst_block),
           .sel          (sch_slot_sel[slot]),
           .test_mode    (sch_slot_test[slot]),
+          .transparent  (sch_slot_transparent[slot]),
           .addr_lo      (rf_addr_lo),
           .addr_hi      (rf_addr_hi),
           .log_en       (rf_log_en),
@@ -705,11 +724,12 @@ module sm_top (
           .mem_b_wdata  (mem_b_wdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_b_wmask  (mem_b_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_b_rdata  (mem_b_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
-          .dir_req      (acc_dir_req[slot]),
-          .dir_we       (acc_dir_we),
-          .dir_addr     (acc_dir_addr),
-          .dir_wdata    (acc_dir_wdata),
-          .dir_be       (acc_dir_be),
+          .dir_req      (col_dir_req[slot]),
+          .dir_op       (col_dir_op),
+          .dir_port     (col_dir_port),
+          .dir_addr     (col_dir_addr),
+          .dir_wdata    (col_dir_wdata),
+          .dir_be       (col_dir_be),
           .dir_ready    (col_dir_ready[slot]),
           .dir_rvalid   (col_dir_rvalid[slot]),
           .dir_rdata    (col_dir_rdata[slot*SM_DATA_W+:SM_DATA_W]),
@@ -721,7 +741,13 @@ module sm_top (
           .fq_hiwater   (col_fq_hiwater[slot]),
           .bira_valid   (col_bira_valid[slot]),
           .bira_addr    (col_bira_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
-          .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W])
+          .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .rep_word_valid(rep_word_valid[slot*SM_SPARE_WORDS+:SM_SPARE_WORDS]),
+          .rep_word_addr(rep_word_addr[slot*SPARE_ADDR_W+:SPARE_ADDR_W]),
+          .rep_col_valid(rep_col_valid[slot]),
+          .rep_col_bit  (rep_col_bit[slot*SM_BIT_W+:SM_BIT_W]),
+          .rep_raw      (rep_raw),
+          .rep_loading  (rep_loading)
       );
 
       sm_bira #(
@@ -904,19 +930,6 @@ module sm_top (
   // ==========================================================================
   // Transparent in-field engine
   // ==========================================================================
-  // The collars' in-field operations are not built yet, so the engine's
-  // operations reach no collar.
-  wire [S-1:0]                         col_te_ready  = {S{1'b0}};
-  wire [S-1:0]                         col_te_rvalid = {S{1'b0}};
-  wire [S*SM_DATA_W-1:0]               col_te_rdata  = {S * SM_DATA_W{1'b0}};
-
-  wire [S-1:0]                         te_dir_req;
-  wire [SM_DOP_W-1:0]                  te_dir_op;
-  wire                                 te_dir_port;
-  wire [SM_ADDR_W-1:0]                 te_dir_addr;
-  wire [SM_DATA_W-1:0]                 te_dir_wdata;
-  wire [SM_BE_W-1:0]                   te_dir_be;
-
   sm_tengine u_tengine (
       .clk           (clk),
       .rst_n         (rst_core_n),
@@ -951,9 +964,9 @@ module sm_top (
       .dir_addr      (te_dir_addr),
       .dir_wdata     (te_dir_wdata),
       .dir_be        (te_dir_be),
-      .dir_ready     (col_te_ready),
-      .dir_rvalid    (col_te_rvalid),
-      .dir_rdata     (col_te_rdata),
+      .dir_ready     (col_dir_ready),
+      .dir_rvalid    (col_dir_rvalid),
+      .dir_rdata     (col_dir_rdata),
       .rec_valid     (te_rec_valid),
       .rec_data      (te_rec_data),
       .rec_ready     (fc_te_rec_ready),
@@ -967,14 +980,7 @@ module sm_top (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    te_dir_req,
-    te_dir_op,
-    te_dir_port,
-    te_dir_addr,
-    te_dir_wdata,
-    te_dir_be,
-    rf_run_busy,
-    sch_slot_transparent
+    rf_run_busy
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -5,6 +5,7 @@ module collar_slot_env #(
     parameter int SLOT = 0
 ) (
     input  logic        clk,
+    input  logic        por_n,
     input  logic        rst_n,
     input  logic        core_block,
     input  int          cycle,
@@ -28,6 +29,10 @@ module collar_slot_env #(
     input  int          func_bank,
     input  int          dir_rate,
     input  int          pop_rate,
+    input  logic        repair_on,
+    input  logic        raw,
+    input  logic        transparent,
+    input  logic        eng_on,
     output logic        hiwater,
     output logic        dir_busy,
     output int          fq_size
@@ -77,6 +82,8 @@ module collar_slot_env #(
   logic  [72:0] mem_b_rdata;
   logic         dir_req;
   logic         dir_we;
+  logic  [ 2:0] dir_op;
+  logic         dir_port;
   logic  [13:0] dir_addr;
   logic  [71:0] dir_wdata;
   logic  [ 8:0] dir_be;
@@ -91,15 +98,23 @@ module collar_slot_env #(
   logic         bira_valid;
   logic  [13:0] bira_addr;
   logic  [72:0] bira_vec;
+  logic  [ 3:0] rep_word_valid;
+  logic  [55:0] rep_word_addr;
+  logic         rep_col_valid;
+  logic  [ 6:0] rep_col_bit;
+  logic         rep_raw;
+  logic         rep_loading = 1'b0;
 
   sm_collar #(
       .SLOT(SLOT)
   ) u_dut (
       .clk           (clk),
+      .por_n         (por_n),
       .rst_n         (rst_n),
       .core_block    (core_block),
       .sel           (sel),
       .test_mode     (test_mode),
+      .transparent   (transparent),
       .addr_lo       (addr_lo),
       .addr_hi       (addr_hi),
       .log_en        (log_en),
@@ -142,7 +157,8 @@ module collar_slot_env #(
       .mem_b_wmask   (mem_b_wmask),
       .mem_b_rdata   (mem_b_rdata),
       .dir_req       (dir_req),
-      .dir_we        (dir_we),
+      .dir_op        (dir_op),
+      .dir_port      (dir_port),
       .dir_addr      (dir_addr),
       .dir_wdata     (dir_wdata),
       .dir_be        (dir_be),
@@ -157,7 +173,13 @@ module collar_slot_env #(
       .fq_hiwater    (fq_hiwater),
       .bira_valid    (bira_valid),
       .bira_addr     (bira_addr),
-      .bira_vec      (bira_vec)
+      .bira_vec      (bira_vec),
+      .rep_word_valid(rep_word_valid),
+      .rep_word_addr (rep_word_addr),
+      .rep_col_valid (rep_col_valid),
+      .rep_col_bit   (rep_col_bit),
+      .rep_raw       (rep_raw),
+      .rep_loading   (rep_loading)
   );
 
   collar_macro #(
@@ -242,6 +264,57 @@ module collar_slot_env #(
   end
 
   // ==========================================================================
+  // Repair
+  // ==========================================================================
+  // Three spare words in the hot address range and a column half the time.
+  // The model keeps its own spare registers.
+  int          spare_addr  [4];
+  bit          spare_valid [4];
+  logic [72:0] spare_model [4];
+  bit          col_used;
+  int          col_at;
+
+  initial begin
+    spare_addr  = '{2, 13, WORDS - 3, 0};
+    spare_valid = '{1'b1, 1'b1, 1'b1, 1'b0};
+    foreach (spare_model[k]) spare_model[k] = '0;
+    col_used = $urandom_range(1);
+    col_at   = $urandom_range(WIDTH - 1);
+  end
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      rep_word_valid[k]        = repair_on && spare_valid[k];
+      rep_word_addr[k*14+:14]  = 14'(spare_addr[k]);
+    end
+    rep_col_valid = repair_on && col_used;
+    rep_col_bit   = 7'(col_at);
+    rep_raw       = raw;
+  end
+
+  function automatic int cut();
+    return steer_cut(g, repair_on && col_used, col_at);
+  endfunction
+
+  function automatic int spare_hit(int a, bit steer);
+    if (!steer || !repair_on) return -1;
+    foreach (spare_addr[k]) if (spare_valid[k] && spare_addr[k] == a) return k;
+    return -1;
+  endfunction
+
+  // Physical word as a steered or raw read sees it
+  function automatic logic [72:0] phys_read(int a, bit steer);
+    int k = spare_hit(a, steer);
+    return (k >= 0) ? spare_model[k] : model_read(a);
+  endfunction
+
+  function automatic void phys_write(int a, bit steer, logic [72:0] d, logic [72:0] m);
+    int k = spare_hit(a, steer);
+    shadow[a] = (shadow[a] & ~m) | (d & m);
+    if (k >= 0) spare_model[k] = (spare_model[k] & ~m) | (d & m);
+  endfunction
+
+  // ==========================================================================
   // Functional, direct and queue traffic
   // ==========================================================================
   logic dir_taken;
@@ -291,9 +364,10 @@ module collar_slot_env #(
     end
 
     // a request is held with its fields until it is taken
-    if (!dir_req || dir_taken) begin
+    if (!eng_on && !eng_busy && (!dir_req || dir_taken)) begin
       dir_req   <= ($urandom_range(99) < dir_rate);
       dir_we    <= $urandom_range(1);
+      dir_port  <= 1'b0;
       dir_addr  <= pick_addr();
       dir_wdata <= {$urandom, $urandom, $urandom};
       dir_be    <= $urandom;
@@ -303,6 +377,70 @@ module collar_slot_env #(
   end
 
   assign dir_busy = dir_req && !dir_taken;
+
+  // ==========================================================================
+  // In-field engine model
+  // ==========================================================================
+  // Four operations per word on the direct port, each requested SM_DIR_LAT
+  // cycles after the take of the one before, as the engine issues them.
+  logic [ 2:0] eng_op;
+  logic [71:0] eng_v       [int];
+  logic [71:0] arm_expect  [int];
+  int          n_eng_words = 0;
+  int          n_merged    = 0;
+  bit          eng_busy    = 1'b0;
+
+  assign dir_op = (eng_on || eng_busy) ? eng_op : (dir_we ? 3'd1 : 3'd0);
+
+  task automatic eng_issue(logic [2:0] op, bit port, int a, logic [71:0] wdata, logic [8:0] be);
+    @(negedge clk);
+    dir_req   <= 1'b1;
+    eng_op    <= op;
+    dir_port  <= port;
+    dir_addr  <= 14'(a);
+    dir_wdata <= wdata;
+    dir_be    <= be;
+    @(posedge clk);
+    while (!dir_ready) @(posedge clk);
+    @(negedge clk);
+    dir_req <= 1'b0;
+    repeat (SM_DIR_LAT - 1) @(negedge clk);
+  endtask
+
+  function automatic logic [71:0] fault_free(int a);
+    logic [72:0] stuck;
+    stuck = fault_mask.exists(a) ? fault_mask[a] : '0;
+    return ~gather(g, cut(), stuck) & dmask;
+  endfunction
+
+  initial begin
+    eng_op = 3'd0;
+    forever begin
+      @(negedge clk);
+      if (eng_on) begin
+        for (int w = 0; w < 24 && w < WORDS && eng_on; w++) begin
+          bit          port;
+          logic [71:0] v;
+          port     = TWO_PORT && $urandom_range(1);
+          eng_busy = 1'b1;
+          eng_issue(SM_DOP_ARM, port, w, '0, '0);
+          @(posedge clk);
+          v = dir_rdata;
+          check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
+                $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
+          eng_issue(SM_DOP_CPL, port, w, ~v, 9'h1FF);
+          eng_issue(SM_DOP_CHECK, port, w, '0, '0);
+          @(posedge clk);
+          check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
+                $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
+          eng_issue(SM_DOP_RESTORE, port, w, '0, '0);
+          eng_busy = 1'b0;
+          repeat ($urandom_range(3)) @(negedge clk);
+          n_eng_words++;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Scoreboard
@@ -356,6 +494,11 @@ module collar_slot_env #(
   int              n_qual_skip = 0;
   int              n_test_b = 0;
   int              n_func_b = 0;
+  int              n_spare = 0;
+  logic     [71:0] mission          [int];
+  bit              eng_arm_prev;
+  int              eng_arm_addr;
+  bit              was_transparent;
 
   access_t         exp_pin          [int];
   fail_t           exp_fail         [int];
@@ -422,7 +565,7 @@ module collar_slot_env #(
                   p.mask)
               ));
           if (!p.is_dir) check(wdata == p.data, tagline("test write data above the width"));
-          shadow[p.addr] = (shadow[p.addr] & ~p.mask) | (p.data & p.mask);
+          phys_write(p.addr, p.is_dir || !raw, p.data, p.mask);
           if (p.is_dir) n_dir_write++;
           else n_test_write++;
           if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b0, known: 1'b1, data: '0};
@@ -430,12 +573,18 @@ module collar_slot_env #(
           check(en && !we && addr == p.addr, tagline(
                 $sformatf("read port %0d a=%0d pins en%0b we%0b a=%0d", p.port, p.addr, en, we,
                           addr)));
-          r = model_read(p.addr);
+          r = phys_read(p.addr, p.is_dir || !raw);
           if (p.is_dir) n_dir_read++;
           else if (p.cmp) n_test_cmp++;
           if (p.port) n_test_b++;
-          if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b1, known: 1'b1, data: r[71:0] & dmask};
-          else if (p.cmp) exp_fail[c+4] = '{vec: (r ^ p.data) & pmask, addr: p.addr, tag: p.tag};
+          if (spare_hit(p.addr, p.is_dir || !raw) >= 0) n_spare++;
+          if (p.is_dir) exp_dir[c+3] = '{is_read: 1'b1, known: 1'b1, data: gather(g, cut(), r)};
+          else if (p.cmp)
+            exp_fail[c+4] = '{
+                vec: (r ^ p.data) & steer_cmp_mask(g, raw, cut()),
+                addr: p.addr,
+                tag: p.tag
+            };
         end
       end else begin
         check(!mem_en && !mem_we && !mem_b_en && !mem_b_we, tagline("macro idle in test mode"));
@@ -445,8 +594,8 @@ module collar_slot_env #(
     end else begin
       a_take  = func_req && port_open;
       b_take  = TWO_PORT && func_b_req && port_open;
-      lanes   = lane_mask(g, func_be);
-      lanes_b = lane_mask(g, func_b_be);
+      lanes   = place(g, cut(), byte_bits(func_be));
+      lanes_b = place(g, cut(), byte_bits(func_b_be));
       check(mem_en == a_take && mem_we == (a_take && func_we) && mem_b_en == b_take &&
               mem_b_we == (b_take && func_b_we), tagline(
             $sformatf(
@@ -463,30 +612,30 @@ module collar_slot_env #(
       if (a_take) begin
         check(mem_addr == func_addr, tagline("functional port A address"));
         if (func_we)
-          check(mem_wmask == lanes && ((mem_wdata & lanes) == ({1'b0, func_wdata} & lanes)),
+          check(mem_wmask == lanes && ((mem_wdata & lanes) == (place(g, cut(), func_wdata) & lanes)),
                 tagline("functional port A write pins"));
       end
       if (b_take) begin
         check(mem_b_addr == func_b_addr, tagline("functional port B address"));
         if (func_b_we)
           check(mem_b_wmask == lanes_b &&
-                  ((mem_b_wdata & lanes_b) == ({1'b0, func_b_wdata} & lanes_b)),
+                  ((mem_b_wdata & lanes_b) == (place(g, cut(), func_b_wdata) & lanes_b)),
                 tagline("functional port B write pins"));
       end
 
       // both reads see the word before the writes of the same cycle
       if (a_take && !func_we) begin
-        r                     = model_read(func_addr);
-        exp_func_rd[c+RD_LAT] = r[71:0] & dmask;
+        r                     = phys_read(func_addr, 1'b1);
+        exp_func_rd[c+RD_LAT] = gather(g, cut(), r);
+        n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
-        r_b                     = model_read(func_b_addr);
-        exp_port_b_rd[c+RD_LAT] = r_b[71:0] & dmask;
+        r_b                     = phys_read(func_b_addr, 1'b1);
+        exp_port_b_rd[c+RD_LAT] = gather(g, cut(), r_b);
+        n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
-      if (a_take && func_we)
-        shadow[func_addr] = (shadow[func_addr] & ~lanes) | ({1'b0, func_wdata} & lanes);
-      if (b_take && func_b_we)
-        shadow[func_b_addr] = (shadow[func_b_addr] & ~lanes_b) | ({1'b0, func_b_wdata} & lanes_b);
+      if (a_take && func_we) phys_write(func_addr, 1'b1, place(g, cut(), func_wdata), lanes);
+      if (b_take && func_b_we) phys_write(func_b_addr, 1'b1, place(g, cut(), func_b_wdata), lanes_b);
       n_func_read += (a_take && !func_we) + (b_take && !func_b_we);
       n_func_write += (a_take && func_we) + (b_take && func_b_we);
       n_func_b += b_take;
@@ -494,6 +643,73 @@ module collar_slot_env #(
         exp_dir[c+3] = '{is_read: !exp_pin[c].write, known: 1'b0, data: '0};
     end
     exp_pin.delete(c);
+  endtask
+
+  // In transparent mode the owner's view is checked, not the pins: every
+  // functional read returns the current mission value, whatever the engine
+  // is doing to the word. The macro and spare models follow the pins.
+  // Stuck bits read as don't-care, since the array never took the writes
+  // there.
+  function automatic logic [71:0] mission_read(int a);
+    logic [71:0] v;
+    logic [71:0] ok;
+    if (!mission.exists(a)) return 'x;
+    v  = mission[a];
+    ok = fault_free(a);
+    for (int i = 0; i < 72; i++) if (!ok[i] && i < WIDTH) v[i] = 1'bx;
+    return v;
+  endfunction
+
+  task automatic transparent_cycle(int c);
+    logic [72:0] lanes;
+    bit          a_take;
+    bit          b_take;
+    if (!was_transparent)
+      for (int a = 0; a < WORDS && a < 64; a++) mission[a] = gather(g, cut(), phys_read(a, 1'b1));
+
+    // the mission value at the ARM's macro cycle, before its writes
+    if (eng_arm_prev) arm_expect[eng_arm_addr] = mission[eng_arm_addr];
+    eng_arm_prev = dir_req && dir_ready && dir_op == SM_DOP_ARM;
+    eng_arm_addr = dir_addr;
+
+    a_take = func_req && func_ready;
+    b_take = TWO_PORT && func_b_req && func_b_ready;
+    if (a_take && !func_we) begin
+      exp_func_rd[c+RD_LAT] = mission_read(func_addr);
+      n_func_read++;
+    end
+    if (b_take && !func_b_we) begin
+      exp_port_b_rd[c+RD_LAT] = mission_read(func_b_addr);
+      n_func_read++;
+    end
+    if (a_take && func_we && mission.exists(func_addr)) begin
+      lanes = byte_bits(func_be) & dmask;
+      mission[func_addr] = (mission[func_addr] & ~lanes) | (func_wdata & lanes);
+      n_func_write++;
+      n_merged += (func_addr < 24);
+    end
+    if (b_take && func_b_we && mission.exists(func_b_addr)) begin
+      lanes = byte_bits(func_b_be) & dmask;
+      mission[func_b_addr] = (mission[func_b_addr] & ~lanes) | (func_b_wdata & lanes);
+      n_func_write++;
+    end
+
+    // macro and spare models from the pins
+    if (!core_block && mem_en && mem_we) phys_write(mem_addr, 1'b1, mem_wdata, mem_wmask);
+    if (!core_block && mem_b_en && mem_b_we) phys_write(mem_b_addr, 1'b1, mem_b_wdata, mem_b_wmask);
+    exp_pin.delete(c);
+  endtask
+
+  // Every word ends with its current mission value.
+  task automatic transparent_end();
+    logic [71:0] seen;
+    foreach (mission[a]) begin
+      seen = gather(g, cut(), phys_read(a, 1'b1));
+      check(((seen ^ mission[a]) & fault_free(a)) == '0, tagline(
+            $sformatf("word %0d holds %h after the in-field run, mission value %h", a, seen,
+                      mission[a])));
+    end
+    mission.delete();
   endtask
 
   task automatic check_outputs(int c, output bit failed, output fail_t f);
@@ -518,13 +734,13 @@ module collar_slot_env #(
 
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
     if (exp_func_rd.exists(c))
-      check(func_rdata == exp_func_rd[c], tagline(
+      check(func_rdata ==? exp_func_rd[c], tagline(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
     exp_func_rd.delete(c);
 
     check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
     if (exp_port_b_rd.exists(c))
-      check(func_b_rdata == exp_port_b_rd[c], tagline(
+      check(func_b_rdata ==? exp_port_b_rd[c], tagline(
             $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
     if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
     exp_port_b_rd.delete(c);
@@ -573,15 +789,20 @@ module collar_slot_env #(
       dir_taken <= 1'b0;
     end else begin
       port_open = live && !core_block;
-      check(func_ready == (port_open && !test_mode), tagline($sformatf("func_ready %0b", func_ready)
-            ));
-      check(func_b_ready == (TWO_PORT && port_open && !test_mode), tagline("func_b_ready"));
-      check(dir_ready == (port_open && test_mode && !sel), tagline(
-            $sformatf("dir_ready %0b", dir_ready)));
+      if (!transparent) begin
+        check(func_ready == (port_open && !test_mode), tagline(
+              $sformatf("func_ready %0b", func_ready)));
+        check(func_b_ready == (TWO_PORT && port_open && !test_mode), tagline("func_b_ready"));
+        check(dir_ready == (port_open && test_mode && !sel), tagline(
+              $sformatf("dir_ready %0b", dir_ready)));
+      end
       if (core_block)
         check(!mem_en && !mem_we && !mem_b_en && !mem_b_we, tagline("macro blocked"));
 
-      check_pins(c, port_open);
+      if (transparent) transparent_cycle(c);
+      else check_pins(c, port_open);
+      if (was_transparent && !transparent) transparent_end();
+      was_transparent = transparent;
       check_outputs(c, failed, f);
       check_queue(failed, f);
 
@@ -603,7 +824,13 @@ module collar_slot_env #(
           };
         end
       end
-      if (dir_req && dir_ready) begin
+      if (dir_req && dir_ready && transparent) begin
+        exp_dir[c+SM_DIR_LAT] = '{
+            is_read: dir_op == SM_DOP_ARM || dir_op == SM_DOP_CHECK,
+            known: 1'b0,
+            data: '0
+        };
+      end else if (dir_req && dir_ready) begin
         check(!exp_pin.exists(c + 1), tagline("direct access meets a test access"));
         exp_pin[c+1] = '{
             write: dir_we,
@@ -611,8 +838,8 @@ module collar_slot_env #(
             is_dir: 1'b1,
             cmp: 1'b0,
             addr: dir_addr,
-            data: {1'b0, dir_wdata & dmask},
-            mask: lane_mask(g, dir_be),
+            data: place(g, cut(), dir_wdata),
+            mask: place(g, cut(), byte_bits(dir_be)),
             tag: 0
         };
       end
@@ -635,10 +862,12 @@ module collar_slot_env #(
 
   final begin
     $display(
-        "slot%0d: %0d test writes, %0d compares, %0d fails (%0d multi-bit), %0d queued, %0d pair halves, %0d skipped, direct %0d/%0d, functional %0d/%0d (read/write), port B %0d test reads, %0d functional",
+        "slot%0d: %0d test writes, %0d compares, %0d fails (%0d multi-bit), %0d queued, %0d pair halves, %0d skipped, direct %0d/%0d, functional %0d/%0d (read/write), port B %0d test reads, %0d functional, %0d spare-word reads",
         SLOT, n_test_write, n_test_cmp, n_fails, n_multi, n_pushes, n_pair, n_qual_skip,
-        n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b);
+        n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b, n_spare);
     if (TWO_PORT) check(n_test_b > 0 && n_func_b > 0, tagline("port B never used"));
+    $display("slot%0d: %0d words tested in transparent mode", SLOT, n_eng_words);
+    check(n_eng_words > 0, tagline("no word tested in transparent mode"));
     check(u_macro.protocol_errors == 0, tagline("macro protocol errors"));
   end
 
