@@ -374,11 +374,31 @@ module sm_tengine (
   // ==========================================================================
   // A read ends with its data, SM_DIR_LAT cycles after the take, and a write
   // ends after the same wait.
+  // The differing bits are registered before the lowest one is searched,
+  // because the read data arrives late through the collar's column steering.
+  // The fail status and record follow one cycle after the data, well before
+  // the word's RESTORE ends.
   wire [SM_DATA_W-1:0] te_rdata     = dir_rdata[te_slot_q*SM_DATA_W+:SM_DATA_W];
   wire [SM_DATA_W-1:0] te_mask      = te_data_mask[te_slot_q];
-  wire [SM_DATA_W-1:0] te_diff      = (te_rdata ^ ~te_value_q) & te_mask;
+  wire                 te_check_end = te_op_last & (te_op_q == OP_CHECK);
+
+  reg                  te_check_q;
+  reg  [SM_DATA_W-1:0] te_diff;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_check_q <= 1'b0;
+      te_diff    <= {SM_DATA_W{1'b0}};
+    end else begin
+      te_check_q <= te_check_end;
+      if (te_check_end) begin
+        te_diff <= (te_rdata ^ ~te_value_q) & te_mask;
+      end
+    end
+  end
+
   wire [SM_DATA_W-1:0] te_diff_low  = te_diff & (~te_diff + 1'b1);
-  wire                 te_mismatch  = te_op_last & (te_op_q == OP_CHECK) & (|te_diff);
+  wire                 te_mismatch  = te_check_q & (|te_diff);
   wire                 te_multi     = (te_diff != te_diff_low);
 
   reg  [BIT_CNT_W-1:0] te_fail_bit;

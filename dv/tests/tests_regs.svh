@@ -132,8 +132,10 @@ endtask
 
 // Offsets that hold no register
 // repair and fuse registers, mapped by the repair unit
+// Registers of the repair unit and the in-field engine (interface section 4)
 function automatic bit is_repair_reg(bit [11:0] addr);
   return (addr >= SM_REG_REPAIR_CTRL && addr <= SM_REG_FUSE_USED) ||
+         (addr >= SM_REG_TE_CTRL && addr <= SM_REG_TE_QTIMED) ||
          (addr >= SM_REG_REPAIR_SLOT && addr < SM_REG_REPAIR_SLOT + 12'h200);
 endfunction
 

@@ -144,11 +144,13 @@ module tb;
 
     // Transition fault on the spare column (bit 8) of word 3, no fall: w0 at
     // op 19 leaves a 1, caught by r0 at op 20 (element 3 starts at word 3)
-    // and op 39
+    // and op 39. Only a raw test compares the spare column of an unrepaired
+    // memory.
     m = tiny_model();
     m.add_fault(make_fault(FK_TF, 0, 3, 8, 0, 0, 1'b0, 1'b0, 0));
     c = one_slot(0);
     c.algo = SM_ALGO_MARCHC;
+    c.raw  = 1'b1;
     m.run(c);
     expect_recs(m, '{3, 3}, '{8, 8}, '{3, 5}, '{20, 39}, '{0, 0}, "transition");
 
