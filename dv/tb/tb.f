@@ -12,6 +12,9 @@ dv/tb/sm_tb_jtag.sv
 dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
 dv/tb/sm_tb_fuse.sv
+dv/tb/sm_tb_cfg.sv
+dv/tb/sm_tb_cov.sv
+dv/tb/sm_tb_sb.sv
 dv/tb/tb_top.sv
 dv/checkers/sm_access_chk.sv
 dv/checkers/sm_apb_chk.sv

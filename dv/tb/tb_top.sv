@@ -561,6 +561,8 @@ module tb;
     end
   endtask
 
+`include "tb_cov.svh"
+
   // ==========================================================================
   // Watchdog
   // ==========================================================================
@@ -574,6 +576,8 @@ module tb;
   end
 
   function automatic void finish_test();
+    if (cov != null) cov.report();
+    if (march_sb != null) march_sb.report();
     if (errors == 0) begin
       $display("TEST %s PASSED", test_name);
       $finish;

@@ -11,6 +11,7 @@
 `include "tests_ports.svh"
 `include "tests_infield.svh"
 `include "tests_repair.svh"
+`include "tests_rand.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;

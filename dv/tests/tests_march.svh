@@ -273,29 +273,14 @@ endtask
 // ============================================================================
 task automatic march_compare(march_model_t m, ref int k, ref march_result_t r, bit [31:0] w0,
                              bit [31:0] w1);
-  if (k >= m.recs.size()) begin
-    r.mismatches++;
-    if (r.mismatches <= 8)
-      tb_error($sformatf("fail record %0d not expected: %s", k, sm_ref_pkg::rec_fields(w0, w1)));
-  end else begin
-    bit [31:0] e0;
-    bit [31:0] e1;
-    e0 = sm_ref_pkg::rec_word0(m.recs[k]);
-    e1 = sm_ref_pkg::rec_word1(m.recs[k]);
-    if (w0 != e0 || w1[13:0] != e1[13:0]) begin
-      r.mismatches++;
-      if (r.mismatches <= 8)
-        tb_error($sformatf("fail record %0d: seen %s (%08h %08h), expected %s (%08h %08h)", k,
-                           sm_ref_pkg::rec_fields(w0, w1), w0, w1, sm_ref_pkg::rec_str(m.recs[k]),
-                           e0, e1));
-    end
-  end
+  if (!march_sb.check_record(w0, w1)) r.mismatches++;
   k++;
   r.recs_seen = k;
 endtask
 
 // Pop until the window shows no record
 task automatic march_drain(march_model_t m, ref int k, ref march_result_t r, input int pop_gap);
+  bit        valid;
   bit [31:0] w0;
   bit [31:0] w1;
   bit [31:0] fs;
@@ -304,9 +289,8 @@ task automatic march_drain(march_model_t m, ref int k, ref march_result_t r, inp
       reg_read(SM_REG_FIFO_STAT, fs);
       if (fs[9]) r.full_holds++;
     end
-    reg_read(SM_REG_FIFO_DATA0, w0);
-    if (!w0[31]) break;
-    reg_read(SM_REG_FIFO_DATA1, w1);
+    status_mon.pop_record(valid, w0, w1);
+    if (!valid) break;
     march_compare(m, k, r, w0, w1);
     if (pop_gap > 0) wait_clk(pop_gap);
   end
@@ -392,6 +376,7 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
   longint    model_cycles;
   bit        done;
   bit        overflow_seen;
+  sm_tb_sb_pkg::slot_status_t seen_status;
 
   r             = '{default: 0};
   k             = 0;
@@ -402,6 +387,7 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
   march_program(c);
   m.trace_en = 1'b1;
   m.run(c);
+  march_sb.start(m);
   if (m.uncertain_retention() != 0)
     tb_error($sformatf("model cannot decide %0d retention outcomes of this run",
                        m.uncertain_retention()));
@@ -477,6 +463,7 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
   march_mon_en = 1'b0;
   if (!done) return;
   march_check_accesses(m, r.aborted);
+  march_cover(c, m, r);
 
   // status and pins
   reg_read(SM_REG_STATUS, st);
@@ -497,19 +484,15 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
   tb_check(fs[8] && fs[6:0] == 0 && !fs[10], $sformatf("FIFO_STAT %08h at the end", fs));
   reg_read(SM_REG_SESS_CYC, r.sess_cyc);
   reg_read(SM_REG_SESS_COUNT, r.sess_count);
-  reg_read(SM_REG_SLOT_FAIL, data);
-  r.slot_fail = data[15:0];
+  status_mon.read_status(seen_status);
+  r.slot_fail = seen_status.slot_fail;
 
   if (!r.aborted) begin
     tb_check(st[SM_ST_PASS] == m.pass, $sformatf("STATUS %08h: PASS, expected %0d", st, m.pass));
-    tb_check_eq(r.slot_fail, m.slot_fail, "SLOT_FAIL");
-    reg_read(SM_REG_SLOT_DONE, data);
-    tb_check_eq(data, m.slot_done, "SLOT_DONE");
+    march_sb.compare_status(seen_status, march_sb.predicted_status(), "");
     tb_check_eq(r.sess_count, m.sessions.size(), "SESS_COUNT");
-    for (int s = 0; s < S; s++) begin
-      reg_read(slot_reg(SM_REG_FAIL_CNT, s), data);
-      tb_check_eq(data, m.fail_cnt[s], $sformatf("FAIL_CNT[%0d]", s));
-    end
+    for (int s = 0; s < S; s++)
+      if (c.enable[s]) march_sb.compare_image(s, c.addr_lo, c.addr_hi);
     if (c.log_en && k != m.recs.size())
       tb_error($sformatf("%0d fail records drained, model has %0d", k, m.recs.size()));
     if (m.sessions.size() > 0) begin
@@ -536,29 +519,13 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
                            mem[s].reads + mem[s].reads_b, m.acc_reads[s]));
     end
   end else begin
-    bit [15:0] fails;
-    bit [15:0] done_mask;
-    int        counts[S];
     tb_check(!st[SM_ST_PASS], "PASS set after an abort");
-    foreach (counts[s]) counts[s] = 0;
-    fails = '0;
-    for (int n = 0; n < k && n < m.recs.size(); n++) begin
-      counts[m.recs[n].mem]++;
-      fails[m.recs[n].mem] = 1'b1;
+    for (int n = 0; n < k && n < m.recs.size(); n++)
       if (m.recs[n].session > int'(r.sess_count))
         tb_error($sformatf("record %0d from session %0d, but SESS_COUNT is %0d", n,
                            m.recs[n].session, r.sess_count));
-    end
-    tb_check_eq(r.slot_fail, fails, "SLOT_FAIL after abort (slots of the records drained)");
-    for (int s = 0; s < S; s++) begin
-      reg_read(slot_reg(SM_REG_FAIL_CNT, s), data);
-      tb_check_eq(data, counts[s], $sformatf("FAIL_CNT[%0d] after abort (records drained)", s));
-    end
-    done_mask = '0;
-    for (int n = 0; n < int'(r.sess_count) && n < m.sessions.size(); n++)
-      done_mask |= m.sessions[n].members;
-    reg_read(SM_REG_SLOT_DONE, data);
-    tb_check_eq(data, done_mask, "SLOT_DONE after abort (members of completed sessions)");
+    march_sb.compare_status(seen_status, march_sb.drained_status(k, int'(r.sess_count)),
+                            " after abort (records drained, sessions completed)");
     tb_check(int'(r.sess_count) < m.sessions.size(), "abort came after the last session");
   end
 endtask
@@ -566,68 +533,6 @@ endtask
 // ============================================================================
 // Random programs
 // ============================================================================
-function automatic bit [31:0] march_random_elem(bit allow_pause);
-  bit [31:0] e;
-  int        nops;
-  int        sweep;
-  bit [31:0] sweeps;
-  if (allow_pause && $urandom_range(7, 0) == 0) return uc("pause");
-  e    = '0;
-  nops = ($urandom_range(3, 0) == 0) ? $urandom_range(8, 1) : $urandom_range(3, 1);
-  for (int k = 0; k < nops; k++) begin
-    int kind;
-    kind = $urandom_range(2, 0);
-    e[3*k+:3] = {2'(kind), 1'($urandom)};
-  end
-  e[SM_UC_OPCNT_LSB+:3]  = 3'(nops - 1);
-  e[SM_UC_DOWN_BIT]      = 1'($urandom);
-  sweeps = march_sweeps;
-  if ($value$plusargs("MARCH_SWEEPS=%d", sweeps) && sweeps[2:0] == 0) sweeps = 7;
-  do sweep = $urandom_range(2, 0); while (!sweeps[sweep]);
-  e[SM_UC_SWEEP_LSB+:2]  = 2'(sweep);
-  return e;
-endfunction
-
-function automatic march_cfg_t march_random_cfg(bit [15:0] allowed);
-  march_cfg_t c;
-  bit [31:0]  prog[$];
-  int         count;
-  c = new();
-  c.parallel = 1'($urandom);
-  c.log_en   = 1'b1;
-  count      = ($urandom_range(3, 0) == 0) ? $urandom_range(16, 1) : $urandom_range(6, 1);
-  for (int n = 0; n < count; n++) begin
-    bit [31:0] e;
-    e = march_random_elem(n > 0);
-    if (n == 0 && $urandom_range(1, 0) == 0) begin
-      e[SM_UC_OPCNT_LSB+:3] = 3'd0;
-      e[2:0]                = {2'(SM_OPK_WRITE), 1'($urandom)};
-    end
-    prog.push_back(e);
-  end
-  c.set_program(prog);
-  do begin
-    c.bgsel = 5'($urandom);
-    if ($urandom_range(3, 0) != 0) c.bgsel[SM_BG_WALK] = 1'b0;
-  end while (c.bgsel == 0);
-  c.addr_lo   = $urandom_range(64, 0);
-  c.addr_hi   = ($urandom_range(5, 0) == 0) ? 16'h3FFF : c.addr_lo + $urandom_range(200, 0);
-  c.pause     = $urandom_range(64, 0);
-  c.loops     = $urandom_range(2, 0);
-  c.budget    = $urandom_range(12, 1);
-  for (int s = 0; s < S; s++) begin
-    c.enable[s] = allowed[s] && ($urandom_range(2, 0) == 0);
-    c.weight[s] = ($urandom_range(9, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(3, 0);
-    c.group[s]  = $urandom_range(3, 0);
-  end
-  while (c.enable_mask() == 0) begin
-    int s;
-    s = $urandom_range(S - 1, 0);
-    c.enable[s] = allowed[s];
-  end
-  return c;
-endfunction
-
 // Issue cycles of a configuration, from a scratch model
 function automatic longint march_cost(march_cfg_t c);
   march_model_t scratch;
@@ -689,36 +594,6 @@ task automatic march_rom_full();
     $display("full-size %s run: %0d operations, %0d records, last SESS_CYC %0d",
              c.parallel ? "parallel March C-" : "sequential MATS+", m.total_ops, r.recs_seen,
              r.sess_cyc);
-  end
-endtask
-
-// Random microcode programs on random slot subsets
-task automatic march_ucode_rand();
-  int runs;
-  if (!$value$plusargs("RUNS=%d", runs)) runs = 8;
-  for (int run = 0; run < runs; run++) begin
-    march_cfg_t    c;
-    march_model_t  m;
-    march_result_t r;
-    march_opts_t   o;
-    bit [15:0]     allowed;
-    int            tries;
-    o       = march_default_opts();
-    allowed = ($urandom_range(3, 0) == 0) ? 16'hFFFF : 16'hFFFE;
-    tries   = 0;
-    do begin
-      c = march_random_cfg(allowed);
-      tries++;
-    end while (march_cost(c) > o.max_issue && tries < 200);
-    if (tries >= 200) begin
-      tb_error("no random program within the issue budget");
-      continue;
-    end
-    m = new();
-    march_load(m, 1'b1);
-    void'(march_random_faults(m, c.enable_mask(), c.addr_lo, c.addr_hi, 2));
-    tb_note($sformatf("microcode run %0d: %s", run, c.describe()));
-    march_execute(c, m, o, r);
   end
 endtask
 

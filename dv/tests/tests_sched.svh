@@ -169,7 +169,9 @@ task automatic sched_program(sched_cfg_t cfg);
 endtask
 
 task automatic sched_run_and_check(sched_cfg_t cfg, int max_cycles = 400000);
-  sched_result_t expected;
+  sched_result_t              expected;
+  sm_tb_sb_pkg::slot_status_t seen_status;
+  sm_tb_sb_pkg::slot_status_t predicted;
   bit            ok;
   bit [31:0]     data;
   int            completed;
@@ -215,8 +217,11 @@ task automatic sched_run_and_check(sched_cfg_t cfg, int max_cycles = 400000);
   end
   reg_check(SM_REG_UNSCHED, 32'(expected.unsched), "UNSCHED");
   reg_check(SM_REG_QTIMED, 32'(expected.qtimed), "QTIMED");
-  reg_check(SM_REG_SLOT_DONE, 32'(expected.done), "SLOT_DONE");
-  reg_check(SM_REG_SLOT_FAIL, 32'h0, "SLOT_FAIL");
+  status_mon.read_status(seen_status);
+  predicted.slot_fail = '0;
+  predicted.slot_done = expected.done;
+  foreach (predicted.fail_cnt[m]) predicted.fail_cnt[m] = 0;
+  march_sb.compare_status(seen_status, predicted, "");
   reg_check(SM_REG_SESS_COUNT, 32'(completed), "SESS_COUNT");
   reg_read(SM_REG_STATUS, data);
   tb_check(data[SM_ST_DONE] && !data[SM_ST_BUSY] && !data[SM_ST_ABORTED],
@@ -493,26 +498,6 @@ task automatic test_sched_stop_tokens();
 endtask
 
 // Random configurations, one per seed
-task automatic test_sched_random();
-  sched_cfg_t cfg = sched_default();
-  sched_small_window();
-  for (int round = 0; round < 3; round++) begin
-    cfg.enable    = 16'($urandom) | 16'h0001;
-    cfg.parallel  = $urandom_range(3) != 0;
-    cfg.budget    = $urandom_range(40, 4);
-    cfg.loops     = $urandom_range(3, 1);
-    cfg.fast_row  = $urandom_range(3) == 0;
-    cfg.never_ack = '0;
-    if ($urandom_range(2) == 0) cfg.never_ack[$urandom_range(15)] = 1'b1;
-    foreach (cfg.weight[m]) begin
-      cfg.weight[m] = $urandom_range(15);
-      cfg.group[m]  = $urandom_range(2) == 0 ? $urandom_range(15) : 0;
-    end
-    tb_note($sformatf("round %0d: enable %04h parallel %b budget %0d loops %0d fast row %b",
-                      round, cfg.enable, cfg.parallel, cfg.budget, cfg.loops, cfg.fast_row));
-    sched_run_and_check(cfg, 800000);
-  end
-endtask
 
 // ----------------------------------------------------------------------------
 // Dispatcher

@@ -1,0 +1,320 @@
+// ============================================================================
+// sm_tb_cfg.sv : random run, fault-map and traffic settings
+// ============================================================================
+`timescale 1ns/1ps
+package sm_tb_cfg_pkg;
+
+  import sm_fault_pkg::*;
+  import sm_ref_pkg::*;
+
+`include "sm_defs.vh"
+`include "sm_config.vh"
+
+  localparam int CFG_OPS        = 8;
+  localparam int CFG_SLOT_FAULT = 8;
+
+  // Class of a fault as draw_fault numbers them
+  function automatic int fault_class_of(fault_t f);
+    case (f.kind)
+      FK_SAF:  return FC_SAF;
+      FK_TF:   return FC_TF;
+      FK_AF:   return FC_AF;
+      FK_CFIN: return (f.aggr_addr == f.addr) ? FC_CFIN_WORD : FC_CFIN;
+      FK_CFID: return (f.aggr_addr == f.addr) ? FC_CFID_WORD : FC_CFID;
+      default: return FC_DRF;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Run set-up
+  // ==========================================================================
+  // The program, window and slot fields are drawn by the solver. The element
+  // words and the reference configuration are built in post_randomize, since
+  // array sizes under constraints are not reliable in every simulator.
+  class sm_run_cfg;
+    // settings from the test, not drawn
+    bit [15:0]        allowed     = 16'hFFFF;
+    bit [2:0]         sweep_mask  = 3'b111;
+    int               window_max  = 200;
+
+    // program
+    rand bit          use_rom;
+    rand bit [1:0]    rom_algo;
+    rand bit          long_program;
+    rand int unsigned elem_count;
+    rand bit          first_write;
+    rand bit          pause_elem [SM_ELEMS];
+    rand bit          many_ops   [SM_ELEMS];
+    rand int unsigned op_count   [SM_ELEMS];
+    rand bit [1:0]    op_kind    [SM_ELEMS * CFG_OPS];
+    rand bit          op_pol     [SM_ELEMS * CFG_OPS];
+    rand bit          down       [SM_ELEMS];
+    rand bit [1:0]    sweep      [SM_ELEMS];
+
+    // run
+    rand bit          parallel;
+    rand bit [1:0]    port_mode;
+    rand bit          log_en;
+    rand int unsigned stop_n;
+    rand bit [4:0]    bgsel;
+    rand bit          walk_allowed;
+    rand int unsigned addr_lo;
+    rand bit          wide_window;
+    rand int unsigned window_span;
+    rand int unsigned pause;
+    rand int unsigned loops;
+    rand int unsigned budget;
+
+    // slots
+    rand bit          enable     [SM_SLOTS];
+    rand bit          heavy      [SM_SLOTS];
+    rand int unsigned weight     [SM_SLOTS];
+    rand int unsigned group      [SM_SLOTS];
+
+    // built in post_randomize
+    bit [31:0]        program_words[$];
+    sm_ref_cfg        ref_cfg;
+
+    // ------------------------------------------------------------------------
+    // Program constraints
+    // ------------------------------------------------------------------------
+    constraint c_source {
+      use_rom == 1'b0;
+      rom_algo inside {SM_ALGO_MATS, SM_ALGO_MARCHC};
+    }
+
+    constraint c_length {
+      long_program dist {1'b1 := 1, 1'b0 := 3};
+      long_program -> elem_count inside {[1:SM_ELEMS]};
+      !long_program -> elem_count inside {[1:6]};
+      first_write dist {1'b1 := 1, 1'b0 := 1};
+    }
+
+    constraint c_elements {
+      pause_elem[0] == 1'b0;
+      foreach (pause_elem[n]) pause_elem[n] dist {1'b1 := 1, 1'b0 := 7};
+      foreach (many_ops[n]) many_ops[n] dist {1'b1 := 1, 1'b0 := 3};
+      foreach (op_count[n]) {
+        many_ops[n] -> op_count[n] inside {[1:CFG_OPS]};
+        !many_ops[n] -> op_count[n] inside {[1:3]};
+      }
+      foreach (op_kind[i]) op_kind[i] inside {SM_OPK_WRITE, SM_OPK_READ, SM_OPK_READNC};
+      foreach (sweep[n]) {
+        sweep[n] inside {SM_SWEEP_COL, SM_SWEEP_ROW, SM_SWEEP_CPL};
+        sweep_mask[0] || sweep[n] != SM_SWEEP_COL;
+        sweep_mask[1] || sweep[n] != SM_SWEEP_ROW;
+        sweep_mask[2] || sweep[n] != SM_SWEEP_CPL;
+      }
+    }
+
+    // ------------------------------------------------------------------------
+    // Run constraints
+    // ------------------------------------------------------------------------
+    constraint c_order {
+      port_mode == SM_PORTM_ELEM;
+    }
+
+    constraint c_log {
+      log_en == 1'b1;
+    }
+
+    constraint c_stop {
+      stop_n == 0;
+    }
+
+    constraint c_stop_range {
+      stop_n <= 64;
+    }
+
+    constraint c_background {
+      bgsel != 5'd0;
+      walk_allowed dist {1'b1 := 1, 1'b0 := 3};
+      !walk_allowed -> bgsel[SM_BG_WALK] == 1'b0;
+    }
+
+    constraint c_window {
+      addr_lo <= 64;
+      wide_window dist {1'b1 := 1, 1'b0 := 5};
+      window_span <= window_max;
+    }
+
+    constraint c_counts {
+      pause <= 64;
+      loops <= 2;
+      budget inside {[1:12]};
+    }
+
+    constraint c_slots {
+      foreach (enable[s]) {
+        !allowed[s] -> enable[s] == 1'b0;
+        allowed[s] -> enable[s] dist {1'b1 := 1, 1'b0 := 2};
+      }
+      foreach (heavy[s]) heavy[s] dist {1'b1 := 1, 1'b0 := 9};
+      foreach (weight[s]) {
+        heavy[s] -> weight[s] <= 15;
+        !heavy[s] -> weight[s] <= 3;
+      }
+      foreach (group[s]) group[s] <= 3;
+    }
+
+    // ------------------------------------------------------------------------
+    // Element words and reference configuration
+    // ------------------------------------------------------------------------
+    function bit [31:0] element_word(int n);
+      bit [31:0] e;
+      int        nops;
+      if (n > 0 && pause_elem[n]) return uc_elem("pause");
+      e    = '0;
+      nops = int'(op_count[n]);
+      if (n == 0 && first_write) begin
+        nops   = 1;
+        e[2:0] = {SM_OPK_WRITE, op_pol[0]};
+      end else begin
+        for (int k = 0; k < nops; k++)
+          e[3*k+:3] = {op_kind[n*CFG_OPS+k], op_pol[n*CFG_OPS+k]};
+      end
+      e[SM_UC_OPCNT_LSB+:3] = 3'(nops - 1);
+      e[SM_UC_DOWN_BIT]     = down[n];
+      e[SM_UC_SWEEP_LSB+:2] = sweep[n];
+      return e;
+    endfunction
+
+    function void post_randomize();
+      program_words.delete();
+      ref_cfg           = new();
+      ref_cfg.parallel  = parallel;
+      ref_cfg.log_en    = log_en;
+      ref_cfg.port_mode = port_mode;
+      if (use_rom) begin
+        ref_cfg.algo = rom_algo;
+        rom_program(rom_algo, program_words);
+      end else begin
+        for (int n = 0; n < int'(elem_count); n++) program_words.push_back(element_word(n));
+        ref_cfg.set_program(program_words);
+      end
+      ref_cfg.bgsel   = bgsel;
+      ref_cfg.addr_lo = int'(addr_lo);
+      ref_cfg.addr_hi = wide_window ? 16'h3FFF : int'(addr_lo + window_span);
+      ref_cfg.pause   = int'(pause);
+      ref_cfg.loops   = int'(loops);
+      ref_cfg.stop_n  = int'(stop_n);
+      ref_cfg.budget  = int'(budget);
+      foreach (enable[s]) begin
+        ref_cfg.enable[s] = enable[s];
+        ref_cfg.weight[s] = int'(weight[s]);
+        ref_cfg.group[s]  = int'(group[s]);
+      end
+
+      // The solver can leave every allowed slot off, so one is switched on
+      while (ref_cfg.enable_mask() == 0 && allowed != 0) begin
+        int s;
+        s = $urandom_range(SM_SLOTS - 1, 0);
+        ref_cfg.enable[s] = allowed[s];
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Fault map
+  // ==========================================================================
+  // Classes and counts are drawn by the solver. Locations are drawn in
+  // post_randomize by the reference model's draw_fault, which keeps the
+  // faults of one slot on distinct words so that they never interact.
+  // Retention faults are left out because fail-log holds make their timing
+  // unknown.
+  class sm_fault_map;
+    bit [15:0]        slots        = 16'hFFFF;
+    int               addr_lo      = 0;
+    int               addr_hi      = 16383;
+    int unsigned      max_per_slot = 2;
+
+    rand int unsigned count       [SM_SLOTS];
+    rand int unsigned fault_class [SM_SLOTS * CFG_SLOT_FAULT];
+
+    fault_t           faults[$];
+
+    constraint c_count {
+      foreach (count[s]) {
+        !slots[s] -> count[s] == 0;
+        slots[s] -> count[s] <= max_per_slot;
+        count[s] <= CFG_SLOT_FAULT;
+      }
+    }
+
+    constraint c_class {
+      foreach (fault_class[i]) fault_class[i] <= FC_CFID_WORD;
+    }
+
+    function void post_randomize();
+      faults.delete();
+      for (int s = 0; s < SM_SLOTS; s++) begin
+        bit used[int];
+        used.delete();
+        for (int n = 0; n < int'(count[s]); n++) begin
+          fault_t f;
+          if (draw_fault(int'(fault_class[s*CFG_SLOT_FAULT+n]), s, addr_lo, addr_hi, 0, 0, used,
+                         f))
+            faults.push_back(f);
+        end
+      end
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Mission traffic
+  // ==========================================================================
+  class sm_traffic_cfg;
+    rand bit [15:0]   slots;
+    rand int unsigned rate_pct;
+    rand int unsigned write_pct;
+    rand int unsigned addr_lo;
+    rand int unsigned addr_span;
+    rand bit          port_b;
+
+    constraint c_traffic {
+      slots != 16'd0;
+      rate_pct inside {[5:90]};
+      write_pct <= 100;
+      write_pct dist {0 := 1, [1:99] :/ 8, 100 := 1};
+      addr_lo <= 64;
+      addr_span inside {[0:200]};
+    }
+  endclass
+
+  // ==========================================================================
+  // Scheduling run
+  // ==========================================================================
+  class sm_sched_rand_cfg;
+    rand bit [15:0]   enable;
+    rand bit          parallel;
+    rand int unsigned budget;
+    rand int unsigned loops;
+    rand bit          fast_row;
+    rand bit          has_never_ack;
+    rand int unsigned never_ack_slot;
+    rand bit          grouped    [SM_SLOTS];
+    rand int unsigned weight     [SM_SLOTS];
+    rand int unsigned group      [SM_SLOTS];
+
+    constraint c_sched {
+      enable[0] == 1'b1;
+      parallel dist {1'b1 := 3, 1'b0 := 1};
+      budget inside {[4:40]};
+      loops inside {[1:3]};
+      fast_row dist {1'b1 := 1, 1'b0 := 3};
+      has_never_ack dist {1'b1 := 1, 1'b0 := 2};
+      never_ack_slot < SM_SLOTS;
+      foreach (weight[m]) weight[m] <= 15;
+      foreach (grouped[m]) grouped[m] dist {1'b1 := 1, 1'b0 := 2};
+      foreach (group[m]) {
+        grouped[m] -> group[m] <= 15;
+        !grouped[m] -> group[m] == 0;
+      }
+    }
+
+    function bit [15:0] never_ack_mask();
+      return has_never_ack ? (16'h1 << never_ack_slot) : 16'h0;
+    endfunction
+  endclass
+
+endpackage

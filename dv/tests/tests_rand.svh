@@ -1,0 +1,126 @@
+// ============================================================================
+// tests_rand.svh : constrained-random March and scheduling runs
+// ============================================================================
+
+// ============================================================================
+// Coverage of a March run
+// ============================================================================
+task automatic march_cover(march_cfg_t c, march_model_t m, march_result_t r);
+  bit [31:0] prog[$];
+  c.get_program(prog);
+  cov.sample_run(c.parallel, c.algo, c.port_mode, c.log_en, c.stop_n, c.loops, c.bgsel, prog);
+  for (int s = 0; s < S; s++) begin
+    if (!c.enable[s]) continue;
+    cov.sample_slot(s);
+    foreach (m.mem[s].faults[i])
+      cov.sample_fault(sm_tb_cfg_pkg::fault_class_of(m.mem[s].faults[i]), s);
+    if (mem[s].reads > 0) cov.sample_reads(s, 1'b0);
+    if (mem[s].reads_b > 0) cov.sample_reads(s, 1'b1);
+  end
+  if (r.full_holds > 0) cov.sample_hold(sm_tb_cov_pkg::COV_HOLD_FIFO_FULL);
+  if (r.stops > 0) cov.sample_hold(sm_tb_cov_pkg::COV_HOLD_STOP);
+  if (r.mid_element_stops > 0) cov.sample_corner(sm_tb_cov_pkg::COV_STOP_MID_ELEM);
+
+  // top word of a 1,000-word slot in a descending element
+  foreach (m.trace[i]) begin
+    sm_ref_pkg::access_t e;
+    e = m.trace[i];
+    if (slot_words(e.slot) == 1000 && e.addr == 999 && e.elem >= 0 && e.elem < prog.size() &&
+        prog[e.elem][SM_UC_DOWN_BIT]) begin
+      cov.sample_corner(sm_tb_cov_pkg::COV_TOP_1000_DOWN);
+      break;
+    end
+  end
+endtask
+
+// ============================================================================
+// Random microcode programs on random slot subsets
+// ============================================================================
+// A run set-up is drawn until the model's issue count fits the budget. The
+// fault map is drawn over the enabled slots and the run's window.
+task automatic march_ucode_rand();
+  sm_tb_cfg_pkg::sm_run_cfg   rc;
+  sm_tb_cfg_pkg::sm_fault_map fm;
+  int                         runs;
+  bit [31:0]                  sweeps;
+
+  if (!$value$plusargs("RUNS=%d", runs)) runs = 8;
+  sweeps = march_sweeps;
+  if ($value$plusargs("MARCH_SWEEPS=%d", sweeps) && sweeps[2:0] == 0) sweeps = 7;
+  rc = new();
+  fm = new();
+  rc.sweep_mask = sweeps[2:0];
+
+  for (int run = 0; run < runs; run++) begin
+    march_cfg_t    c;
+    march_model_t  m;
+    march_result_t r;
+    march_opts_t   o;
+    int            tries;
+    bit            drawn;
+
+    o          = march_default_opts();
+    rc.allowed = ($urandom_range(3, 0) == 0) ? 16'hFFFF : 16'hFFFE;
+    tries      = 0;
+    drawn      = 1'b0;
+    while (!drawn && tries < 200) begin
+      tries++;
+      if (!rc.randomize()) begin
+        tb_error("run set-up constraints cannot be met");
+        break;
+      end
+      drawn = march_cost(rc.ref_cfg) <= o.max_issue;
+    end
+    if (!drawn) begin
+      tb_error("no random program within the issue budget");
+      continue;
+    end
+    c = rc.ref_cfg;
+
+    m = new();
+    march_load(m, 1'b1);
+    fm.slots   = c.enable_mask();
+    fm.addr_lo = c.addr_lo;
+    fm.addr_hi = c.addr_hi;
+    if (!fm.randomize()) begin
+      tb_error("fault-map constraints cannot be met");
+      continue;
+    end
+    foreach (fm.faults[i]) march_fault(m, fm.faults[i]);
+    tb_note($sformatf("microcode run %0d with %0d faults: %s", run, fm.faults.size(),
+                      c.describe()));
+    march_execute(c, m, o, r);
+  end
+endtask
+
+// ============================================================================
+// Random scheduling runs
+// ============================================================================
+task automatic test_sched_random();
+  sm_tb_cfg_pkg::sm_sched_rand_cfg rc;
+  sched_cfg_t                      cfg;
+
+  rc  = new();
+  cfg = sched_default();
+  sched_small_window();
+  for (int round = 0; round < 3; round++) begin
+    if (!rc.randomize()) begin
+      tb_error("scheduling constraints cannot be met");
+      break;
+    end
+    cfg.enable    = rc.enable;
+    cfg.parallel  = rc.parallel;
+    cfg.budget    = int'(rc.budget);
+    cfg.loops     = int'(rc.loops);
+    cfg.fast_row  = rc.fast_row;
+    cfg.never_ack = rc.never_ack_mask();
+    foreach (cfg.weight[m]) begin
+      cfg.weight[m] = int'(rc.weight[m]);
+      cfg.group[m]  = int'(rc.group[m]);
+    end
+    tb_note($sformatf("round %0d: enable %04h parallel %b budget %0d loops %0d fast row %b never ack %04h",
+                      round, cfg.enable, cfg.parallel, cfg.budget, cfg.loops, cfg.fast_row,
+                      cfg.never_ack));
+    sched_run_and_check(cfg, 800000);
+  end
+endtask
