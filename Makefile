@@ -15,7 +15,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test fault-detect bira-maps mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
 
 all: lint test elab
 
@@ -57,6 +57,22 @@ synth:
 test:
 	@rm -rf $(BUILD)/test/*/*.log
 	$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv
+
+# ----------------------------------------------------------------------------
+# Testbench builds in Verilator
+# ----------------------------------------------------------------------------
+# Several RTL files carry no timescale, so the default is given here rather
+# than in the sources.
+VERILATOR_TB := verilator --binary --timing --timescale 1ns/1ps -Irtl/include -j $(JOBS) \
+                dv/tb/tb_waivers.vlt --top-module tb
+
+tb-verilator: tb-verilator-top tb-verilator-dual
+
+tb-verilator-top:
+	$(VERILATOR_TB) -f dv/tb/tb.f --Mdir $(BUILD)/verilator/top
+
+tb-verilator-dual:
+	$(VERILATOR_TB) -f dv/system/dual/tb.f --Mdir $(BUILD)/verilator/dual
 
 # ----------------------------------------------------------------------------
 # Fault detection figure

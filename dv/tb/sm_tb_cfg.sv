@@ -6,6 +6,7 @@ package sm_tb_cfg_pkg;
 
   import sm_fault_pkg::*;
   import sm_ref_pkg::*;
+  import sm_tb_owner_pkg::*;
 
 `include "sm_defs.vh"
 `include "sm_config.vh"
@@ -184,17 +185,17 @@ package sm_tb_cfg_pkg;
       ref_cfg           = new();
       ref_cfg.parallel  = parallel;
       ref_cfg.log_en    = log_en;
-      ref_cfg.port_mode = port_mode;
+      ref_cfg.port_mode = int'(port_mode);
       if (use_rom) begin
-        ref_cfg.algo = rom_algo;
-        rom_program(rom_algo, program_words);
+        ref_cfg.algo = int'(rom_algo);
+        rom_program(int'(rom_algo), program_words);
       end else begin
         for (int n = 0; n < int'(elem_count); n++) program_words.push_back(element_word(n));
         ref_cfg.set_program(program_words);
       end
       ref_cfg.bgsel   = bgsel;
       ref_cfg.addr_lo = int'(addr_lo);
-      ref_cfg.addr_hi = wide_window ? 16'h3FFF : int'(addr_lo + window_span);
+      ref_cfg.addr_hi = wide_window ? 32'h3FFF : int'(addr_lo + window_span);
       ref_cfg.pause   = int'(pause);
       ref_cfg.loops   = int'(loops);
       ref_cfg.stop_n  = int'(stop_n);
@@ -263,22 +264,42 @@ package sm_tb_cfg_pkg;
   // ==========================================================================
   // Mission traffic
   // ==========================================================================
+  // Byte enables and data are drawn by the owner model for each request,
+  // and a two-port slot's owner drives both ports.
   class sm_traffic_cfg;
-    rand bit [15:0]   slots;
+    int               slot;
+    int               words;
+
     rand int unsigned rate_pct;
     rand int unsigned write_pct;
     rand int unsigned addr_lo;
     rand int unsigned addr_span;
-    rand bit          port_b;
 
-    constraint c_traffic {
-      slots != 16'd0;
+    function new(int slot_in);
+      slot  = slot_in;
+      words = sm_cfg_words(slot_in);
+    endfunction
+
+    constraint c_rate {
       rate_pct inside {[5:90]};
+    }
+
+    constraint c_mix {
       write_pct <= 100;
       write_pct dist {0 := 1, [1:99] :/ 8, 100 := 1};
-      addr_lo <= 64;
-      addr_span inside {[0:200]};
     }
+
+    constraint c_window {
+      addr_span <= 200;
+      addr_lo + addr_span < words;
+    }
+
+    function void apply();
+      owner[slot].rate_pct  = int'(rate_pct);
+      owner[slot].write_pct = int'(write_pct);
+      owner[slot].addr_lo   = int'(addr_lo);
+      owner[slot].addr_hi   = int'(addr_lo + addr_span);
+    endfunction
   endclass
 
   // ==========================================================================

@@ -62,10 +62,12 @@ package sm_tb_mem_pkg;
       phys_word_t  mask = slot_phys_mask(slot);
       int unsigned state = seed;
       foreach (cells[i]) begin
-        phys_word_t word;
+        phys_word_t  word;
+        int unsigned mixed;
         for (int k = 0; k < SM_PHYS_W; k += 32) begin
           state = state * 1664525 + 1013904223;
-          word  = (word << 32) | phys_word_t'(state ^ (state >> 11));
+          mixed = state ^ (state >> 11);
+          word  = (word << 32) | phys_word_t'(mixed);
         end
         cells[i] = word & mask;
       end
@@ -123,7 +125,7 @@ package sm_tb_mem_pkg;
         tb_error($sformatf("mem%0d fault outside the array: %s", slot, fault_name(f)));
         return;
       end
-      if (f.kind inside {FK_B_AF, FK_B_RD, FK_B_WD} && !two_port) begin
+      if (f.kind inside {FK_B_AF, FK_B_RD, FK_B_WD} && two_port == 0) begin
         tb_error($sformatf("mem%0d port-B fault on a single-port macro: %s", slot, fault_name(f)));
         return;
       end

@@ -38,7 +38,7 @@ always @(posedge clk) begin
       a_addr = mem_addr[s*SM_ADDR_W +: SM_ADDR_W];
       f_addr = func_addr[s*SM_ADDR_W +: SM_ADDR_W];
       if (func_req[s] === 1'b1 && func_we[s] === 1'b1 && func_ready[s] === 1'b1 &&
-          cov_test_cycle[s] >= 0 && longint'(cycle) - cov_test_cycle[s] <= COV_TEST_WINDOW &&
+          cov_test_cycle[s] >= 0 && longint'(cycle) - cov_test_cycle[s] <= longint'(COV_TEST_WINDOW) &&
           int'(f_addr) == cov_test_addr[s])
         cov.sample_corner(sm_tb_cov_pkg::COV_WRITE_UNDER_TEST);
       if (mem_en[s] === 1'b1 && quiesce_ack[s] !== 1'b1 &&
@@ -101,7 +101,7 @@ always @(posedge clk) begin
   if (cov_tap_state == 8) cov_update_cycle = longint'(cycle);
   if (armed && cov != null && apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 &&
       apb_bus.pwrite === 1'b1 && apb_bus.pready === 1'b1 &&
-      longint'(cycle) - cov_update_cycle <= COV_TAP_WINDOW)
+      longint'(cycle) - cov_update_cycle <= longint'(COV_TAP_WINDOW))
     cov.sample_corner(sm_tb_cov_pkg::COV_TAP_APB_WRITE);
 end
 

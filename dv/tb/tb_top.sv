@@ -471,11 +471,11 @@ module tb;
   // Poll REPAIR_STATUS until the fuse load after por_n has ended
   task automatic wait_fuse_load(int max_cycles = 4000);
     bit [31:0] status;
-    int        start = cycle;
+    longint    start = longint'(cycle);
     do begin
       reg_read(SM_REG_REPAIR_STATUS, status);
       if (status[SM_RSTAT_LOADED]) return;
-    end while (cycle - start < max_cycles);
+    end while (longint'(cycle) - start < longint'(max_cycles));
     tb_error($sformatf("fuse load not ended after %0d cycles (REPAIR_STATUS 0x%08h)", max_cycles,
                        status));
   endtask

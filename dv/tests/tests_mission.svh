@@ -46,10 +46,14 @@ endtask
 // ----------------------------------------------------------------------------
 task automatic test_mission_traffic();
   for (int s = 0; s < S; s++) begin
-    owner[s].rate_pct  = 30 + $urandom_range(60);
-    owner[s].write_pct = 50;
-    owner[s].addr_lo   = 0;
-    owner[s].addr_hi   = (slot_words(s) < 48 ? slot_words(s) : 48) - 1;
+    sm_tb_cfg_pkg::sm_traffic_cfg traffic;
+    int                           span;
+    traffic = new(s);
+    span    = (slot_words(s) < 48 ? slot_words(s) : 48) - 1;
+    if (traffic.randomize() with {rate_pct inside {[30:90]}; write_pct == 50; addr_lo == 0;
+                                   addr_span == span;} == 0)
+      tb_error($sformatf("mem%0d traffic constraints cannot be met", s));
+    traffic.apply();
     snapshot_spare(s, owner[s].addr_lo, owner[s].addr_hi);
   end
   owners_traffic('1, 1'b1);

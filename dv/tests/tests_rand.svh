@@ -65,11 +65,11 @@ task automatic march_ucode_rand();
     drawn      = 1'b0;
     while (!drawn && tries < 200) begin
       tries++;
-      if (!rc.randomize()) begin
+      if (rc.randomize() == 0) begin
         tb_error("run set-up constraints cannot be met");
         break;
       end
-      drawn = march_cost(rc.ref_cfg) <= o.max_issue;
+      drawn = march_cost(rc.ref_cfg) <= longint'(o.max_issue);
     end
     if (!drawn) begin
       tb_error("no random program within the issue budget");
@@ -82,7 +82,7 @@ task automatic march_ucode_rand();
     fm.slots   = c.enable_mask();
     fm.addr_lo = c.addr_lo;
     fm.addr_hi = c.addr_hi;
-    if (!fm.randomize()) begin
+    if (fm.randomize() == 0) begin
       tb_error("fault-map constraints cannot be met");
       continue;
     end
@@ -104,7 +104,7 @@ task automatic test_sched_random();
   cfg = sched_default();
   sched_small_window();
   for (int round = 0; round < 3; round++) begin
-    if (!rc.randomize()) begin
+    if (rc.randomize() == 0) begin
       tb_error("scheduling constraints cannot be met");
       break;
     end
