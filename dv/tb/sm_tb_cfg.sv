@@ -81,6 +81,10 @@ package sm_tb_cfg_pkg;
     // ------------------------------------------------------------------------
     constraint c_source {
       use_rom == 1'b0;
+    }
+
+    constraint c_rom {
+      use_rom dist {1'b1 := 1, 1'b0 := 3};
       rom_algo inside {SM_ALGO_MATS, SM_ALGO_MARCHC};
     }
 
@@ -123,8 +127,11 @@ package sm_tb_cfg_pkg;
       stop_n == 0;
     }
 
+    // The stop handling drains records to count fails, so a stop needs LOG_EN
     constraint c_stop_range {
       stop_n <= 64;
+      stop_n dist {0 := 1, [1:64] :/ 1};
+      stop_n != 0 -> log_en == 1'b1;
     }
 
     constraint c_background {

@@ -890,6 +890,7 @@ task automatic run_march_test(input string name, output bit found);
     "march_rom_par":      march_rom_runs(1'b1);
     "march_rom_full":     march_rom_full();
     "march_ucode_rand":   march_ucode_rand();
+    "march_rand_setup":   march_ucode_rand(1'b1);
     "march_ucode_col_row": begin
       march_sweeps = 32'h3;
       march_ucode_rand();

@@ -37,8 +37,9 @@ endtask
 // Random microcode programs on random slot subsets
 // ============================================================================
 // A run set-up is drawn until the model's issue count fits the budget. The
-// fault map is drawn over the enabled slots and the run's window.
-task automatic march_ucode_rand();
+// fault map is drawn over the enabled slots and the run's window. A wide
+// draw also takes ROM programs, LOG_EN and STOP_N from the solver.
+task automatic march_ucode_rand(bit wide = 1'b0);
   sm_tb_cfg_pkg::sm_run_cfg   rc;
   sm_tb_cfg_pkg::sm_fault_map fm;
   int                         runs;
@@ -50,6 +51,11 @@ task automatic march_ucode_rand();
   rc = new();
   fm = new();
   rc.sweep_mask = sweeps[2:0];
+  if (wide) begin
+    rc.c_source.constraint_mode(0);
+    rc.c_log.constraint_mode(0);
+    rc.c_stop.constraint_mode(0);
+  end
 
   for (int run = 0; run < runs; run++) begin
     march_cfg_t    c;
@@ -87,7 +93,7 @@ task automatic march_ucode_rand();
       continue;
     end
     foreach (fm.faults[i]) march_fault(m, fm.faults[i]);
-    tb_note($sformatf("microcode run %0d with %0d faults: %s", run, fm.faults.size(),
+    tb_note($sformatf("random run %0d with %0d faults: %s", run, fm.faults.size(),
                       c.describe()));
     march_execute(c, m, o, r);
   end
