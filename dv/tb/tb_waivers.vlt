@@ -12,3 +12,9 @@ lint_off -rule WIDTHEXPAND -file "*dv/tests/*"
 lint_off -rule WIDTHTRUNC  -file "*dv/tests/*"
 lint_off -rule WIDTHEXPAND -file "*dv/tb/sm_ref*"
 lint_off -rule WIDTHTRUNC  -file "*dv/tb/sm_ref*"
+
+// Delays
+// Reset edges and the TCK phase are placed with delays held in variables,
+// which is intended, so the warning on delays that may be zero is waived for
+// the testbench.
+lint_off -rule ZERODLY -file "*dv/*"
