@@ -1111,7 +1111,9 @@ taken. DONE is set only after the last record has entered the FIFO, and
 FIFO_CLR drops a record that waits.
 
 A word is started only while its session is granted and not held
-(``sch_te_hold``), and once started it runs through its RESTORE. The engine
+(``sch_te_hold``), and once its ARM has been taken it runs through its
+RESTORE. A word whose ARM has not been taken yet is dropped by ABORT, and by a
+hold, after which it starts again from its ARM. The engine
 issues each operation of a word at least ``SM_DIR_LAT + 1`` cycles after the
 previous one, and reports the word idle ``SM_DIR_LAT`` cycles after the
 RESTORE is taken, so the restore has reached the macro when the session ends.
@@ -1150,6 +1152,10 @@ saved value and the bytes written while the read is outstanding), on por_n.
 Every word therefore ends with its current mission value, under any legal
 mission traffic, and no word is abandoned.
 
+A functional read of the word in flight is still issued to the macro, and
+only its data is replaced by the saved value. A merged functional write does
+not enable the macro port at all.
+
 15.5 Core reset during an in-field run
 --------------------------------------
 
@@ -1157,9 +1163,10 @@ A core reset alone ends the in-field run without DONE. A memory whose complement
 has reached the array but whose restore has not keeps its record. Both of its
 ports stay not ready after the core reset until the collar has written the
 saved value itself, in the first cycle the macro is unblocked, so the restore
-is never a test write in mission mode. A record armed before its CPL reached
-the array is dropped, as the array still holds the mission value. por_n clears
-every record.
+is never a test write in mission mode. That write goes to port A with the
+whole logical word enabled. A record armed before its CPL reached the array is
+dropped, as the array still holds the mission value. por_n clears every
+record.
 
 16. TAP
 =======

@@ -1,12 +1,14 @@
 // ============================================================================
-// sm_collar.v : memory collar with test pipeline and compare
+// sm_collar.v : memory collar, functional ports and macro pins
 // ============================================================================
 module sm_collar (
     clk,
+    por_n,
     rst_n,
     core_block,
     sel,
     test_mode,
+    transparent,
     addr_lo,
     addr_hi,
     log_en,
@@ -49,7 +51,8 @@ module sm_collar (
     mem_b_wmask,
     mem_b_rdata,
     dir_req,
-    dir_we,
+    dir_op,
+    dir_port,
     dir_addr,
     dir_wdata,
     dir_be,
@@ -64,7 +67,13 @@ module sm_collar (
     fq_hiwater,
     bira_valid,
     bira_addr,
-    bira_vec
+    bira_vec,
+    rep_word_valid,
+    rep_word_addr,
+    rep_col_valid,
+    rep_col_bit,
+    rep_raw,
+    rep_loading
 );
 
   parameter SLOT = 0;
@@ -76,23 +85,23 @@ module sm_collar (
   // ==========================================================================
   // Slot geometry
   // ==========================================================================
-  localparam WIDTH    = sm_cfg_width(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
   localparam RD_LAT   = sm_cfg_rd_lat(SLOT);
   localparam FQ_W     = SM_TAG_W + SM_BIT_W + 1;
 
   localparam [0:0]           IS_TWO_PORT = TWO_PORT[0];
-  localparam [SM_DATA_W-1:0] DATA_MASK   = {SM_DATA_W{1'b1}} >> (SM_DATA_W - WIDTH);
-  localparam [SM_PHYS_W-1:0] PHYS_MASK   = {SM_PHYS_W{1'b1}} >> (SM_PHYS_W - WIDTH - 1);
+  localparam [SM_DATA_W-1:0] DATA_MASK   = {SM_DATA_W{1'b1}} >> (SM_DATA_W - sm_cfg_width(SLOT));
 
   // ==========================================================================
   // Ports
   // ==========================================================================
   input  wire                   clk;
+  input  wire                   por_n;
   input  wire                   rst_n;
   input  wire                   core_block;
   input  wire                   sel;
   input  wire                   test_mode;
+  input  wire                   transparent;
   input  wire [SM_ADDR_W-1:0]   addr_lo;
   input  wire [SM_ADDR_W-1:0]   addr_hi;
   input  wire                   log_en;
@@ -147,10 +156,11 @@ module sm_collar (
 
   // direct access
   input  wire                   dir_req;
-  input  wire                   dir_we;
+  input  wire [SM_DOP_W-1:0]    dir_op;
+  input  wire                   dir_port;
   input  wire [SM_ADDR_W-1:0]   dir_addr;
-  input  wire [SM_DATA_W-1:0]   dir_wdata;
   /* verilator lint_off UNUSEDSIGNAL */
+  input  wire [SM_DATA_W-1:0]   dir_wdata;
   input  wire [SM_BE_W-1:0]     dir_be;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire                   dir_ready;
@@ -167,8 +177,16 @@ module sm_collar (
 
   // analyzer feed
   output wire                   bira_valid;
-  output reg  [SM_ADDR_W-1:0]   bira_addr;
+  output wire [SM_ADDR_W-1:0]   bira_addr;
   output wire [SM_PHYS_W-1:0]   bira_vec;
+
+  // current repair
+  input  wire [SM_SPARE_WORDS-1:0]           rep_word_valid;
+  input  wire [SM_SPARE_WORDS*SM_ADDR_W-1:0] rep_word_addr;
+  input  wire                                rep_col_valid;
+  input  wire [SM_BIT_W-1:0]                 rep_col_bit;
+  input  wire                                rep_raw;
+  input  wire                                rep_loading;
   // verilog_format: on
 
   // ==========================================================================
@@ -203,32 +221,42 @@ module sm_collar (
   // ==========================================================================
   // Functional ports
   // ==========================================================================
+  // Ready depends on state only. The fuse load holds both ports, because an
+  // unrepaired memory would return wrong data.
   wire                 col_func_a_take;
   wire                 col_func_b_take;
+  wire [SM_DATA_W-1:0] col_func_a_lmask;
+  wire [SM_DATA_W-1:0] col_func_b_lmask;
   wire [SM_PHYS_W-1:0] col_func_a_mask;
   wire [SM_PHYS_W-1:0] col_func_b_mask;
   wire [SM_PHYS_W-1:0] col_func_a_data;
   wire [SM_PHYS_W-1:0] col_func_b_data;
 
-  assign func_ready      = col_open && !test_mode;
-  assign func_b_ready    = IS_TWO_PORT && col_open && !test_mode;
+  // The engine's operation takes its port for the macro cycle, which the
+  // macro input register already holds, so ready stays a function of state.
+  wire                 col_fix;
+  wire                 col_eng_a_s2;
+  wire                 col_eng_b_s2;
+  wire                 col_serve_a;
+  wire [SM_DATA_W-1:0] col_serve_a_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 col_serve_b;
+  wire [SM_DATA_W-1:0] col_serve_b_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire col_func_open = col_open && !test_mode && !rep_loading && !col_fix;
+
+  assign func_ready      = col_func_open && !col_eng_a_s2;
+  assign func_b_ready    = IS_TWO_PORT && col_func_open && !col_eng_b_s2;
 
   assign col_func_a_take = func_req && func_ready;
   assign col_func_b_take = func_b_req && func_b_ready;
-  assign col_func_a_data = {1'b0, func_wdata & DATA_MASK};
-  assign col_func_b_data = {1'b0, func_b_wdata & DATA_MASK};
 
-  // byte enables to bit masks
+  // byte enables to logical bit masks
   genvar b;
   generate
-    for (b = 0; b < SM_PHYS_W; b = b + 1) begin : g_func_mask
-      if (b < WIDTH) begin : g_data_bit
-        assign col_func_a_mask[b] = func_be[b/8];
-        assign col_func_b_mask[b] = func_b_be[b/8];
-      end else begin : g_spare_bit
-        assign col_func_a_mask[b] = 1'b0;
-        assign col_func_b_mask[b] = 1'b0;
-      end
+    for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_func_mask
+      assign col_func_a_lmask[b] = func_be[b/8];
+      assign col_func_b_lmask[b] = func_b_be[b/8];
     end
   endgenerate
 
@@ -248,13 +276,82 @@ module sm_collar (
     end
   end
 
+  // ==========================================================================
+  // Repair steering
+  // ==========================================================================
+  // Every functional and direct access is steered. The spare registers see
+  // the macro pins, so a spare word follows exactly what reached the macro.
+  wire [SM_PHYS_W-1:0] col_rdata_a;
+  wire [SM_PHYS_W-1:0] col_rdata_b;
+  wire [SM_DATA_W-1:0] col_log_rdata_a;
+  wire [SM_DATA_W-1:0] col_log_rdata_b;
+  wire [SM_DATA_W-1:0] col_dir_lmask;
+  wire [SM_PHYS_W-1:0] col_dir_data;
+  wire [SM_PHYS_W-1:0] col_dir_mask;
+  wire [SM_PHYS_W-1:0] col_cmp_mask;
+  wire [SM_PHYS_W-1:0] col_dir_rdata_s5;
+  wire [SM_DATA_W-1:0] col_dir_log_rdata_s5;
+
+  generate
+    for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_dir_mask
+      assign col_dir_lmask[b] = dir_be[b/8];
+    end
+  endgenerate
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_a (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (func_wdata),
+      .log_mask  (col_func_a_lmask),
+      .phys_wdata(col_func_a_data),
+      .phys_wmask(col_func_a_mask),
+      .phys_rdata(col_rdata_a),
+      .log_rdata (col_log_rdata_a),
+      .cmp_mask  ()
+  );
+
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_b (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (func_b_wdata),
+      .log_mask  (col_func_b_lmask),
+      .phys_wdata(col_func_b_data),
+      .phys_wmask(col_func_b_mask),
+      .phys_rdata(col_rdata_b),
+      .log_rdata (col_log_rdata_b),
+      .cmp_mask  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_dir (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (dir_wdata),
+      .log_mask  (col_dir_lmask),
+      .phys_wdata(col_dir_data),
+      .phys_wmask(col_dir_mask),
+      .phys_rdata(col_dir_rdata_s5),
+      .log_rdata (col_dir_log_rdata_s5),
+      .cmp_mask  (col_cmp_mask)
+  );
+
   assign func_rvalid = col_func_a_rd_q[RD_LAT-1];
-  assign func_rdata  = mem_rdata[SM_DATA_W-1:0] & DATA_MASK;
+  assign func_rdata  = col_serve_a ? col_serve_a_data : col_log_rdata_a;
 
   generate
     if (TWO_PORT != 0) begin : g_port_b_read
       assign func_b_rvalid = col_func_b_rd_q[RD_LAT-1];
-      assign func_b_rdata  = mem_b_rdata[SM_DATA_W-1:0] & DATA_MASK;
+      assign func_b_rdata  = col_serve_b ? col_serve_b_data : col_log_rdata_b;
     end else begin : g_no_port_b_read
       assign func_b_rvalid = 1'b0;
       assign func_b_rdata  = {SM_DATA_W{1'b0}};
@@ -262,397 +359,233 @@ module sm_collar (
   endgenerate
 
   // ==========================================================================
-  // Stage 1: bus register
+  // Test pipeline and direct access
   // ==========================================================================
-  // An operation is taken when sel and test_mode are high in the cycle it is
-  // on the bus and again in the next one, so a test access and a direct access
-  // (which needs sel low) never meet at the macro register.
-  wire                  col_bus_take = bus_valid && sel && test_mode;
+  // The backdoor needs test mode, the engine transparent mode. The engine
+  // never gets the port in two consecutive cycles.
+  wire                  col_mac_en_s2;
+  wire                  col_mac_dir_s2;
 
-  reg                   col_valid_s1;
-  reg  [           1:0] col_op_s1;
-  reg  [ SM_ADDR_W-1:0] col_addr_s1;
-  reg                   col_mirror_s1;
-  reg                   col_complement_s1;
-  reg  [  SM_BGK_W-1:0] col_bg_kind_s1;
-  reg  [SM_BGIDX_W-1:0] col_bg_idx_s1;
-  reg                   col_pol_s1;
-  reg                   col_port_s1;
-  reg  [  SM_TAG_W-1:0] col_tag_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_valid_s1 <= 1'b0;
-    end else begin
-      col_valid_s1 <= col_bus_take;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (col_bus_take) begin
-      col_op_s1         <= bus_op;
-      col_addr_s1       <= bus_addr;
-      col_mirror_s1     <= bus_mirror;
-      col_complement_s1 <= bus_complement;
-      col_bg_kind_s1    <= bus_bg_kind;
-      col_bg_idx_s1     <= bus_bg_idx;
-      col_pol_s1        <= bus_pol;
-      col_port_s1       <= bus_port;
-      col_tag_s1        <= bus_tag;
-    end
-  end
-
-  // ==========================================================================
-  // Stage 1: qualify, map and expand
-  // ==========================================================================
-  wire                 col_range_s1;
-  wire [SM_ADDR_W-1:0] col_log_addr_s1;
-  wire                 col_row_odd_s1;
-  wire                 col_column_odd_s1;
-  wire [SM_PHYS_W-1:0] col_pattern_s1;
-
-  sm_addr_map #(
-      .SLOT(SLOT)
-  ) u_addr_map (
-      .step_addr (col_addr_s1),
-      .mirror    (col_mirror_s1),
-      .complement(col_complement_s1),
-      .addr_lo   (addr_lo),
-      .addr_hi   (addr_hi),
-      .in_range  (col_range_s1),
-      .log_addr  (col_log_addr_s1),
-      .row_odd   (col_row_odd_s1),
-      .col_odd   (col_column_odd_s1)
-  );
-
-  sm_data_expand #(
-      .SLOT(SLOT)
-  ) u_write_expand (
-      .bg_kind(col_bg_kind_s1),
-      .bg_idx (col_bg_idx_s1),
-      .pol    (col_pol_s1),
-      .row_odd(col_row_odd_s1),
-      .col_odd(col_column_odd_s1),
-      .data   (col_pattern_s1)
-  );
-
-  // A single-port slot runs every operation on port A.
-  wire col_test_take_s1 = col_valid_s1 && sel && test_mode && col_range_s1;
-  wire col_test_write_s1 = col_test_take_s1 && (col_op_s1 == SM_BOP_WRITE);
-  wire col_test_cmp_s1 = col_test_take_s1 && (col_op_s1 == SM_BOP_READ);
-  wire col_test_read_s1 = col_test_take_s1 && ((col_op_s1 == SM_BOP_READ) || (col_op_s1 == SM_BOP_READNC));
-  wire col_test_port_s1 = IS_TWO_PORT && col_port_s1;
-
-  assign dir_ready = col_open && test_mode && !sel;
+  assign dir_ready = col_open && ((test_mode && !sel) ||
+                                  (transparent && !test_mode && !col_mac_dir_s2 && !col_fix));
 
   wire                  col_dir_take = dir_req && dir_ready;
-  wire                  col_dir_write = col_dir_take && dir_we;
-  wire                  col_dir_read = col_dir_take && !dir_we;
+
+  wire                  col_mac_we_s2;
+  wire                  col_mac_port_s2;
+  wire [SM_DOP_W-1:0]   col_mac_op_s2;
+  wire [ SM_ADDR_W-1:0] col_mac_addr_s2;
+  wire [ SM_PHYS_W-1:0] col_mac_wdata_s2;
+  wire [ SM_PHYS_W-1:0] col_mac_wmask_s2;
+  wire                  col_dir_read_s5;
+
+  // The backdoor uses port A. A read counts only if it reached the macro pins.
+  sm_collar_test #(
+      .SLOT(SLOT)
+  ) u_test (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sel           (sel),
+      .test_mode     (test_mode),
+      .addr_lo       (addr_lo),
+      .addr_hi       (addr_hi),
+      .log_en        (log_en),
+      .bus_valid     (bus_valid),
+      .bus_op        (bus_op),
+      .bus_addr      (bus_addr),
+      .bus_mirror    (bus_mirror),
+      .bus_complement(bus_complement),
+      .bus_bg_kind   (bus_bg_kind),
+      .bus_bg_idx    (bus_bg_idx),
+      .bus_pol       (bus_pol),
+      .bus_port      (bus_port),
+      .bus_tag       (bus_tag),
+      .dir_take      (col_dir_take),
+      .dir_op        (dir_op),
+      .dir_port      (dir_port),
+      .dir_addr      (dir_addr),
+      .dir_wdata     (col_dir_data),
+      .dir_wmask     (col_dir_mask),
+      .mac_en        (col_mac_en_s2),
+      .mac_we        (col_mac_we_s2),
+      .mac_port      (col_mac_port_s2),
+      .mac_dir       (col_mac_dir_s2),
+      .mac_op        (col_mac_op_s2),
+      .mac_addr      (col_mac_addr_s2),
+      .mac_wdata     (col_mac_wdata_s2),
+      .mac_wmask     (col_mac_wmask_s2),
+      .mac_issued    (!core_block && (test_mode || col_mac_dir_s2)),
+      .rdata_a       (col_rdata_a),
+      .rdata_b       (col_rdata_b),
+      .cmp_mask      (col_cmp_mask),
+      .dir_rvalid    (dir_rvalid),
+      .dir_read      (col_dir_read_s5),
+      .dir_rdata     (col_dir_rdata_s5),
+      .fail_valid    (fail_valid),
+      .fq_valid      (fq_valid),
+      .fq_data       (fq_data),
+      .fq_pop        (fq_pop),
+      .fq_flush      (fq_flush),
+      .fq_hiwater    (fq_hiwater),
+      .bira_addr     (bira_addr),
+      .bira_vec      (bira_vec)
+  );
+
+  assign dir_rdata  = col_dir_read_s5 ? col_dir_log_rdata_s5 : {SM_DATA_W{1'b0}};
+  assign bira_valid = fail_valid;
 
   // ==========================================================================
-  // Stage 2: macro input register
+  // Word in flight
   // ==========================================================================
-  reg                   col_mac_en_s2;
-  reg                   col_mac_we_s2;
-  reg                   col_mac_port_s2;
-  reg                   col_mac_dir_s2;
-  reg  [ SM_ADDR_W-1:0] col_mac_addr_s2;
-  reg  [ SM_PHYS_W-1:0] col_mac_wdata_s2;
+  // pending and serving are read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [   SM_BE_W-1:0] col_mac_be_s2;
+  wire                 col_pending;
+  wire                 col_serving;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                 col_fix_now;
+  wire [SM_ADDR_W-1:0] col_rec_addr;
+  wire [SM_DATA_W-1:0] col_rec_data;
+  wire                 col_merge_a;
+  wire                 col_merge_b;
+  wire [SM_PHYS_W-1:0] col_rec_pdata;
+  wire [SM_PHYS_W-1:0] col_rec_pmask;
+  wire                 col_eng_s2 = col_mac_en_s2 && col_mac_dir_s2 && !test_mode;
 
-  reg                   col_read_s2;
-  reg                   col_cmp_s2;
-  reg                   col_dir_read_s2;
-  reg  [  SM_BGK_W-1:0] col_bg_kind_s2;
-  reg  [SM_BGIDX_W-1:0] col_bg_idx_s2;
-  reg                   col_pol_s2;
-  reg                   col_row_odd_s2;
-  reg                   col_column_odd_s2;
-  reg  [  SM_TAG_W-1:0] col_tag_s2;
+  assign col_eng_a_s2 = col_eng_s2 && !col_mac_port_s2;
+  assign col_eng_b_s2 = col_eng_s2 && col_mac_port_s2;
 
-  wire                  col_any_read_s1 = col_test_read_s1 || col_dir_read;
+  sm_collar_flight #(
+      .SLOT(SLOT)
+  ) u_flight (
+      .clk         (clk),
+      .por_n       (por_n),
+      .rst_n       (rst_n),
+      .core_block  (core_block),
+      .eng_valid   (col_eng_s2 && !core_block),
+      .eng_op      (col_mac_op_s2),
+      .eng_port    (col_mac_port_s2),
+      .eng_addr    (col_mac_addr_s2),
+      .a_take      (col_func_a_take),
+      .a_we        (func_we),
+      .a_addr      (func_addr),
+      .a_wdata     (func_wdata & DATA_MASK),
+      .a_mask      (col_func_a_lmask & DATA_MASK),
+      .b_take      (col_func_b_take),
+      .b_we        (func_b_we),
+      .b_addr      (func_b_addr),
+      .b_wdata     (func_b_wdata & DATA_MASK),
+      .b_mask      (col_func_b_lmask & DATA_MASK),
+      .rdata_a     (col_log_rdata_a),
+      .rdata_b     (col_log_rdata_b),
+      .pending     (col_pending),
+      .serving     (col_serving),
+      .fix         (col_fix),
+      .fix_now     (col_fix_now),
+      .addr        (col_rec_addr),
+      .wdata       (col_rec_data),
+      .a_merge     (col_merge_a),
+      .b_merge     (col_merge_b),
+      .a_serve     (col_serve_a),
+      .a_serve_data(col_serve_a_data),
+      .b_serve     (col_serve_b),
+      .b_serve_data(col_serve_b_data)
+  );
 
-  // The backdoor uses port A.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_mac_en_s2   <= 1'b0;
-      col_mac_we_s2   <= 1'b0;
-      col_mac_port_s2 <= 1'b0;
-      col_mac_dir_s2  <= 1'b0;
-      col_read_s2     <= 1'b0;
-      col_cmp_s2      <= 1'b0;
-      col_dir_read_s2 <= 1'b0;
-    end else begin
-      col_mac_en_s2   <= col_test_write_s1 || col_dir_write || col_any_read_s1;
-      col_mac_we_s2   <= col_test_write_s1 || col_dir_write;
-      col_mac_port_s2 <= col_test_port_s1 && !col_dir_take;
-      col_mac_dir_s2  <= col_dir_take;
-      col_read_s2     <= col_any_read_s1;
-      col_cmp_s2      <= col_test_cmp_s1;
-      col_dir_read_s2 <= col_dir_read;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (col_dir_take) begin
-      col_mac_addr_s2  <= dir_addr;
-      col_mac_wdata_s2 <= {1'b0, dir_wdata & DATA_MASK};
-      col_mac_be_s2    <= dir_be;
-    end else if (col_test_take_s1) begin
-      col_mac_addr_s2  <= col_log_addr_s1;
-      col_mac_wdata_s2 <= col_pattern_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (col_test_take_s1) begin
-      col_bg_kind_s2    <= col_bg_kind_s1;
-      col_bg_idx_s2     <= col_bg_idx_s1;
-      col_pol_s2        <= col_pol_s1;
-      col_row_odd_s2    <= col_row_odd_s1;
-      col_column_odd_s2 <= col_column_odd_s1;
-      col_tag_s2        <= col_tag_s1;
-    end
-  end
-
-  // direct writes use the byte lanes below the width, test writes every bit
-  wire [SM_PHYS_W-1:0] col_dir_mask_s2;
-
-  generate
-    for (b = 0; b < SM_PHYS_W; b = b + 1) begin : g_dir_mask
-      if (b < WIDTH) begin : g_data_bit
-        assign col_dir_mask_s2[b] = col_mac_be_s2[b/8];
-      end else begin : g_spare_bit
-        assign col_dir_mask_s2[b] = 1'b0;
-      end
-    end
-  endgenerate
-
-  wire [SM_PHYS_W-1:0] col_test_mask_s2 = col_mac_dir_s2 ? col_dir_mask_s2 : PHYS_MASK;
+  // the saved value goes back as a whole logical word
+  /* verilator lint_off PINCONNECTEMPTY */
+  sm_col_steer #(
+      .SLOT(SLOT)
+  ) u_steer_rec (
+      .col_valid (rep_col_valid),
+      .col_bit   (rep_col_bit),
+      .raw       (rep_raw),
+      .log_wdata (col_rec_data),
+      .log_mask  (DATA_MASK),
+      .phys_wdata(col_rec_pdata),
+      .phys_wmask(col_rec_pmask),
+      .phys_rdata({SM_PHYS_W{1'b0}}),
+      .log_rdata (),
+      .cmp_mask  ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
   // Macro pins
   // ==========================================================================
-  // Test mode selects the registered test path, mission mode the functional
-  // path, so no test or direct write can reach the macro in mission mode.
-  wire col_test_a_s2 = col_mac_en_s2 && !col_mac_port_s2;
-  wire col_test_b_s2 = col_mac_en_s2 && col_mac_port_s2;
+  // A port carries the registered test or engine operation, the collar's
+  // own restore after a core reset, or the functional request of the cycle.
+  // Functional ready is low whenever one of the others holds the port, and
+  // test and engine operations need test or transparent mode, so no test or
+  // direct write can reach the macro in mission mode. A functional write to
+  // the word in flight is merged into the record and kept off the array.
+  wire col_op_a_s2 = col_mac_en_s2 && !col_mac_port_s2 && (test_mode || col_mac_dir_s2);
+  wire col_op_b_s2 = col_mac_en_s2 && col_mac_port_s2 && (test_mode || col_mac_dir_s2);
+  wire col_rest_s2 = col_eng_s2 && (col_mac_op_s2 == SM_DOP_RESTORE);
+  wire col_rec_a = col_fix_now || (col_rest_s2 && !col_mac_port_s2);
+  wire col_rec_b = col_rest_s2 && col_mac_port_s2;
+  wire col_func_a_en = col_func_a_take && !col_merge_a;
+  wire col_func_b_en = col_func_b_take && !col_merge_b;
 
-  assign mem_en    = !core_block && (test_mode ? col_test_a_s2 : col_func_a_take);
-  assign mem_we    = !core_block && (test_mode ? (col_test_a_s2 && col_mac_we_s2) :
-                                                 (col_func_a_take && func_we));
-  assign mem_addr  = test_mode ? col_mac_addr_s2 : func_addr;
-  assign mem_wdata = test_mode ? col_mac_wdata_s2 : col_func_a_data;
-  assign mem_wmask = test_mode ? col_test_mask_s2 : col_func_a_mask;
+  assign mem_en    = !core_block && (col_fix_now || col_op_a_s2 || col_func_a_en);
+  assign mem_we    = !core_block && (col_fix_now || (col_op_a_s2 && col_mac_we_s2) ||
+                                     (col_func_a_en && func_we));
+  assign mem_addr  = col_fix_now ? col_rec_addr : col_op_a_s2 ? col_mac_addr_s2 : func_addr;
+  assign mem_wdata = col_rec_a ? col_rec_pdata : col_op_a_s2 ? col_mac_wdata_s2 : col_func_a_data;
+  assign mem_wmask = col_rec_a ? col_rec_pmask : col_op_a_s2 ? col_mac_wmask_s2 : col_func_a_mask;
 
   // port B of a single-port slot stays at 0
   wire col_b_live = IS_TWO_PORT && !core_block;
 
-  assign mem_b_en    = col_b_live && (test_mode ? col_test_b_s2 : col_func_b_take);
-  assign mem_b_we    = col_b_live && (test_mode ? (col_test_b_s2 && col_mac_we_s2) :
-                                                  (col_func_b_take && func_b_we));
-  assign mem_b_addr  = !IS_TWO_PORT ? {SM_ADDR_W{1'b0}} : test_mode ? col_mac_addr_s2 : func_b_addr;
-  assign mem_b_wdata = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_mac_wdata_s2 : col_func_b_data;
-  assign mem_b_wmask = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} : test_mode ? col_test_mask_s2 : col_func_b_mask;
+  assign mem_b_en    = col_b_live && (col_op_b_s2 || col_func_b_en);
+  assign mem_b_we    = col_b_live && ((col_op_b_s2 && col_mac_we_s2) || (col_func_b_en && func_b_we));
+  assign mem_b_addr  = !IS_TWO_PORT ? {SM_ADDR_W{1'b0}} : col_op_b_s2 ? col_mac_addr_s2 : func_b_addr;
+  assign mem_b_wdata = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} :
+                       col_rec_b ? col_rec_pdata : col_op_b_s2 ? col_mac_wdata_s2 : col_func_b_data;
+  assign mem_b_wmask = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} :
+                       col_rec_b ? col_rec_pmask : col_op_b_s2 ? col_mac_wmask_s2 : col_func_b_mask;
 
   // ==========================================================================
-  // Stages 3 to 5: read capture and alignment
+  // Spare words
   // ==========================================================================
-  // A read counts only if it reached the macro pins, so a compare never sees
-  // data from an access that the mode or the reset sequencing blocked.
-  wire col_issued_s2 = test_mode && !core_block;
+  // A raw March operation is not steered, so it reaches the macro word even
+  // at a spare-word address.
+  wire col_raw_a = rep_raw && test_mode && col_mac_en_s2 && !col_mac_dir_s2 && !col_mac_port_s2;
+  wire col_raw_b = rep_raw && test_mode && col_mac_en_s2 && !col_mac_dir_s2 && col_mac_port_s2;
+  wire                 col_spare_a_rd;
+  wire                 col_spare_b_rd;
+  wire [SM_PHYS_W-1:0] col_spare_a_data;
+  wire [SM_PHYS_W-1:0] col_spare_b_data;
 
-  reg  col_read_s3;
-  reg  col_read_s4;
-  reg  col_rport_s3;
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg  col_rport_s4;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg  col_cmp_s3;
-  reg  col_cmp_s4;
-  reg  col_cmp_s5;
-  reg  col_dir_s3;
-  reg  col_dir_s4;
-  reg  col_dir_s5;
-  reg  col_dir_read_s3;
-  reg  col_dir_read_s4;
-  reg  col_dir_read_s5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_read_s3     <= 1'b0;
-      col_read_s4     <= 1'b0;
-      col_rport_s3    <= 1'b0;
-      col_rport_s4    <= 1'b0;
-      col_cmp_s3      <= 1'b0;
-      col_cmp_s4      <= 1'b0;
-      col_cmp_s5      <= 1'b0;
-      col_dir_s3      <= 1'b0;
-      col_dir_s4      <= 1'b0;
-      col_dir_s5      <= 1'b0;
-      col_dir_read_s3 <= 1'b0;
-      col_dir_read_s4 <= 1'b0;
-      col_dir_read_s5 <= 1'b0;
-    end else begin
-      col_read_s3     <= col_read_s2 && col_issued_s2;
-      col_read_s4     <= col_read_s3;
-      col_rport_s3    <= col_mac_port_s2;
-      col_rport_s4    <= col_rport_s3;
-      col_cmp_s3      <= col_cmp_s2 && col_issued_s2;
-      col_cmp_s4      <= col_cmp_s3;
-      col_cmp_s5      <= col_cmp_s4;
-      col_dir_s3      <= col_mac_dir_s2;
-      col_dir_s4      <= col_dir_s3;
-      col_dir_s5      <= col_dir_s4;
-      col_dir_read_s3 <= col_dir_read_s2;
-      col_dir_read_s4 <= col_dir_read_s3;
-      col_dir_read_s5 <= col_dir_read_s4;
-    end
-  end
-
-  reg [SM_PHYS_W-1:0] col_rdata_s5;
-
-  generate
-    if (RD_LAT == 1) begin : g_lat1
-      reg [SM_PHYS_W-1:0] col_rdata_s4;
-
-      always @(posedge clk) begin
-        if (col_read_s3) begin
-          col_rdata_s4 <= col_rport_s3 ? mem_b_rdata : mem_rdata;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (col_read_s4) begin
-          col_rdata_s5 <= col_rdata_s4;
-        end
-      end
-    end else begin : g_lat2
-      always @(posedge clk) begin
-        if (col_read_s4) begin
-          col_rdata_s5 <= col_rport_s4 ? mem_b_rdata : mem_rdata;
-        end
-      end
-    end
-  endgenerate
-
-  // expected-data descriptor, expanded again at the compare
-  localparam DESC_W = SM_BGK_W + SM_BGIDX_W + 3 + SM_TAG_W + SM_ADDR_W;
-
-  wire [DESC_W-1:0] col_desc_s2 = {
-    col_bg_kind_s2,
-    col_bg_idx_s2,
-    col_pol_s2,
-    col_row_odd_s2,
-    col_column_odd_s2,
-    col_tag_s2,
-    col_mac_addr_s2
-  };
-  reg [DESC_W-1:0] col_desc_s3;
-  reg [DESC_W-1:0] col_desc_s4;
-  reg [DESC_W-1:0] col_desc_s5;
-
-  wire [SM_BGK_W-1:0] col_bg_kind_s5;
-  wire [SM_BGIDX_W-1:0] col_bg_idx_s5;
-  wire col_pol_s5;
-  wire col_row_odd_s5;
-  wire col_column_odd_s5;
-  wire [SM_TAG_W-1:0] col_tag_s5;
-  wire [SM_ADDR_W-1:0] col_addr_s5;
-
-  always @(posedge clk) begin
-    if (col_cmp_s2) begin
-      col_desc_s3 <= col_desc_s2;
-    end
-    if (col_cmp_s3) begin
-      col_desc_s4 <= col_desc_s3;
-    end
-    if (col_cmp_s4) begin
-      col_desc_s5 <= col_desc_s4;
-    end
-  end
-
-  assign {col_bg_kind_s5, col_bg_idx_s5, col_pol_s5, col_row_odd_s5, col_column_odd_s5,
-          col_tag_s5, col_addr_s5} = col_desc_s5;
-
-  assign dir_rvalid = col_dir_s5;
-  assign dir_rdata = col_dir_read_s5 ? (col_rdata_s5[SM_DATA_W-1:0] & DATA_MASK) : {SM_DATA_W{1'b0}};
-
-  // ==========================================================================
-  // Stages 5 and 6: compare and fail summary
-  // ==========================================================================
-  // Every physical bit of the slot is compared, the spare column included.
-  wire [SM_PHYS_W-1:0] col_expect_s5;
-  wire [SM_PHYS_W-1:0] col_cmp_mask_s5 = PHYS_MASK;
-  wire [SM_PHYS_W-1:0] col_fail_vec_s6;
-  wire [ SM_BIT_W-1:0] col_fail_bit_s6;
-  wire                 col_fail_multi_s6;
-  wire                 col_fail_s6;
-
-  sm_data_expand #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  sm_collar_spare #(
       .SLOT(SLOT)
-  ) u_expect_expand (
-      .bg_kind(col_bg_kind_s5),
-      .bg_idx (col_bg_idx_s5),
-      .pol    (col_pol_s5),
-      .row_odd(col_row_odd_s5),
-      .col_odd(col_column_odd_s5),
-      .data   (col_expect_s5)
+  ) u_spare (
+      .clk       (clk),
+      .por_n     (por_n),
+      .word_valid(rep_word_valid),
+      .word_addr (rep_word_addr),
+      .a_en      (mem_en),
+      .a_we      (mem_we),
+      .a_addr    (mem_addr),
+      .a_wdata   (mem_wdata),
+      .a_wmask   (mem_wmask),
+      .a_steer   (!col_raw_a),
+      .a_hit     (),
+      .a_rd_hit  (col_spare_a_rd),
+      .a_rd_data (col_spare_a_data),
+      .b_en      (mem_b_en),
+      .b_we      (mem_b_we),
+      .b_addr    (mem_b_addr),
+      .b_wdata   (mem_b_wdata),
+      .b_wmask   (mem_b_wmask),
+      .b_steer   (!col_raw_b),
+      .b_hit     (),
+      .b_rd_hit  (col_spare_b_rd),
+      .b_rd_data (col_spare_b_data)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  sm_collar_cmp u_cmp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cmp_en     (col_cmp_s5),
-      .rdata      (col_rdata_s5),
-      .expect_data(col_expect_s5),
-      .cmp_mask   (col_cmp_mask_s5),
-      .fail_valid (col_fail_s6),
-      .fail_vec   (col_fail_vec_s6),
-      .fail_bit   (col_fail_bit_s6),
-      .fail_multi (col_fail_multi_s6)
-  );
-
-  reg [SM_TAG_W-1:0] col_tag_s6;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_tag_s6 <= {SM_TAG_W{1'b0}};
-      bira_addr  <= {SM_ADDR_W{1'b0}};
-    end else if (col_cmp_s5) begin
-      col_tag_s6 <= col_tag_s5;
-      bira_addr  <= col_addr_s5;
-    end
-  end
-
-  assign fail_valid = col_fail_s6;
-  assign bira_valid = col_fail_s6;
-  assign bira_vec   = col_fail_vec_s6;
-
-  // ==========================================================================
-  // Fail queue
-  // ==========================================================================
-  // The level is read by the bound checker only.
-  wire                   col_fq_push = col_fail_s6 && log_en;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SM_FQ_LVL_W-1:0] col_fq_level;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  sm_fail_queue #(
-      .WIDTH(FQ_W)
-  ) u_fail_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (col_fq_push),
-      .push_data({col_tag_s6, col_fail_bit_s6, col_fail_multi_s6}),
-      .pop      (fq_pop),
-      .flush    (fq_flush),
-      .valid    (fq_valid),
-      .head     (fq_data),
-      .level    (col_fq_level),
-      .hiwater  (fq_hiwater)
-  );
+  assign col_rdata_a = col_spare_a_rd ? col_spare_a_data : mem_rdata;
+  assign col_rdata_b = col_spare_b_rd ? col_spare_b_data : mem_b_rdata;
 
 endmodule
