@@ -64,6 +64,7 @@ int            te_words_seen[S];
 // core reset with a word in flight
 bit            te_rst_low;
 bit            te_reset_seen[S];
+int            te_step_at_reset[S];
 int            te_post_restores[S];
 
 function automatic string te_phase_name(int phase);
@@ -221,6 +222,7 @@ always @(posedge clk) begin
       // Once the core reset is over, a word whose CPL reached the array has
       // its restore pending and a word armed before that is dropped.
       if (te_rst_low && rst_n === 1'b1) begin
+        te_step_at_reset[s] = te_step[s];
         if (te_step[s] < 2) te_step[s] = 0;
         else begin
           te_reset_seen[s]  = 1'b1;
@@ -870,7 +872,8 @@ task automatic te_core_reset(int slot, int port);
     owners_drain();
     reg_read(SM_REG_TE_STATUS, status);
     tb_check(status == 0, $sformatf("offset %0d: TE_STATUS %08h after a core reset", offset, status));
-    tb_note($sformatf("core reset %0d cycles into word 3: %0d restores by the collar", offset,
+    tb_note($sformatf("core reset %0d cycles into word 3: %0d operations of the word at the macro, ARM to CPL %0d cycles, %0d restores by the collar",
+                      offset, te_step_at_reset[slot], te_word_t[slot][1] - te_word_t[slot][0],
                       te_post_restores[slot]));
     te_check_contents(slots, $sformatf("core reset %0d cycles after ARM of word 3", offset));
     if (owner[slot].mismatches != 0) tb_error($sformatf("owner%0d read mismatches", slot));
