@@ -9,9 +9,11 @@ rtl/sm_tap.v
 rtl/sm_tap_cdc.v
 rtl/sm_reg_decode.v
 rtl/sm_rom.v
+rtl/sm_rf_prog.v
 rtl/sm_regfile.v
 rtl/sm_token.v
 rtl/sm_sched_form.v
+rtl/sm_sched_slot.v
 rtl/sm_sched.v
 rtl/sm_addr_gen.v
 rtl/sm_data_gen.v
@@ -26,6 +28,8 @@ rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
+rtl/sm_te_share.v
+rtl/sm_tengine.v
 rtl/sm_bira.v
 rtl/sm_repair_fuse.v
 rtl/sm_repair.v

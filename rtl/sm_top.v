@@ -206,6 +206,9 @@ module sm_top (
   wire [31:0]                          rf_reg_rdata;
   wire                                 rf_reg_err;
 
+  // TE_STATUS.BUSY refuses the backdoor
+  wire                                 te_busy;
+
   // register targets
   wire                                 rd_reg_ready;
   wire                                 rd_reg_rvalid;
@@ -240,6 +243,7 @@ module sm_top (
   // configuration and commands
   wire                                 rf_parallel;
   wire                                 rf_log_en;
+  wire [1:0]                           rf_port_mode;
   wire [SM_BG_KINDS-1:0]               rf_bg_sel;
   wire [15:0]                          rf_loops;
   wire [SM_ADDR_W-1:0]                 rf_addr_lo;
@@ -247,7 +251,6 @@ module sm_top (
   wire [23:0]                          rf_pause_len;
   wire [15:0]                          rf_stop_n;
   wire [SM_TOK_W-1:0]                  rf_budget;
-  wire [SM_AGE_W-1:0]                  rf_age_limit;
   wire [23:0]                          rf_wait_limit;
   wire [23:0]                          rf_hold_limit;
   wire [15:0]                          rf_qtimeout;
@@ -260,6 +263,7 @@ module sm_top (
   wire                                 rf_cmd_abort;
   wire                                 rf_cmd_resume;
   wire                                 rf_cmd_fifo_clr;
+  wire                                 rf_run_busy;
   wire                                 rf_fifo_pop;
   wire [SM_ELEM_W-1:0]                 seq_prog_idx;
   wire [31:0]                          rf_prog_elem;
@@ -290,6 +294,11 @@ module sm_top (
   wire [S-1:0]                         sch_qtimed;
   wire [S-1:0]                         sch_slot_done;
   wire [S-1:0]                         sch_slot_test;
+  wire                                 te_done_event;
+  wire                                 te_fail_event;
+  wire                                 rep_loading;
+  wire                                 rep_busy;
+  wire                                 rep_event;
 
   sm_apb u_apb (
       .clk          (clk),
@@ -346,6 +355,7 @@ module sm_top (
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
+      .te_busy      (te_busy),
       .dir_req      (acc_dir_req),
       .dir_we       (acc_dir_we),
       .dir_addr     (acc_dir_addr),
@@ -356,14 +366,13 @@ module sm_top (
       .dir_rdata    (col_dir_rdata)
   );
 
-  // in-field engine window, answered by the register file until it is built
-  wire                                 te_reg_ready  = 1'b1;
-  wire                                 te_reg_rvalid = 1'b0;
-  wire [31:0]                          te_reg_rdata  = 32'd0;
-  wire                                 te_reg_err    = 1'b0;
+  wire                                 te_reg_ready;
+  wire                                 te_reg_rvalid;
+  wire [31:0]                          te_reg_rdata;
+  wire                                 te_reg_err;
 
   sm_reg_decode #(
-      .TE_PRESENT(0)
+      .TE_PRESENT(1)
   ) u_reg_decode (
       .reg_valid    (acc_reg_valid),
       .reg_addr     (acc_reg_addr),
@@ -402,6 +411,7 @@ module sm_top (
       .reg_err      (rf_reg_err),
       .parallel     (rf_parallel),
       .log_en       (rf_log_en),
+      .port_mode    (rf_port_mode),
       .bg_sel       (rf_bg_sel),
       .loops        (rf_loops),
       .addr_lo      (rf_addr_lo),
@@ -409,7 +419,6 @@ module sm_top (
       .pause_len    (rf_pause_len),
       .stop_n       (rf_stop_n),
       .budget       (rf_budget),
-      .age_limit    (rf_age_limit),
       .wait_limit   (rf_wait_limit),
       .hold_limit   (rf_hold_limit),
       .qtimeout     (rf_qtimeout),
@@ -447,6 +456,13 @@ module sm_top (
       .sch_qtimed   (sch_qtimed),
       .sch_slot_done(sch_slot_done),
       .sch_slot_test(sch_slot_test),
+      .te_busy      (te_busy),
+      .te_done_event(te_done_event),
+      .te_fail_event(te_fail_event),
+      .rep_loading  (rep_loading),
+      .rep_busy     (rep_busy),
+      .rep_event    (rep_event),
+      .run_busy     (rf_run_busy),
       .irq          (irq),
       .run_done     (run_done),
       .run_pass     (run_pass)
@@ -464,10 +480,19 @@ module sm_top (
   wire [SM_WORDS_W-1:0]                sch_sess_words;
   wire [SM_BIT_W-1:0]                  sch_sess_width;
   wire [SM_FOLD_W-1:0]                 sch_sess_fold;
+  wire                                 sch_sess_two_port;
   wire                                 sch_loop_done;
   wire                                 sch_issue_ok;
   wire [S-1:0]                         sch_slot_sel;
   wire                                 fc_hold;
+  wire                                 te_sess_req;
+  wire [SM_SLOT_W-1:0]                 te_sess_slot;
+  wire                                 te_sess_done;
+  wire                                 te_word_idle;
+  wire                                 sch_te_grant;
+  wire                                 sch_te_qtimed;
+  wire                                 sch_te_hold;
+  wire [S-1:0]                         sch_slot_transparent;
 
   sm_sched u_sched (
       .clk          (clk),
@@ -475,7 +500,6 @@ module sm_top (
       .por_n        (rst_por_n),
       .parallel     (rf_parallel),
       .budget       (rf_budget),
-      .age_limit    (rf_age_limit),
       .wait_limit   (rf_wait_limit),
       .hold_limit   (rf_hold_limit),
       .qtimeout     (rf_qtimeout),
@@ -493,6 +517,7 @@ module sm_top (
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
+      .sess_two_port(sch_sess_two_port),
       .sess_ack     (seq_sess_ack),
       .sess_done    (seq_sess_done),
       .loop_done    (sch_loop_done),
@@ -514,7 +539,16 @@ module sm_top (
       .wait_cycles  (sch_wait_cycles),
       .unsched      (sch_unsched),
       .qtimed       (sch_qtimed),
-      .slot_done    (sch_slot_done)
+      .slot_done    (sch_slot_done),
+      .te_busy      (te_busy),
+      .te_sess_req  (te_sess_req),
+      .te_sess_slot (te_sess_slot),
+      .te_sess_done (te_sess_done),
+      .te_word_idle (te_word_idle),
+      .te_grant     (sch_te_grant),
+      .te_qtimed    (sch_te_qtimed),
+      .te_hold      (sch_te_hold),
+      .slot_transparent(sch_slot_transparent)
   );
 
   // ==========================================================================
@@ -544,6 +578,7 @@ module sm_top (
       .addr_lo      (rf_addr_lo),
       .addr_hi      (rf_addr_hi),
       .pause_len    (rf_pause_len),
+      .port_mode    (rf_port_mode),
       .prog_idx     (seq_prog_idx),
       .prog_elem    (rf_prog_elem),
       .prog_count   (rf_prog_count),
@@ -553,6 +588,7 @@ module sm_top (
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
+      .sess_two_port(sch_sess_two_port),
       .sess_ack     (seq_sess_ack),
       .sess_done    (seq_sess_done),
       .loop_done    (sch_loop_done),
@@ -604,11 +640,8 @@ module sm_top (
   wire [S-1:0]                         rep_col_valid;
   wire [S*SM_BIT_W-1:0]                rep_col_bit;
   wire                                 rep_raw;
-  wire                                 rep_loading;
-  wire                                 rep_busy;
   wire                                 rep_bira_en;
   wire                                 rep_bira_clear;
-  wire                                 rep_event;
   wire                                 rep_load_alarm;
 
   // analyzer verdicts and allocations
@@ -620,10 +653,14 @@ module sm_top (
 
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
-  // The backdoor drives the direct-access port on port A. Transparent mode
-  // stays off until the scheduler and the in-field engine drive it.
-  wire [SM_DOP_W-1:0]                  acc_dir_op = acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ;
-  wire [S-1:0]                         sch_slot_transparent = {S{1'b0}};
+  // The direct-access port belongs to the in-field engine while it is busy
+  // and to the backdoor, on port A, otherwise.
+  wire [S-1:0]                         col_dir_req;
+  wire [SM_DOP_W-1:0]                  col_dir_op;
+  wire                                 col_dir_port;
+  wire [SM_ADDR_W-1:0]                 col_dir_addr;
+  wire [SM_DATA_W-1:0]                 col_dir_wdata;
+  wire [SM_BE_W-1:0]                   col_dir_be;
 
   genvar slot;
   generate
@@ -679,12 +716,12 @@ module sm_top (
           .mem_b_wdata  (mem_b_wdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_b_wmask  (mem_b_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_b_rdata  (mem_b_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
-          .dir_req      (acc_dir_req[slot]),
-          .dir_op       (acc_dir_op),
-          .dir_port     (1'b0),
-          .dir_addr     (acc_dir_addr),
-          .dir_wdata    (acc_dir_wdata),
-          .dir_be       (acc_dir_be),
+          .dir_req      (col_dir_req[slot]),
+          .dir_op       (col_dir_op),
+          .dir_port     (col_dir_port),
+          .dir_addr     (col_dir_addr),
+          .dir_wdata    (col_dir_wdata),
+          .dir_be       (col_dir_be),
           .dir_ready    (col_dir_ready[slot]),
           .dir_rvalid   (col_dir_rvalid[slot]),
           .dir_rdata    (col_dir_rdata[slot*SM_DATA_W+:SM_DATA_W]),
@@ -736,9 +773,7 @@ module sm_top (
   // STATUS.BUSY rises with the START pulse and stays up with the sequencer
   wire                                 rf_status_busy = seq_busy | rf_cmd_start;
 
-  // in-field engine, idle until it is built
-  wire                                 te_busy  = 1'b0;
-  wire                                 te_alarm = 1'b0;
+  wire                                 te_alarm;
 
   sm_repair u_repair (
       .clk            (clk),
@@ -885,19 +920,79 @@ module sm_top (
   );
 
   // ==========================================================================
-  // Units not yet built: transparent engine
+  // Transparent in-field engine
   // ==========================================================================
-  assign te_rec_valid  = 1'b0;
-  assign te_rec_data   = {SM_REC_W{1'b0}};
+  // The collars' in-field operations are not built yet, so the engine's
+  // operations reach no collar.
+  wire [S-1:0]                         col_te_ready  = col_dir_ready & {S{te_busy}};
+  wire [S-1:0]                         col_te_rvalid = col_dir_rvalid;
+  wire [S*SM_DATA_W-1:0]               col_te_rdata  = col_dir_rdata;
 
-  // inputs of unbuilt units, and repair outputs whose readers are unbuilt
+  wire [S-1:0]                         te_dir_req;
+  wire [SM_DOP_W-1:0]                  te_dir_op;
+  wire                                 te_dir_port;
+  wire [SM_ADDR_W-1:0]                 te_dir_addr;
+  wire [SM_DATA_W-1:0]                 te_dir_wdata;
+  wire [SM_BE_W-1:0]                   te_dir_be;
+
+  assign col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
+  assign col_dir_op    = te_busy ? te_dir_op : (acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ);
+  assign col_dir_port  = te_busy && te_dir_port;
+  assign col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
+  assign col_dir_wdata = te_busy ? te_dir_wdata : acc_dir_wdata;
+  assign col_dir_be    = te_busy ? te_dir_be : acc_dir_be;
+
+  sm_tengine u_tengine (
+      .clk           (clk),
+      .rst_n         (rst_core_n),
+      .reg_valid     (rd_te_valid),
+      .reg_write     (acc_reg_write),
+      .reg_addr      (acc_reg_addr),
+      .reg_wdata     (acc_reg_wdata),
+      .reg_strb      (acc_reg_strb),
+      .reg_ready     (te_reg_ready),
+      .reg_rvalid    (te_reg_rvalid),
+      .reg_rdata     (te_reg_rdata),
+      .reg_err       (te_reg_err),
+      .march_busy    (rf_status_busy),
+      .testmode_en   (rf_testmode_en),
+      .repair_loading(rep_loading),
+      .repair_busy   (rep_busy),
+      .log_en        (rf_log_en),
+      .fifo_clr      (rf_cmd_fifo_clr),
+      .budget        (rf_budget),
+      .slot_weight   (rf_slot_weight),
+      .slot_enable   (rf_slot_enable),
+      .sess_req      (te_sess_req),
+      .sess_slot     (te_sess_slot),
+      .sess_grant    (sch_te_grant),
+      .sess_qtimed   (sch_te_qtimed),
+      .sess_hold     (sch_te_hold),
+      .word_idle     (te_word_idle),
+      .sess_done     (te_sess_done),
+      .dir_req       (te_dir_req),
+      .dir_op        (te_dir_op),
+      .dir_port      (te_dir_port),
+      .dir_addr      (te_dir_addr),
+      .dir_wdata     (te_dir_wdata),
+      .dir_be        (te_dir_be),
+      .dir_ready     (col_te_ready),
+      .dir_rvalid    (col_te_rvalid),
+      .dir_rdata     (col_te_rdata),
+      .rec_valid     (te_rec_valid),
+      .rec_data      (te_rec_data),
+      .rec_ready     (fc_te_rec_ready),
+      .busy          (te_busy),
+      .done_event    (te_done_event),
+      .fail_event    (te_fail_event),
+      .alarm         (te_alarm)
+  );
+
+  // outputs whose readers are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    fc_te_rec_ready,
-    rd_te_valid,
-    rep_busy,
-    rep_event
+    rf_run_busy
   };
   /* verilator lint_on UNUSEDSIGNAL */
 

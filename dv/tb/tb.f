@@ -8,6 +8,7 @@ dv/tb/sm_ref_repair_pkg.sv
 dv/tb/sm_ref_te_pkg.sv
 dv/tb/sm_tb_mem.sv
 dv/tb/sm_tb_apb.sv
+dv/tb/sm_tb_jtag.sv
 dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
 dv/tb/sm_tb_fuse.sv
@@ -25,3 +26,4 @@ dv/checkers/sm_sched_chk.sv
 dv/checkers/sm_seq_chk.sv
 dv/checkers/sm_tap_chk.sv
 dv/checkers/sm_tap_ctrl_chk.sv
+dv/checkers/sm_tengine_chk.sv

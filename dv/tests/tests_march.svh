@@ -131,6 +131,7 @@ typedef struct {
   int          addr;
   march_word_t data;
   march_word_t mask;
+  bit          port;
 } march_access_t;
 
 bit            march_mon_en;
@@ -141,6 +142,7 @@ always @(posedge clk) begin
     for (int s = 0; s < S; s++) begin
       march_access_t a;
       if (mem_en[s] === 1'b1) begin
+        a.port = 1'b0;
         a.we   = mem_we[s];
         a.addr = int'(mem_addr[s*SM_ADDR_W+:SM_ADDR_W]);
         a.data = mem_wdata[s*SM_PHYS_W+:SM_PHYS_W];
@@ -148,6 +150,7 @@ always @(posedge clk) begin
         march_mon[s].push_back(a);
       end
       if (slot_two_port(s) && mem_b_en[s] === 1'b1) begin
+        a.port = 1'b1;
         a.we   = mem_b_we[s];
         a.addr = int'(mem_b_addr[s*SM_ADDR_W+:SM_ADDR_W]);
         a.data = mem_b_wdata[s*SM_PHYS_W+:SM_PHYS_W];
@@ -201,15 +204,15 @@ task automatic march_check_accesses(march_model_t m, bit prefix);
       continue;
     end
     a  = march_mon[s][next[s]];
-    ok = a.we == (e.kind == SM_OPK_WRITE) && a.addr == e.addr;
+    ok = a.we == (e.kind == SM_OPK_WRITE) && a.addr == e.addr && a.port == e.port;
     if (ok && a.we)
       ok = ((a.data ^ e.data) & slot_phys_mask(s)) == 0 &&
            (a.mask & slot_phys_mask(s)) == slot_phys_mask(s);
     if (!ok) begin
-      tb_error($sformatf("mem%0d access %0d: seen %s a%0d data %h mask %h, model %s a%0d data %h (elem%0d phase%0d pair%0d, operation %0d)",
-                         s, next[s], a.we ? "write" : "read", a.addr, a.data & slot_phys_mask(s),
-                         a.mask & slot_phys_mask(s), e.kind == SM_OPK_WRITE ? "write" : "read",
-                         e.addr, e.kind == SM_OPK_WRITE ? e.data : '0, e.elem, e.phase, e.pair,
+      tb_error($sformatf("mem%0d access %0d: seen %s a%0d port %s data %h mask %h, model %s a%0d port %s data %h (elem%0d phase%0d pair%0d, operation %0d)",
+                         s, next[s], a.we ? "write" : "read", a.addr, a.port ? "B" : "A",
+                         a.data & slot_phys_mask(s), a.mask & slot_phys_mask(s),
+                         e.kind == SM_OPK_WRITE ? "write" : "read", e.addr, e.port ? "B" : "A", e.kind == SM_OPK_WRITE ? e.data : '0, e.elem, e.phase, e.pair,
                          e.op_seq));
       march_access_context(m, s, next[s], i);
       bad[s] = 1;
@@ -234,7 +237,6 @@ task automatic march_program(march_cfg_t c);
   reg_write(SM_REG_PAUSE, 32'(c.pause));
   reg_write(SM_REG_STOP_N, 32'(c.stop_n));
   reg_write(SM_REG_BUDGET, 32'(c.budget));
-  reg_write(SM_REG_AGE_LIMIT, 32'(c.age_limit));
   for (int n = 0; n < S; n++) reg_write(slot_reg(SM_REG_SLOT_CFG, n), c.slot_cfg_word(n));
   for (int n = 0; n < SM_ELEMS; n++) reg_write(slot_reg(SM_REG_UCODE, n), c.ucode[n]);
 endtask
@@ -613,7 +615,6 @@ function automatic march_cfg_t march_random_cfg(bit [15:0] allowed);
   c.pause     = $urandom_range(64, 0);
   c.loops     = $urandom_range(2, 0);
   c.budget    = $urandom_range(12, 1);
-  c.age_limit = $urandom_range(4, 0);
   for (int s = 0; s < S; s++) begin
     c.enable[s] = allowed[s] && ($urandom_range(2, 0) == 0);
     c.weight[s] = ($urandom_range(9, 0) == 0) ? $urandom_range(15, 0) : $urandom_range(3, 0);

@@ -52,6 +52,7 @@ module tb;
   logic                     seq_run_end = 0;
   logic                     seq_aborted = 0;
   logic                     seq_sess_active = 0;
+  logic                     te_busy = 0;
   logic [31:0]              seq_sess_cycles = 0;
   logic [31:0]              seq_run_cycles = 0;
   logic [15:0]              seq_sess_count = 0;
@@ -68,6 +69,12 @@ module tb;
   logic [S-1:0]             sch_qtimed = 0;
   logic [S-1:0]             sch_slot_done = 0;
   logic [S-1:0]             sch_slot_test = 0;
+  logic                     te_done_event = 0;
+  logic                     te_fail_event = 0;
+  logic                     rep_loading = 0;
+  logic                     rep_busy = 0;
+  logic                     rep_event = 0;
+  wire                      run_busy;
   logic [SM_ELEM_W-1:0]     prog_idx = 0;
 
   wire                      apb_req_valid;
@@ -101,6 +108,7 @@ module tb;
 
   wire                      parallel;
   wire                      log_en;
+  wire  [1:0]               port_mode;
   wire  [SM_BG_KINDS-1:0]   bg_sel;
   wire  [15:0]              loops;
   wire  [SM_ADDR_W-1:0]     addr_lo;
@@ -108,7 +116,6 @@ module tb;
   wire  [23:0]              pause_len;
   wire  [15:0]              stop_n;
   wire  [SM_TOK_W-1:0]      budget;
-  wire  [SM_AGE_W-1:0]      age_limit;
   wire  [23:0]              wait_limit;
   wire  [23:0]              hold_limit;
   wire  [15:0]              qtimeout;
@@ -187,6 +194,7 @@ module tb;
       .busy         (seq_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
+      .te_busy      (te_busy),
       .dir_req      (dir_req),
       .dir_we       (dir_we),
       .dir_addr     (dir_addr),
@@ -211,6 +219,7 @@ module tb;
       .reg_err         (reg_err),
       .parallel        (parallel),
       .log_en          (log_en),
+      .port_mode       (port_mode),
       .bg_sel          (bg_sel),
       .loops           (loops),
       .addr_lo         (addr_lo),
@@ -218,7 +227,6 @@ module tb;
       .pause_len       (pause_len),
       .stop_n          (stop_n),
       .budget          (budget),
-      .age_limit       (age_limit),
       .wait_limit      (wait_limit),
       .hold_limit      (hold_limit),
       .qtimeout        (qtimeout),
@@ -256,6 +264,13 @@ module tb;
       .sch_qtimed      (sch_qtimed),
       .sch_slot_done   (sch_slot_done),
       .sch_slot_test   (sch_slot_test),
+      .te_busy         (te_busy),
+      .te_done_event   (te_done_event),
+      .te_fail_event   (te_fail_event),
+      .rep_loading     (rep_loading),
+      .rep_busy        (rep_busy),
+      .rep_event       (rep_event),
+      .run_busy        (run_busy),
       .irq             (irq),
       .run_done        (run_done),
       .run_pass        (run_pass)
@@ -519,6 +534,8 @@ module tb;
     tm = model.get(A_TESTMODE);
     check(parallel == (model.get(A_MODE) & 1), "parallel output");
     check(log_en == (model.get(A_MODE) >> 3 & 1), "log_en output");
+    check(port_mode == (model.get(A_MODE) >> 4 & 3), "port_mode output");
+    check(run_busy == model.busy(), "run_busy output");
     check(bg_sel == model.get(A_BGSEL), "bg_sel output");
     check(loops == model.get(A_LOOPS), "loops output");
     check(addr_lo == model.get(A_ADDR_LO), "addr_lo output");
@@ -526,7 +543,6 @@ module tb;
     check(pause_len == model.get(A_PAUSE), "pause_len output");
     check(stop_n == model.get(A_STOP_N), "stop_n output");
     check(budget == model.get(A_BUDGET), "budget output");
-    check(age_limit == model.get(A_AGE_LIMIT), "age_limit output");
     check(wait_limit == model.get(A_WAIT_LIMIT), "wait_limit output");
     check(hold_limit == model.get(A_HOLD_LIMIT), "hold_limit output");
     check(qtimeout == model.get(A_QTIMEOUT), "qtimeout output");
@@ -569,6 +585,7 @@ module tb;
     @(negedge clk);
     seq_busy        = model.seq_busy;
     seq_sess_active = model.sess_active;
+    te_busy         = model.te_busy;
     seq_sess_cycles = model.sess_cycles;
     seq_run_cycles  = model.run_cycles;
     seq_sess_count  = model.sess_count;
@@ -583,6 +600,8 @@ module tb;
     sch_slot_done   = model.slot_done;
     sch_slot_test   = model.slot_test;
     fifo.overflow   = model.overflow;
+    rep_loading     = model.rep_loading;
+    rep_busy        = model.rep_busy;
     settle();
   endtask
 
@@ -594,6 +613,22 @@ module tb;
     @(negedge clk);
     seq_run_end = 0;
     seq_aborted = 0;
+    settle();
+  endtask
+
+  // one-cycle event pulse: 5 repair, 6 in-field done, 7 in-field fail
+  task automatic unit_event(input int bit_index);
+    @(negedge clk);
+    case (bit_index)
+      5: rep_event = 1;
+      6: te_done_event = 1;
+      default: te_fail_event = 1;
+    endcase
+    model.unit_event(bit_index);
+    @(negedge clk);
+    rep_event     = 0;
+    te_done_event = 0;
+    te_fail_event = 0;
     settle();
   endtask
 
@@ -611,7 +646,11 @@ module tb;
   endtask
 
   task automatic random_status();
-    case ($urandom_range(0, 11))
+    if ($urandom_range(0, 5) == 0) begin
+      unit_event($urandom_range(5, 7));
+      return;
+    end
+    case ($urandom_range(0, 12))
       0: model.sess_cycles = $urandom;
       1: model.run_cycles = $urandom;
       2: model.sess_count = 16'($urandom);
@@ -623,6 +662,11 @@ module tb;
       8: model.wait_cycles = $urandom;
       9: model.unsched = 16'($urandom) & 16'($urandom) & 16'($urandom);
       10: model.set_qtimed(model.qtimed | (16'(1) << $urandom_range(0, S - 1)));
+      11: begin
+        model.te_busy     = ($urandom_range(0, 5) == 0);
+        model.rep_loading = ($urandom_range(0, 7) == 0);
+        model.rep_busy    = ($urandom_range(0, 7) == 0);
+      end
       default: model.slot_done = 16'($urandom);
     endcase
     drive_status();
@@ -744,6 +788,21 @@ module tb;
     bit [31:0] value;
     set_good_config();
 
+    // START refused for a busy in-field engine or repair unit alone
+    for (int unit = 0; unit < 3; unit++) begin
+      model.te_busy     = (unit == 0);
+      model.rep_loading = (unit == 1);
+      model.rep_busy    = (unit == 2);
+      drive_status();
+      wr(A_CTRL, 1);
+      rd_check(A_STATUS);
+      check_outputs();
+    end
+    model.te_busy     = 0;
+    model.rep_loading = 0;
+    model.rep_busy    = 0;
+    drive_status();
+
     // each refusal rule alone
     wr(A_BGSEL, 0);
     wr(A_CTRL, 1);
@@ -791,7 +850,7 @@ module tb;
       reg_info(all_addrs[i], kind, mask, rst);
       if (kind == K_RWL) wr(all_addrs[i], $urandom);
     end
-    wr(A_INT_EN, 32'h1F);
+    wr(A_INT_EN, 32'hFF);
     wr(A_CTRL, 32'h2);
     check_outputs();
     finish_run(1);
@@ -875,7 +934,7 @@ module tb;
   endtask
 
   task automatic t_interrupts();
-    wr(A_INT_STATUS, 32'h1F);
+    wr(A_INT_STATUS, 32'hFF);
     wr(A_INT_EN, 32'h0);
     set_good_config();
     wr(A_CTRL, 1);
@@ -894,6 +953,16 @@ module tb;
     drive_status();
     push_records(FIFO_DEPTH);
     rd_check(A_INT_STATUS);
+    for (int b = 5; b < 8; b++) begin
+      unit_event(b);
+      rd_check(A_INT_STATUS);
+    end
+    wr(A_INT_EN, 32'hE0);
+    check_outputs();
+    wr(A_INT_STATUS, 32'h60);
+    rd_check(A_INT_STATUS);
+    check_outputs();
+    wr(A_INT_EN, 32'h1);
     rd_check(A_STATUS);
     rd_check(A_FIFO_STAT);
     // W1C by lane and bit
@@ -901,21 +970,33 @@ module tb;
     rd_check(A_INT_STATUS);
     wr(A_INT_STATUS, 32'h1D, 4'hE);
     rd_check(A_INT_STATUS);
-    wr(A_INT_STATUS, 32'h1D);
+    wr(A_INT_STATUS, 32'hFD);
     rd_check(A_INT_STATUS);
     check_outputs();
     // an event in the cycle of its clear wins
-    wr(A_INT_EN, 32'h1F);
+    wr(A_INT_EN, 32'hFF);
     model.set_stopped(0);
     drive_status();
     fork
-      wr(A_INT_STATUS, 32'h1F);
+      wr(A_INT_STATUS, 32'hFF);
       begin
         @(negedge clk);
         fc_stopped = 1;
       end
     join
     model.set_stopped(1);
+    settle();
+    rd_check(A_INT_STATUS);
+    fork
+      wr(A_INT_STATUS, 32'h80);
+      begin
+        @(negedge clk);
+        te_fail_event = 1;
+        @(negedge clk);
+        te_fail_event = 0;
+      end
+    join
+    model.unit_event(7);
     settle();
     rd_check(A_INT_STATUS);
     check_outputs();
@@ -929,7 +1010,7 @@ module tb;
     rd_check(A_INT_STATUS);
     finish_run(0);
     rd_check(A_STATUS);
-    wr(A_INT_STATUS, 32'h1F);
+    wr(A_INT_STATUS, 32'hFF);
     wr(A_INT_EN, 0);
     check_outputs();
   endtask
@@ -1029,6 +1110,10 @@ module tb;
     drive_status();
     wr(A_BD_CMD, 32'h1);
     model.sess_active = 0;
+    model.te_busy = 1;
+    drive_status();
+    wr(A_BD_CMD, 32'h1);
+    model.te_busy = 0;
     drive_status();
     rd_check(A_STATUS);
     // GO clear does nothing
@@ -1224,11 +1309,11 @@ module tb;
     bit [11:0] w;
     w = {addr[11:2], 2'b00};
     if (w == A_CTRL) return 32'($urandom_range(0, 15));
-    if (w == A_MODE) return 32'($urandom_range(0, 15)) & ($urandom_range(0, 3) ? 32'hB : 32'hF);
+    if (w == A_MODE) return 32'($urandom_range(0, 63)) & ($urandom_range(0, 3) ? 32'h3B : 32'h3F);
     if (w == A_BGSEL) return $urandom_range(0, 4) ? 32'h1F : 32'h0;
     if (w == A_PROG) return 32'($urandom_range(0, 18));
     if (w == A_TESTMODE) return $urandom_range(0, 3) ? 32'(slot_pick()) : 32'h100;
-    if (w >= A_UCODE && w < A_ROM) return $urandom_range(0, 3) ? ($urandom & 32'h0F00_0249) : $urandom;
+    if (w >= A_UCODE && w < A_ROM) return $urandom_range(0, 3) ? ($urandom & 32'h4F00_0249) : $urandom;
     if (w == A_ADDR_LO) return 32'($urandom_range(0, 40));
     if (w == A_BD_ADDR) return 32'(slot_pick() << 16 | $urandom_range(0, 63));
     if (w == A_BD_CMD) return {19'd0, 9'($urandom), 2'd0, 2'($urandom_range(0, 3) | ($urandom_range(0, 3) ? 1 : 0))};
@@ -1269,6 +1354,7 @@ module tb;
       else if (choice < 86) begin
         model.seq_busy = $urandom_range(0, 3) == 0;
         model.sess_active = $urandom_range(0, 3) == 0;
+        model.te_busy = $urandom_range(0, 3) == 0;
         model.slot_test = $urandom_range(0, 1) ? 16'(1) << slot_pick() : 16'($urandom);
         drive_status();
       end else if (choice < 90) push_records($urandom_range(1, 12));

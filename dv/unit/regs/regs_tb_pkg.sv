@@ -23,7 +23,6 @@ package regs_tb_pkg;
   localparam bit [11:0] A_PAUSE      = 12'h020;
   localparam bit [11:0] A_STOP_N     = 12'h024;
   localparam bit [11:0] A_BUDGET     = 12'h028;
-  localparam bit [11:0] A_AGE_LIMIT  = 12'h02C;
   localparam bit [11:0] A_WAIT_LIMIT = 12'h030;
   localparam bit [11:0] A_HOLD_LIMIT = 12'h034;
   localparam bit [11:0] A_QTIMEOUT   = 12'h038;
@@ -91,7 +90,7 @@ package regs_tb_pkg;
     case (w)
       A_ID:         kind = K_RO;
       A_CTRL:       kind = K_CTRL;
-      A_MODE:       begin kind = K_RWL; mask = 32'h0000_000F; end
+      A_MODE:       begin kind = K_RWL; mask = 32'h0000_003F; end
       A_PROG:       begin kind = K_RWL; mask = 32'h0000_001F; end
       A_BGSEL:      begin kind = K_RWL; mask = 32'h0000_001F; rst = 32'h01; end
       A_LOOPS:      begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1; end
@@ -100,14 +99,13 @@ package regs_tb_pkg;
       A_PAUSE:      begin kind = K_RWL; mask = 32'h00FF_FFFF; end
       A_STOP_N:     begin kind = K_RWL; mask = 32'h0000_FFFF; end
       A_BUDGET:     begin kind = K_RWL; mask = 32'h0000_00FF; rst = 32'hFF; end
-      A_AGE_LIMIT:  begin kind = K_RWL; mask = 32'h0000_00FF; rst = 32'd4; end
       A_WAIT_LIMIT: begin kind = K_RWL; mask = 32'h00FF_FFFF; rst = 32'hFF_FFFF; end
       A_HOLD_LIMIT: begin kind = K_RWL; mask = 32'h00FF_FFFF; end
       A_QTIMEOUT:   begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1024; end
       A_TESTMODE:   begin kind = K_RWL; mask = 32'h0000_010F; end
       A_STATUS, A_SLOT_FAIL, A_SLOT_DONE, A_UNSCHED, A_QTIMED: kind = K_RO;
-      A_INT_EN:     begin kind = K_RW; mask = 32'h1F; end
-      A_INT_STATUS: begin kind = K_W1C; mask = 32'h1F; end
+      A_INT_EN:     begin kind = K_RW; mask = 32'hFF; end
+      A_INT_STATUS: begin kind = K_W1C; mask = 32'hFF; end
       A_SESS_CYC, A_RUN_CYC, A_WAIT_CYC, A_SESS_COUNT, A_FIFO_STAT, A_FIFO_DATA0, A_FIFO_DATA1:
       kind = K_RO;
       A_BD_ADDR:    begin kind = K_BD; mask = 32'h000F_3FFF; end
@@ -170,6 +168,8 @@ package regs_tb_pkg;
         end
         word[26:24] = 3'(ops - 1);
         word[27]    = down;
+        // the port letter follows the closing parenthesis
+        for (int j = i + 1; j < item.len(); j++) if (item[j] == "B") word[30] = 1'b1;
         elems.push_back(word);
       end
     end
@@ -246,6 +246,7 @@ package regs_tb_pkg;
     // inputs from the other units
     bit        seq_busy;
     bit        sess_active;
+    bit        te_busy;            // TE_STATUS.BUSY, refuses the backdoor and START
     bit [31:0] sess_cycles;
     bit [31:0] run_cycles;
     bit [15:0] sess_count;
@@ -260,6 +261,8 @@ package regs_tb_pkg;
     bit [15:0] slot_done;
     bit [15:0] slot_test;
     bit        overflow;
+    bit        rep_loading;
+    bit        rep_busy;
     bit [45:0] fifo[$];
 
     // register state
@@ -268,7 +271,7 @@ package regs_tb_pkg;
     bit        done;
     bit        aborted;
     bit        wait_over;
-    bit [4:0]  int_st;
+    bit [7:0]  int_st;
     bit        full_seen;
 
     // backdoor memory and expected port operations
@@ -286,9 +289,9 @@ package regs_tb_pkg;
     function new();
       bit [31:0] elems[$];
       foreach (rom_words[i]) rom_words[i] = 0;
-      march_encode("up(w0); up(r0,w1); down(r1,w0)", elems);
+      march_encode("up(w0) A; up(r0,w1) A; down(r1,w0) A", elems);
       foreach (elems[i]) rom_words[i] = elems[i];
-      march_encode("up(w0); up(r0,w1); up(r1,w0); down(r0,w1); down(r1,w0); up(r0)", elems);
+      march_encode("up(w0) A; up(r0,w1) A; up(r1,w0) B; down(r0,w1) B; down(r1,w0) A; up(r0) B", elems);
       foreach (elems[i]) rom_words[8+i] = elems[i];
       reset();
     endfunction
@@ -377,7 +380,7 @@ package regs_tb_pkg;
       w = {a[11:2], 2'b00};
       n = int'(w[5:2]);
       case (w)
-        A_ID:         return 32'h534D_0100;
+        A_ID:         return 32'h534D_0200;
         A_STATUS:     return status();
         A_SLOT_FAIL:  return {16'd0, slot_fail};
         A_SLOT_DONE:  return {16'd0, slot_done};
@@ -418,6 +421,7 @@ package regs_tb_pkg;
       algo = mode[2:1];
       if (busy()) return 0;
       if (get(A_TESTMODE) & 32'h100) return 0;
+      if (te_busy || rep_loading || rep_busy) return 0;
       if (get(A_BGSEL) == 0) return 0;
       if (get(A_ADDR_LO) > get(A_ADDR_HI)) return 0;
       begin
@@ -435,7 +439,7 @@ package regs_tb_pkg;
           int        ops;
           word = store[A_UCODE+4*e];
           if (word[29:28] == 2'd3) return 0;
-          if (word[31:30] != 0) return 0;
+          if (word[31] != 0) return 0;
           ops = int'(word[26:24]) + 1;
           if (ops > 1) for (int k = 0; k < ops; k++) if (word[3*k+1+:2] == 2'd3) return 0;
         end
@@ -480,6 +484,12 @@ package regs_tb_pkg;
       aborted   = was_aborted;
       run_busy  = 0;
       int_st[0] = 1;
+    endfunction
+
+    // one-cycle events of the repair unit (bit 5) and the in-field engine
+    // (bits 6 and 7)
+    function void unit_event(int bit_index);
+      int_st[bit_index] = 1;
     endfunction
 
     function void set_stopped(bit value);
@@ -557,7 +567,7 @@ package regs_tb_pkg;
             end
           end
           K_RW, K_RWL, K_BD: r.data = store[w];
-          K_W1C: r.data = {27'd0, int_st};
+          K_W1C: r.data = {24'd0, int_st};
           default: r.data = 0;
         endcase
         return r;
@@ -576,7 +586,7 @@ package regs_tb_pkg;
           else store[w] = ((store[w] & ~lanes) | bits) & mask;
         end
         K_RW, K_BD: store[w] = ((store[w] & ~lanes) | bits) & mask;
-        K_W1C: int_st = int_st & ~bits[4:0];
+        K_W1C: int_st = int_st & ~bits[7:0];
         K_CTRL: begin
           int picks;
           picks = int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
@@ -609,7 +619,7 @@ package regs_tb_pkg;
             r.bd_go = 1;
             bd_addr = store[A_BD_ADDR];
             slot    = int'(bd_addr[19:16]);
-            if (busy() || sess_active || !slot_test[slot]) r.err = 1;
+            if (busy() || sess_active || te_busy || !slot_test[slot]) r.err = 1;
             else begin
               dir_op_t op;
               op.slot  = slot;
