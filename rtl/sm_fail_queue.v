@@ -42,15 +42,18 @@ module sm_fail_queue (
   // ==========================================================================
   // Pointers and level
   // ==========================================================================
-  // A push into a fc_full queue is dropped unless the head leaves in the same
-  // cycle. A push in a flush cycle is dropped with the rest of the queue.
+  // A push into a full queue is dropped, even when the head leaves in the
+  // same cycle, so that the pop of the failure capture stays off the RAM
+  // write enable, its slowest path. The high-water hold keeps a push from
+  // ever meeting a full queue. A push in a flush cycle is dropped with the
+  // rest of the queue.
   reg  [PTR_W-1:0] fc_wr_ptr;
   reg  [PTR_W-1:0] fc_rd_ptr;
 
   wire             fc_empty = (level == {SM_FQ_LVL_W{1'b0}});
   wire             fc_full = (level == FULL_LEVEL);
   wire             fc_pop_ok = pop && !fc_empty && !flush;
-  wire             fc_push_ok = push && (!fc_full || fc_pop_ok) && !flush;
+  wire             fc_push_ok = push && !fc_full && !flush;
   wire [PTR_W-1:0] fc_rd_ptr_nx = fc_rd_ptr + {{(PTR_W - 1) {1'b0}}, fc_pop_ok};
   wire [      1:0] fc_level_step = {fc_push_ok, fc_pop_ok};
 

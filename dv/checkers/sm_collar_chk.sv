@@ -417,6 +417,11 @@ module sm_collar_chk (
     @(posedge clk) disable iff (!rst_n)
     !(fq_push && !fq_flush && !fq_pop && (fq_level == SM_FQ_DEPTH)));
 
+  // the queue drops a push that meets it full, so none may
+  a_fq_push_room :
+  assert property (
+    @(posedge clk) disable iff (!rst_n) fq_push && !fq_flush |-> fq_level < SM_FQ_DEPTH);
+
   a_fq_pop_valid :
   assert property (@(posedge clk) disable iff (!rst_n) fq_pop |-> fq_valid);
 
