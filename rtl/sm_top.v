@@ -653,14 +653,22 @@ module sm_top (
 
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
-  // The direct-access port belongs to the in-field engine while it is busy
-  // and to the backdoor, on port A, otherwise.
-  wire [S-1:0]                         col_dir_req;
-  wire [SM_DOP_W-1:0]                  col_dir_op;
-  wire                                 col_dir_port;
-  wire [SM_ADDR_W-1:0]                 col_dir_addr;
-  wire [SM_DATA_W-1:0]                 col_dir_wdata;
-  wire [SM_BE_W-1:0]                   col_dir_be;
+  // Direct-access port: the in-field engine while it is busy, otherwise the
+  // backdoor on port A. They never meet, as the backdoor needs test mode.
+  wire [SM_DOP_W-1:0]                  acc_dir_op = acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ;
+  wire [S-1:0]                         te_dir_req;
+  wire [SM_DOP_W-1:0]                  te_dir_op;
+  wire                                 te_dir_port;
+  wire [SM_ADDR_W-1:0]                 te_dir_addr;
+  wire [SM_DATA_W-1:0]                 te_dir_wdata;
+  wire [SM_BE_W-1:0]                   te_dir_be;
+
+  wire [S-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
+  wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
+  wire                                 col_dir_port  = te_busy & te_dir_port;
+  wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
+  wire [SM_DATA_W-1:0]                 col_dir_wdata = te_busy ? te_dir_wdata : acc_dir_wdata;
+  wire [SM_BE_W-1:0]                   col_dir_be    = te_busy ? te_dir_be : acc_dir_be;
 
   genvar slot;
   generate
@@ -922,26 +930,6 @@ module sm_top (
   // ==========================================================================
   // Transparent in-field engine
   // ==========================================================================
-  // The collars' in-field operations are not built yet, so the engine's
-  // operations reach no collar.
-  wire [S-1:0]                         col_te_ready  = col_dir_ready & {S{te_busy}};
-  wire [S-1:0]                         col_te_rvalid = col_dir_rvalid;
-  wire [S*SM_DATA_W-1:0]               col_te_rdata  = col_dir_rdata;
-
-  wire [S-1:0]                         te_dir_req;
-  wire [SM_DOP_W-1:0]                  te_dir_op;
-  wire                                 te_dir_port;
-  wire [SM_ADDR_W-1:0]                 te_dir_addr;
-  wire [SM_DATA_W-1:0]                 te_dir_wdata;
-  wire [SM_BE_W-1:0]                   te_dir_be;
-
-  assign col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
-  assign col_dir_op    = te_busy ? te_dir_op : (acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ);
-  assign col_dir_port  = te_busy && te_dir_port;
-  assign col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
-  assign col_dir_wdata = te_busy ? te_dir_wdata : acc_dir_wdata;
-  assign col_dir_be    = te_busy ? te_dir_be : acc_dir_be;
-
   sm_tengine u_tengine (
       .clk           (clk),
       .rst_n         (rst_core_n),
@@ -976,9 +964,9 @@ module sm_top (
       .dir_addr      (te_dir_addr),
       .dir_wdata     (te_dir_wdata),
       .dir_be        (te_dir_be),
-      .dir_ready     (col_te_ready),
-      .dir_rvalid    (col_te_rvalid),
-      .dir_rdata     (col_te_rdata),
+      .dir_ready     (col_dir_ready),
+      .dir_rvalid    (col_dir_rvalid),
+      .dir_rdata     (col_dir_rdata),
       .rec_valid     (te_rec_valid),
       .rec_data      (te_rec_data),
       .rec_ready     (fc_te_rec_ready),
