@@ -240,16 +240,13 @@ module sm_sys_node
   end
 
   // ==========================================================================
-  // Fuse array
+  // Fuse load and the owners
   // ==========================================================================
-  // A blank array that answers every read in the next cycle. The fuse load
-  // holds the functional ports until its last record, which the owners are
-  // told.
+  // The fuse load holds the functional ports until its last record, which
+  // the owners are told.
   longint fuse_last_read = -1;
 
   always @(posedge clk) begin
-    fuse_rd_valid <= (por_n === 1'b1) && (fuse_rd_req === 1'b1) && !fuse_rd_valid;
-    fuse_rd_data  <= '0;
     if (por_n !== 1'b1) fuse_last_read = -1;
     else if (fuse_rd_valid === 1'b1 && fuse_rd_addr === 7'd127) fuse_last_read = longint'(cycle);
     for (int s = 0; s < S; s++)
