@@ -240,7 +240,7 @@ module sm_sys_node
   end
 
   // ==========================================================================
-  // Fuse array
+  // Fuse load and the owners
   // ==========================================================================
   // The fuse load holds the functional ports until its last record, which
   // the owners are told.
