@@ -276,11 +276,15 @@ module tb;
     por_n = 1'b0;
     #3;
     por_n = 1'b1;
+    #1;
+    check(!a_rd_hit[g] && !b_rd_hit[g], "read hit after por_n without a read");
     cycle_a(g, 1'b0, 10);
     step(g);
+    check(!b_rd_hit[g], "port B read hit after por_n without a read");
     repeat (lat - 1) @(posedge clk);
     #1;
     expect_read(g, 1'b0, 1'b1, '0, "read after por_n");
+    expect_read(g, 1'b1, 1'b0, '0, "port B idle after por_n");
   endtask
 
   // ==========================================================================
