@@ -250,6 +250,12 @@ task automatic test_regs_access();
       default: ;
     endcase
   end
+
+  // in-field window through the register decode
+  reg_check(SM_REG_TE_SHARE, 32'h0040_0008, "reset value of TE_SHARE");
+  reg_write(SM_REG_TE_SHARE, 32'h0123_0005);
+  reg_check(SM_REG_TE_SHARE, 32'h0123_0005, "TE_SHARE written");
+  reg_write(SM_REG_TE_SHARE, 32'h0040_0008);
 endtask
 
 // ----------------------------------------------------------------------------
