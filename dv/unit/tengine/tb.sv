@@ -498,6 +498,27 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Share window alone
+  // ==========================================================================
+  // A second share window is driven from power-on without a clear, which the
+  // engine never does, so its rule is also checked from the reset state.
+  logic                   alone_clear = 1'b0;
+  logic [SM_TE_N_W-1:0]   alone_n     = '0;
+  logic [SM_TE_WIN_W-1:0] alone_w     = '0;
+  logic                   alone_take  = 1'b0;
+  wire                    alone_allow;
+
+  sm_te_share u_share_alone (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (alone_clear),
+      .share_n(alone_n),
+      .share_w(alone_w),
+      .take   (alone_take),
+      .allow  (alone_allow)
+  );
+
+  // ==========================================================================
   // Tests
   // ==========================================================================
   `include "tests.svh"

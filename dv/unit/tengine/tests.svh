@@ -359,6 +359,45 @@
     check_run(SMALL_SLOTS, '0, 1'b1, 1'b0, "run after reset");
   endtask
 
+  // ==========================================================================
+  // Share window from power-on
+  // ==========================================================================
+  // Takes are issued whenever the window allows one, and every take is
+  // checked against the rule of at most N takes in any W cycles.
+  task automatic test_share_alone();
+    int n_list [4] = '{4, 3, 1, 7};
+    int w_list [4] = '{20, 9, 5, 30};
+    for (int k = 0; k < 4; k++) begin
+      int times[$];
+      alone_n = SM_TE_N_W'(n_list[k]);
+      alone_w = SM_TE_WIN_W'(w_list[k]);
+      if (k != 0) begin
+        rst_n = 1'b0;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+      end
+
+      for (int t = 0; t < 10 * w_list[k]; t++) begin
+        @(negedge clk);
+        alone_take = alone_allow;
+        if (alone_allow) begin
+          int recent = 0;
+          times.push_back(t);
+          foreach (times[i]) if (times[i] > t - w_list[k]) recent++;
+          if (recent > n_list[k])
+            fail($sformatf("share alone N=%0d W=%0d: %0d takes in the last %0d cycles at %0d",
+                           n_list[k], w_list[k], recent, w_list[k], t));
+        end
+      end
+      @(negedge clk);
+      alone_take = 1'b0;
+
+      if (times.size() < n_list[k])
+        fail($sformatf("share alone N=%0d W=%0d: only %0d takes", n_list[k], w_list[k],
+                       times.size()));
+    end
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "basic":         test_basic();
@@ -373,6 +412,7 @@
       "start_refusal": test_start_refusal();
       "all_slots":     test_all_slots();
       "reset_run":     test_reset_run();
+      "share_alone":   test_share_alone();
       default:         fail($sformatf("no test %s", name));
     endcase
   endtask
