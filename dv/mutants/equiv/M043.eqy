@@ -1,0 +1,29 @@
+# ============================================================================
+# M043.eqy : in-field register read default value
+# ============================================================================
+# te_rd_val keeps its default only for an offset that no register decodes,
+# and then te_hit is low, so the read data register loads zero either way.
+# te_rd_val and te_hit are left unmatched so that the decode joins the
+# partition of reg_rdata. The te_ signals share one partition, which avoids
+# thousands of single-bit runs.
+
+[gold]
+read_verilog -sv -I gold/rtl/include gold/rtl/sm_te_share.v gold/rtl/sm_tengine.v
+prep -top sm_tengine
+flatten
+
+[gate]
+read_verilog -sv -I gate/rtl/include gate/rtl/sm_te_share.v gate/rtl/sm_tengine.v
+prep -top sm_tengine
+flatten
+
+[match sm_tengine]
+gold-nomatch te_rd_val
+gold-nomatch te_hit
+
+[partition sm_tengine]
+merge te_*
+
+[strategy sat]
+use sat
+depth 2
