@@ -615,10 +615,23 @@ A transparent session (section 15) obeys HOLD_LIMIT in the same way, except
 that the engine first completes the word in flight through its restore, so the
 release comes at most ``4*W + 16`` cycles after the limit, where ``W`` is the
 share window of TE_SHARE. Its quiesce request stays high across the release.
+The scheduler signals the pause with ``sch_te_hold``, releases the tokens in
+the first cycle ``te_word_idle`` is seen high from the cycle after the hold
+rose, requests them again in the next cycle, and lowers ``sch_te_hold`` with
+the new grant. ``sch_te_grant`` is low from the release to the new grant.
+
+The request of a transparent session waits, like a March member, until the
+owner's acknowledgement of an earlier request has fallen, and a timeout of
+that wait also drops the memory with ``sch_te_qtimed``. A transparent session
+starts only while no March run is busy. A ``te_sess_done`` before the grant
+drops the quiesce request in the next cycle, and a grant that arrives for the
+abandoned request is released at once.
 
 A token request that has waited more than WAIT_LIMIT cycles without a grant
-sets WAIT_OVER and raises its interrupt, and keeps waiting. After por_n the block holds no tokens and has no
-request, so the power manager must forget the block's grants on por_n.
+sets WAIT_OVER and raises its interrupt, and keeps waiting. This holds for the
+requests of transparent sessions too. WAIT_CYC counts only the quiesce and
+token waits of March sessions. After por_n the block holds no tokens and has
+no request, so the power manager must forget the block's grants on por_n.
 
 7.4 Test mode for the backdoor
 ------------------------------
@@ -627,7 +640,9 @@ Writing TESTMODE.EN = 1 while no run is busy raises a destructive quiesce for
 TESTMODE.SLOT. Once the owner acknowledges, the slot is in test mode and
 STATUS.TESTMODE_ACTIVE is set. A timeout sets QTIMED for the slot and drops the
 request. Writing EN = 0 drops the request, and writing EN = 0 and then EN = 1,
-or selecting another slot, retries.
+or selecting another slot, retries. While TE_STATUS.BUSY is set no test-mode
+request is raised. It rises when the in-field run ends and EN is still 1, so
+a slot is never asked for test mode and transparent mode at once.
 
 8. Functional and macro ports
 =============================
@@ -1096,7 +1111,9 @@ taken. DONE is set only after the last record has entered the FIFO, and
 FIFO_CLR drops a record that waits.
 
 A word is started only while its session is granted and not held
-(``sch_te_hold``), and once started it runs through its RESTORE. The engine
+(``sch_te_hold``), and once its ARM has been taken it runs through its
+RESTORE. A word whose ARM has not been taken yet is dropped by ABORT, and by a
+hold, after which it starts again from its ARM. The engine
 issues each operation of a word at least ``SM_DIR_LAT + 1`` cycles after the
 previous one, and reports the word idle ``SM_DIR_LAT`` cycles after the
 RESTORE is taken, so the restore has reached the macro when the session ends.
@@ -1135,6 +1152,10 @@ saved value and the bytes written while the read is outstanding), on por_n.
 Every word therefore ends with its current mission value, under any legal
 mission traffic, and no word is abandoned.
 
+A functional read of the word in flight is still issued to the macro, and
+only its data is replaced by the saved value. A merged functional write does
+not enable the macro port at all.
+
 15.5 Core reset during an in-field run
 --------------------------------------
 
@@ -1142,9 +1163,10 @@ A core reset alone ends the in-field run without DONE. A memory whose complement
 has reached the array but whose restore has not keeps its record. Both of its
 ports stay not ready after the core reset until the collar has written the
 saved value itself, in the first cycle the macro is unblocked, so the restore
-is never a test write in mission mode. A record armed before its CPL reached
-the array is dropped, as the array still holds the mission value. por_n clears
-every record.
+is never a test write in mission mode. That write goes to port A with the
+whole logical word enabled. A record armed before its CPL reached the array is
+dropped, as the array still holds the mission value. por_n clears every
+record.
 
 16. TAP
 =======

@@ -263,6 +263,7 @@ module sm_top (
   wire                                 rf_cmd_abort;
   wire                                 rf_cmd_resume;
   wire                                 rf_cmd_fifo_clr;
+  wire                                 rf_run_busy;
   wire                                 rf_fifo_pop;
   wire [SM_ELEM_W-1:0]                 seq_prog_idx;
   wire [31:0]                          rf_prog_elem;
@@ -293,6 +294,11 @@ module sm_top (
   wire [S-1:0]                         sch_qtimed;
   wire [S-1:0]                         sch_slot_done;
   wire [S-1:0]                         sch_slot_test;
+  wire                                 te_done_event;
+  wire                                 te_fail_event;
+  wire                                 rep_loading;
+  wire                                 rep_busy;
+  wire                                 rep_event;
 
   sm_apb u_apb (
       .clk          (clk),
@@ -450,6 +456,13 @@ module sm_top (
       .sch_qtimed   (sch_qtimed),
       .sch_slot_done(sch_slot_done),
       .sch_slot_test(sch_slot_test),
+      .te_busy      (te_busy),
+      .te_done_event(te_done_event),
+      .te_fail_event(te_fail_event),
+      .rep_loading  (rep_loading),
+      .rep_busy     (rep_busy),
+      .rep_event    (rep_event),
+      .run_busy     (rf_run_busy),
       .irq          (irq),
       .run_done     (run_done),
       .run_pass     (run_pass)
@@ -472,6 +485,14 @@ module sm_top (
   wire                                 sch_issue_ok;
   wire [S-1:0]                         sch_slot_sel;
   wire                                 fc_hold;
+  wire                                 te_sess_req;
+  wire [SM_SLOT_W-1:0]                 te_sess_slot;
+  wire                                 te_sess_done;
+  wire                                 te_word_idle;
+  wire                                 sch_te_grant;
+  wire                                 sch_te_qtimed;
+  wire                                 sch_te_hold;
+  wire [S-1:0]                         sch_slot_transparent;
 
   sm_sched u_sched (
       .clk          (clk),
@@ -518,7 +539,16 @@ module sm_top (
       .wait_cycles  (sch_wait_cycles),
       .unsched      (sch_unsched),
       .qtimed       (sch_qtimed),
-      .slot_done    (sch_slot_done)
+      .slot_done    (sch_slot_done),
+      .te_busy      (te_busy),
+      .te_sess_req  (te_sess_req),
+      .te_sess_slot (te_sess_slot),
+      .te_sess_done (te_sess_done),
+      .te_word_idle (te_word_idle),
+      .te_grant     (sch_te_grant),
+      .te_qtimed    (sch_te_qtimed),
+      .te_hold      (sch_te_hold),
+      .slot_transparent(sch_slot_transparent)
   );
 
   // ==========================================================================
@@ -610,11 +640,8 @@ module sm_top (
   wire [S-1:0]                         rep_col_valid;
   wire [S*SM_BIT_W-1:0]                rep_col_bit;
   wire                                 rep_raw;
-  wire                                 rep_loading;
-  wire                                 rep_busy;
   wire                                 rep_bira_en;
   wire                                 rep_bira_clear;
-  wire                                 rep_event;
   wire                                 rep_load_alarm;
 
   // analyzer verdicts and allocations
@@ -626,6 +653,23 @@ module sm_top (
 
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
+  // Direct-access port: the in-field engine while it is busy, otherwise the
+  // backdoor on port A. They never meet, as the backdoor needs test mode.
+  wire [SM_DOP_W-1:0]                  acc_dir_op = acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ;
+  wire [S-1:0]                         te_dir_req;
+  wire [SM_DOP_W-1:0]                  te_dir_op;
+  wire                                 te_dir_port;
+  wire [SM_ADDR_W-1:0]                 te_dir_addr;
+  wire [SM_DATA_W-1:0]                 te_dir_wdata;
+  wire [SM_BE_W-1:0]                   te_dir_be;
+
+  wire [S-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
+  wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
+  wire                                 col_dir_port  = te_busy & te_dir_port;
+  wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
+  wire [SM_DATA_W-1:0]                 col_dir_wdata = te_busy ? te_dir_wdata : acc_dir_wdata;
+  wire [SM_BE_W-1:0]                   col_dir_be    = te_busy ? te_dir_be : acc_dir_be;
+
   genvar slot;
   generate
     for (slot = 0; slot < S; slot = slot + 1) begin : g_slot
@@ -633,10 +677,12 @@ module sm_top (
           .SLOT(slot)
       ) u_collar (
           .clk          (clk),
+          .por_n        (rst_por_n),
           .rst_n        (rst_core_n),
           .core_block   (rst_block),
           .sel          (sch_slot_sel[slot]),
           .test_mode    (sch_slot_test[slot]),
+          .transparent  (sch_slot_transparent[slot]),
           .addr_lo      (rf_addr_lo),
           .addr_hi      (rf_addr_hi),
           .log_en       (rf_log_en),
@@ -678,11 +724,12 @@ module sm_top (
           .mem_b_wdata  (mem_b_wdata[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_b_wmask  (mem_b_wmask[slot*SM_PHYS_W+:SM_PHYS_W]),
           .mem_b_rdata  (mem_b_rdata[slot*SM_PHYS_W+:SM_PHYS_W]),
-          .dir_req      (acc_dir_req[slot]),
-          .dir_we       (acc_dir_we),
-          .dir_addr     (acc_dir_addr),
-          .dir_wdata    (acc_dir_wdata),
-          .dir_be       (acc_dir_be),
+          .dir_req      (col_dir_req[slot]),
+          .dir_op       (col_dir_op),
+          .dir_port     (col_dir_port),
+          .dir_addr     (col_dir_addr),
+          .dir_wdata    (col_dir_wdata),
+          .dir_be       (col_dir_be),
           .dir_ready    (col_dir_ready[slot]),
           .dir_rvalid   (col_dir_rvalid[slot]),
           .dir_rdata    (col_dir_rdata[slot*SM_DATA_W+:SM_DATA_W]),
@@ -694,7 +741,13 @@ module sm_top (
           .fq_hiwater   (col_fq_hiwater[slot]),
           .bira_valid   (col_bira_valid[slot]),
           .bira_addr    (col_bira_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
-          .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W])
+          .bira_vec     (col_bira_vec[slot*SM_PHYS_W+:SM_PHYS_W]),
+          .rep_word_valid(rep_word_valid[slot*SM_SPARE_WORDS+:SM_SPARE_WORDS]),
+          .rep_word_addr(rep_word_addr[slot*SPARE_ADDR_W+:SPARE_ADDR_W]),
+          .rep_col_valid(rep_col_valid[slot]),
+          .rep_col_bit  (rep_col_bit[slot*SM_BIT_W+:SM_BIT_W]),
+          .rep_raw      (rep_raw),
+          .rep_loading  (rep_loading)
       );
 
       sm_bira #(
@@ -877,29 +930,6 @@ module sm_top (
   // ==========================================================================
   // Transparent in-field engine
   // ==========================================================================
-  // The scheduler's session port and the collars' in-field operations are
-  // not built yet, so a session is never granted and the engine's operations
-  // reach no collar.
-  wire                                 sch_te_grant  = 1'b0;
-  wire                                 sch_te_qtimed = 1'b0;
-  wire                                 sch_te_hold   = 1'b0;
-  wire [S-1:0]                         col_te_ready  = {S{1'b0}};
-  wire [S-1:0]                         col_te_rvalid = {S{1'b0}};
-  wire [S*SM_DATA_W-1:0]               col_te_rdata  = {S * SM_DATA_W{1'b0}};
-
-  wire                                 te_sess_req;
-  wire [SM_SLOT_W-1:0]                 te_sess_slot;
-  wire                                 te_word_idle;
-  wire                                 te_sess_done;
-  wire [S-1:0]                         te_dir_req;
-  wire [SM_DOP_W-1:0]                  te_dir_op;
-  wire                                 te_dir_port;
-  wire [SM_ADDR_W-1:0]                 te_dir_addr;
-  wire [SM_DATA_W-1:0]                 te_dir_wdata;
-  wire [SM_BE_W-1:0]                   te_dir_be;
-  wire                                 te_done_event;
-  wire                                 te_fail_event;
-
   sm_tengine u_tengine (
       .clk           (clk),
       .rst_n         (rst_core_n),
@@ -934,9 +964,9 @@ module sm_top (
       .dir_addr      (te_dir_addr),
       .dir_wdata     (te_dir_wdata),
       .dir_be        (te_dir_be),
-      .dir_ready     (col_te_ready),
-      .dir_rvalid    (col_te_rvalid),
-      .dir_rdata     (col_te_rdata),
+      .dir_ready     (col_dir_ready),
+      .dir_rvalid    (col_dir_rvalid),
+      .dir_rdata     (col_dir_rdata),
       .rec_valid     (te_rec_valid),
       .rec_data      (te_rec_data),
       .rec_ready     (fc_te_rec_ready),
@@ -950,19 +980,7 @@ module sm_top (
   /* verilator lint_off UNUSEDSIGNAL */
   wire unbuilt_inputs = &{
     1'b0,
-    rep_event,
-    te_sess_req,
-    te_sess_slot,
-    te_word_idle,
-    te_sess_done,
-    te_dir_req,
-    te_dir_op,
-    te_dir_port,
-    te_dir_addr,
-    te_dir_wdata,
-    te_dir_be,
-    te_done_event,
-    te_fail_event
+    rf_run_busy
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
