@@ -397,19 +397,40 @@ module sm_tengine (
     end
   end
 
-  wire [SM_DATA_W-1:0] te_diff_low  = te_diff & (~te_diff + 1'b1);
   wire                 te_mismatch  = te_check_q & (|te_diff);
-  wire                 te_multi     = (te_diff != te_diff_low);
 
+  // Lowest differing bit and multi-bit flag, searched in bytes and then over
+  // the bytes, which keeps the search to two short priority chains.
+  localparam BYTES = SM_DATA_W / 8;
+
+  reg  [  BYTES-1:0]   te_byte_any;
+  reg  [  BYTES-1:0]   te_byte_multi;
+  reg  [BYTES*3-1:0]   te_byte_low;
   reg  [BIT_CNT_W-1:0] te_fail_bit;
+  integer              byte_scan;
   integer              bit_scan;
 
   always @(*) begin
-    te_fail_bit = {BIT_CNT_W{1'b0}};
-    for (bit_scan = SM_DATA_W - 1; bit_scan >= 0; bit_scan = bit_scan - 1) begin
-      if (te_diff[bit_scan]) te_fail_bit = bit_scan[BIT_CNT_W-1:0];
+    for (byte_scan = 0; byte_scan < BYTES; byte_scan = byte_scan + 1) begin
+      te_byte_any[byte_scan]   = |te_diff[byte_scan*8+:8];
+      te_byte_multi[byte_scan] = |(te_diff[byte_scan*8+:8] & (te_diff[byte_scan*8+:8] - 8'd1));
+      te_byte_low[byte_scan*3+:3] = 3'd0;
+      for (bit_scan = 7; bit_scan >= 0; bit_scan = bit_scan - 1) begin
+        if (te_diff[byte_scan*8+bit_scan]) te_byte_low[byte_scan*3+:3] = bit_scan[2:0];
+      end
     end
   end
+
+  always @(*) begin
+    te_fail_bit = {BIT_CNT_W{1'b0}};
+    for (byte_scan = BYTES - 1; byte_scan >= 0; byte_scan = byte_scan - 1) begin
+      if (te_byte_any[byte_scan]) begin
+        te_fail_bit = {byte_scan[BIT_CNT_W-4:0], te_byte_low[byte_scan*3+:3]};
+      end
+    end
+  end
+
+  wire te_multi = (|te_byte_multi) | (|(te_byte_any & (te_byte_any - 1'b1)));
 
   wire [31:0] te_fail_word0 = {1'b1, te_word_port, SM_TE_REC_ELEM, te_slot_q, te_multi, te_fail_bit,
                                te_addr_q};

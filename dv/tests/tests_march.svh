@@ -707,8 +707,13 @@ task automatic march_fault_detect();
       end
       march_fault(m, flt[s]);
     end
+    // A raw test writes and compares the spare column too, where faults are
+    // also placed (interface section 13.2).
+    c.raw = 1'b1;
+    reg_write(SM_REG_REPAIR_MODE, 32'h1);
     o = march_default_opts();
     march_execute(c, m, o, r);
+    reg_write(SM_REG_REPAIR_MODE, 32'h0);
     for (int s = 0; s < S; s++) begin
       total++;
       tot_class[cls[s]]++;

@@ -63,7 +63,11 @@ task automatic ports_b_faults();
       foreach (c.enable[s]) c.enable[s] = two_port[s] || PORTS_ONE_PORT[s];
       march_load(m, 1'b1, seed);
       for (int s = 0; s < S; s++) if (two_port[s]) march_fault(m, faults[s]);
+      // raw, so that a fault in the spare column is compared as well
+      c.raw = 1'b1;
+      reg_write(SM_REG_REPAIR_MODE, 32'h1);
       march_execute(c, m, march_default_opts(), r);
+      reg_write(SM_REG_REPAIR_MODE, 32'h0);
       found[pass] = 0;
       for (int s = 0; s < S; s++) begin
         if (!two_port[s]) continue;

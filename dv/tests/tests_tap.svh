@@ -143,7 +143,9 @@ task automatic test_tap_regs();
                          sm_tb_jtag_pkg::status_name(status), err));
     if (tap_data !== apb_data)
       tb_error($sformatf("read of %s: TAP %h, APB %h", regs[i].name, tap_data, apb_data));
-    if (regs[i].check_reset && tap_data !== regs[i].reset)
+    // The power-on fuse load sets the REPAIR interrupt source (interface 13.3).
+    if (regs[i].check_reset && tap_data !== (regs[i].reset |
+        ((regs[i].addr == SM_REG_INT_STATUS) ? 32'h1 << SM_INT_REPAIR : 32'h0)))
       tb_error($sformatf("TAP read of %s: %h, reset value %h", regs[i].name, tap_data,
                          regs[i].reset));
   end
