@@ -826,8 +826,9 @@ task automatic test_repair_ctrl_pslverr();
   reg_write_expect(SM_REG_REPAIR_MODE, 32'h1, 1'b1, "REPAIR_MODE while STATUS.BUSY");
   abort_run();
 
-  // while an in-field run is busy
+  // while an in-field run is busy (its session is transparent)
   set_slot(12, 1'b1, 1, 0);
+  owner[12].expect_mode = 1'b1;
   reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
   reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
   reg_check(SM_REG_TE_STATUS, 32'h1, "in-field run busy", 32'h1);
@@ -843,6 +844,8 @@ task automatic test_repair_ctrl_pslverr();
     end while (te_status[0] && count < 5000);
     tb_check(!te_status[0], "in-field run ended on ABORT");
   end
+  wait (quiesce_req[12] === 1'b0);
+  owner[12].expect_mode = 1'b0;
 
   // while a program is busy
   rp_maps[12] = rp_cells(12, '{30}, '{4});
