@@ -46,15 +46,22 @@ team changes per technology.
 ==================================== ==================================================
 Unit                                 Modules
 ==================================== ==================================================
-APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rom``
-Access manager and backdoor          ``sm_access``
+APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
+                                     ``sm_rom``
+Access manager and backdoor          ``sm_access``, ``sm_reg_decode``
 Nested test-control sequencer        ``sm_seq``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
 Session scheduler and token keeper   ``sm_sched``, ``sm_sched_form``, ``sm_sched_slot``,
                                      ``sm_token``
-Memory collar                        ``sm_collar`` and its submodules
+Memory collar                        ``sm_collar``, ``sm_collar_test``,
+                                     ``sm_collar_flight``, ``sm_collar_cmp``,
+                                     ``sm_collar_spare``, ``sm_col_steer``,
+                                     ``sm_fail_queue``
 Failure capture                      ``sm_fail_cap``
+Redundancy analyzer (per slot)       ``sm_bira``
+Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``
+Transparent in-field engine          ``sm_tengine``, ``sm_te_share``
 Reset sequencing                     ``sm_reset_ctrl``
 TAP and its crossing                 ``sm_tap``, ``sm_tap_cdc``
 Wrappers                             ``sm_sync``, ``sm_reset_sync``, ``sm_ram_2p``
@@ -577,10 +584,22 @@ that the TAP ends with RESET is never taken after the reset, no request is
 taken twice, and an access whose answer reaches the TAP before the flag keeps
 its own status.
 
-12. Later units
-===============
+12. In-field engine
+===================
 
-The transparent in-field engine is specified in the interface specification
-(section 15) but not built in this release, and the collars do not apply the
-repair yet. The collar keeps its compare mask and read path ready for repair
-steering and the word in flight.
+``sm_tengine`` tests the memories of TE_SLOTS one at a time, each in a
+transparent session that it asks of the scheduler. A word takes four
+operations on the collar's direct-access port (ARM, CPL, CHECK and RESTORE),
+each issued only when ``sm_te_share`` allows it. The share module keeps a
+down-counter per allowed operation, loaded with the window length at each take,
+so an operation is allowed exactly when fewer than N takes lie within the last
+W cycles. The engine waits for the read data of an operation before it issues
+the next one, so operations are at least ``SM_DIR_LAT + 1`` cycles apart and a
+word takes at least 21 cycles.
+
+The CHECK data is compared with the complement of the value read by ARM. The
+differing bits are registered before the lowest one is searched, because the
+read data arrives late through the collar's column steering, so the fail
+status and record follow the data by one cycle. The record is offered to the
+failure capture after the word's RESTORE, in a cycle without a March record,
+and the engine starts no further word until it has been taken.

@@ -29,6 +29,7 @@ R1    A mission read of the transparent word meets   serious  The collar serves 
 R2    A core reset alone during a transparent word   serious  The in-flight record is on por_n and the       ``te_core_reset_l1``, ``te_core_reset_l2``
       leaves the complement in mission memory.                collar writes a pending restore before its     (rst_n at each phase of a word, every word
                                                               port becomes ready.                            checked afterwards).
+                                                                                                             ``te_core_reset_l2`` is a known issue.
 R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset flag in the TAP domain, the  TAP unit tests ``tap_trst_mid``,
       crossing accept, repeat or corrupt an access.           core takes a request only after seeing its     ``tap_core_reset_mid``,
                                                               level low since its reset, trst_n keeps the    ``tap_both_reset_mid``, ``tap_por_mid``,
@@ -40,8 +41,7 @@ R4    A core reset alone reloads the fuses and drops serious  Repair registers a
       word.                                                                                                  entries kept). Top level:
                                                                                                              ``repair_core_reset_keeps`` (soft repair,
                                                                                                              core reset alone, re-test) and
-                                                                                                             ``repair_load_reset``, known issues until
-                                                                                                             the collars apply repair.
+                                                                                                             ``repair_load_reset``.
 R5    A session stopped on a fail keeps its tokens,  serious  A held session releases its tokens once its    ``sched_stop_tokens``,
       and another instance's token wait has no                operations drain and requests again before     ``sched_hold_limit``, scheduler unit
       bound.                                                  resuming. Grants are in request order and a    bench, request-order power manager model.
@@ -49,9 +49,8 @@ R5    A session stopped on a fail keeps its tokens,  serious  A held session rel
                                                                                                              ``dual_hold_limit``.
 R6    At read latency 2 a spare-word read returns    serious  The spare hit and value are sampled at issue   ``repair_spare_read_write`` (March C-
       data written after it.                                  and delayed by the read latency in both paths. re-test and a functional read then write
-                                                                                                             of spare words on latency-2 slots), a
-                                                                                                             known issue until the collars apply
-                                                                                                             repair.
+                                                                                                             of spare words on latency-2 slots),
+                                                                                                             spare bench ``dv/unit/spare``.
 R7    One quiesce request cannot tell the owner to   serious  A per-slot ``quiesce_mode`` output, stable     Owner model checks the mode on every
       stop or to keep running.                                while the request is high.                     request in all top-level tests,
                                                                                                              destructive in the March tests and
@@ -63,17 +62,14 @@ R8    A complement sweep to the next power of two    serious  Each collar pairs 
 R9    Running a full March sweep for each of the     serious  The reference model derives each map's fail    Analyzer bench ``dv/unit/bira`` and
       20,000 repair maps cannot fit the CI time.              stream from its defect list and the analyzer   ``make bira-maps`` (100,000 maps, none
                                                               bench runs the maps back to back.              unsound, all agreeing), top-level sample
-                                                                                                             ``repair_wafer_sort``, a known issue
-                                                                                                             until the collars apply repair.
+                                                                                                             ``repair_wafer_sort``.
 R10   The 64-entry tag ring wraps over a record      serious  Hold also rises when the issue tag leads the   ``march_fifo_full``, failure capture unit
       still queued while the FIFO is full.                    oldest queued tag by the ring depth less the   bench (tag-lead hold).
                                                               in-flight depth.
 R11   A short or corrupt fuse record leaves a slot   minor    Check field, commit bit programmed last, load  Repair unit bench: ``repair_load`` (each
       unrepaired without notice.                              error and alarm.                               record treatment, LOAD_ERR, alarm),
                                                                                                              ``repair_program`` (records load back).
-                                                                                                             Top level: ``repair_load_errors``, a
-                                                                                                             known issue until the REPAIR interrupt is
-                                                                                                             raised.
+                                                                                                             Top level: ``repair_load_errors``.
 R12   The backdoor needs test mode, but quiesce was  minor    TESTMODE places one memory in test mode        ``regs_backdoor``.
       raised only for sessions.                               outside any session.
 R13   "8 per element" has two readings.              minor    It counts every element executed (program      ``march_test_time``, sequencer unit bench.
@@ -96,8 +92,6 @@ S2    A fuse record cut short before its commit bit  serious  A record is free o
       reads as blank and is programmed again, so its          unprogrammed. A partial record is ignored at   ``repair_por_mid_program``,
       blown bits mix with the new ones.                       load but counted as used, and a record is      ``repair_core_reset_mid_program`` (a cut
                                                               marked used before its first program request.  record is skipped by the next program).
-                                                                                                             Known issues until the REPAIR interrupt
-                                                                                                             is raised and the collars apply repair.
 S3    A core reset while tokens are held or a        serious  The token keeper is on por_n. After a core     ``reset_core_token_wait``, scheduler unit
       request is outstanding leaks tokens and blocks          reset it releases what it holds and releases a bench (core reset with tokens held and
       every other instance.                                   late grant at once.                            with a request outstanding).
@@ -166,6 +160,7 @@ T4    After a core reset the pending restore runs in serious  A slot with a pend
       mission mode while port B is live, which                not ready until the collar has written the     (traffic on both ports from the first
       returns or overwrites the complement.                   saved value.                                   cycle after the reset, mission-mode write
                                                                                                              check).
+                                                                                                             ``te_core_reset_l2`` is a known issue.
 T5    The in-field engine never uses port B, so a    serious  The engine port is chosen per run: A, B or     ``te_port_b_fault`` (port A, port B and
       port-B read-path fault raises no alarm.                 alternating per word.                          alternating runs against a port-B
                                                                                                              read-path fault).
