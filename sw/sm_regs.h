@@ -67,6 +67,13 @@
 #define SM_REPAIRABLE             0x210u
 #define SM_UNREPAIRABLE           0x214u
 #define SM_FUSE_USED              0x218u
+#define SM_TE_CTRL                0x240u
+#define SM_TE_SHARE               0x244u
+#define SM_TE_SLOTS               0x248u
+#define SM_TE_STATUS              0x24Cu
+#define SM_TE_FAIL                0x250u
+#define SM_TE_FAIL_ADDR           0x254u
+#define SM_TE_QTIMED              0x258u
 #define SM_REPAIR(m, k)           (0x300u + 32u * (uint32_t)(m) + 4u * (uint32_t)(k))
 
 #define SM_ID_VALUE               0x534D0200u
@@ -159,7 +166,10 @@
 #define SM_INT_FIFO_FULL          (1u << 2)
 #define SM_INT_QTIMEOUT           (1u << 3)
 #define SM_INT_WAIT_OVER          (1u << 4)
-#define SM_INT_ALL                0x0000001Fu
+#define SM_INT_REPAIR             (1u << 5)
+#define SM_INT_TE_DONE            (1u << 6)
+#define SM_INT_TE_FAIL            (1u << 7)
+#define SM_INT_ALL                0x000000FFu
 
 /* ----------------------------------------------------------------------------
  * Fail FIFO window
@@ -303,6 +313,33 @@
 #define SM_ALLOC_ADDR1_SHIFT      16u
 #define SM_ALLOC_ADDR1_MASK       0x3FFF0000u
 #define SM_ALLOC_VALID1           (1u << 31)
+
+/* In-field engine */
+#define SM_TE_CTRL_START          (1u << 0)
+#define SM_TE_CTRL_ABORT          (1u << 1)
+#define SM_TE_CTRL_PORT_SHIFT     4u
+#define SM_TE_CTRL_PORT_MASK      0x00000030u
+#define SM_TE_PORT_A              0u
+#define SM_TE_PORT_B              1u
+#define SM_TE_PORT_ALT            2u
+#define SM_TE_SHARE_N_SHIFT       0u
+#define SM_TE_SHARE_N_MASK        0x0000001Fu
+#define SM_TE_SHARE_W_SHIFT       16u
+#define SM_TE_SHARE_W_MASK        0x03FF0000u
+#define SM_TE_ST_BUSY             (1u << 0)
+#define SM_TE_ST_DONE             (1u << 1)
+#define SM_TE_ST_FAIL             (1u << 2)
+#define SM_TE_ST_ABORTED          (1u << 3)
+#define SM_TE_ST_SESSION          (1u << 4)
+#define SM_TE_ST_SLOT_SHIFT       8u
+#define SM_TE_ST_SLOT_MASK        0x00000F00u
+#define SM_TE_FA_ADDR_MASK        0x00003FFFu
+#define SM_TE_FA_BIT_SHIFT        14u
+#define SM_TE_FA_BIT_MASK         0x001FC000u
+#define SM_TE_FA_SLOT_SHIFT       21u
+#define SM_TE_FA_SLOT_MASK        0x01E00000u
+#define SM_TE_FA_PORT_B           (1u << 25)
+#define SM_TE_FA_VALID            (1u << 31)
 
 /* Fuse record; a programmed bit reads 1 */
 #define SM_FUSE_RECORDS           128u
