@@ -597,9 +597,10 @@ W cycles. The engine waits for the read data of an operation before it issues
 the next one, so operations are at least ``SM_DIR_LAT + 1`` cycles apart and a
 word takes at least 21 cycles.
 
-The CHECK data is compared with the complement of the value read by ARM. The
-differing bits are registered before the lowest one is searched, because the
-read data arrives late through the collar's column steering, so the fail
-status and record follow the data by one cycle. The record is offered to the
+The CHECK data is compared with the complement of the value read by ARM in an
+instance of the collars' two-stage compare ``sm_collar_cmp``, which registers
+a per-byte summary before the lowest failing bit is chosen, because the read
+data arrives late through the collar's column steering. The fail status and
+record therefore follow the data by one cycle. The record is offered to the
 failure capture after the word's RESTORE, in a cycle without a March record,
 and the engine starts no further word until it has been taken.

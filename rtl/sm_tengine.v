@@ -373,64 +373,32 @@ module sm_tengine (
   // Check compare
   // ==========================================================================
   // A read ends with its data, SM_DIR_LAT cycles after the take, and a write
-  // ends after the same wait.
-  // The differing bits are registered before the lowest one is searched,
-  // because the read data arrives late through the collar's column steering.
-  // The fail status and record follow one cycle after the data, well before
-  // the word's RESTORE ends.
+  // ends after the same wait. The collars' two-stage compare registers the
+  // per-byte summary before the lowest failing bit is chosen, because the
+  // read data arrives late through the column steering, so the fail status
+  // and record follow the data by one cycle, well before the RESTORE ends.
   wire [SM_DATA_W-1:0] te_rdata     = dir_rdata[te_slot_q*SM_DATA_W+:SM_DATA_W];
   wire [SM_DATA_W-1:0] te_mask      = te_data_mask[te_slot_q];
   wire                 te_check_end = te_op_last & (te_op_q == OP_CHECK);
 
-  reg                  te_check_q;
-  reg  [SM_DATA_W-1:0] te_diff;
+  wire                 te_mismatch;
+  wire [BIT_CNT_W-1:0] te_fail_bit;
+  wire                 te_multi;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      te_check_q <= 1'b0;
-      te_diff    <= {SM_DATA_W{1'b0}};
-    end else begin
-      te_check_q <= te_check_end;
-      if (te_check_end) begin
-        te_diff <= (te_rdata ^ ~te_value_q) & te_mask;
-      end
-    end
-  end
-
-  wire                 te_mismatch  = te_check_q & (|te_diff);
-
-  // Lowest differing bit and multi-bit flag, searched in bytes and then over
-  // the bytes, which keeps the search to two short priority chains.
-  localparam BYTES = SM_DATA_W / 8;
-
-  reg  [  BYTES-1:0]   te_byte_any;
-  reg  [  BYTES-1:0]   te_byte_multi;
-  reg  [BYTES*3-1:0]   te_byte_low;
-  reg  [BIT_CNT_W-1:0] te_fail_bit;
-  integer              byte_scan;
-  integer              bit_scan;
-
-  always @(*) begin
-    for (byte_scan = 0; byte_scan < BYTES; byte_scan = byte_scan + 1) begin
-      te_byte_any[byte_scan]   = |te_diff[byte_scan*8+:8];
-      te_byte_multi[byte_scan] = |(te_diff[byte_scan*8+:8] & (te_diff[byte_scan*8+:8] - 8'd1));
-      te_byte_low[byte_scan*3+:3] = 3'd0;
-      for (bit_scan = 7; bit_scan >= 0; bit_scan = bit_scan - 1) begin
-        if (te_diff[byte_scan*8+bit_scan]) te_byte_low[byte_scan*3+:3] = bit_scan[2:0];
-      end
-    end
-  end
-
-  always @(*) begin
-    te_fail_bit = {BIT_CNT_W{1'b0}};
-    for (byte_scan = BYTES - 1; byte_scan >= 0; byte_scan = byte_scan - 1) begin
-      if (te_byte_any[byte_scan]) begin
-        te_fail_bit = {byte_scan[BIT_CNT_W-4:0], te_byte_low[byte_scan*3+:3]};
-      end
-    end
-  end
-
-  wire te_multi = (|te_byte_multi) | (|(te_byte_any & (te_byte_any - 1'b1)));
+  /* verilator lint_off PINCONNECTEMPTY */
+  sm_collar_cmp u_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmp_en     (te_check_end),
+      .rdata      ({1'b0, te_rdata}),
+      .expect_data({1'b0, ~te_value_q}),
+      .cmp_mask   ({1'b0, te_mask}),
+      .fail_valid (te_mismatch),
+      .fail_vec   (),
+      .fail_bit   (te_fail_bit),
+      .fail_multi (te_multi)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   wire [31:0] te_fail_word0 = {1'b1, te_word_port, SM_TE_REC_ELEM, te_slot_q, te_multi, te_fail_bit,
                                te_addr_q};
