@@ -673,6 +673,17 @@ in the same cycle.
 cycle that took the read, with ``func_rdata`` (``func_b_rdata``) holding the
 logical word bits 0 to ``D_m-1`` and zeros above.
 
+A read that has been taken always completes unless por_n intervenes. The
+ports stay ready until the macro block begins at the third clk edge after
+rst_n falls (section 2.2), and the read taken in that last ready cycle reaches
+the macro. At read latency 2 its valid falls in the first cycle of the core
+reset. It is given all the same, with the data of the read, and a read of the
+word in flight returns the saved value as in section 15.4. While the macro
+block lasts no read is taken. The ports are ready again in the first cycle
+after the block is lifted, or one cycle later when the collar first writes a
+saved value back (section 15.5), and a read taken then is an ordinary read.
+por_n drops every read in flight, and such a read gets no valid.
+
 8.2 Macro contract
 ------------------
 
