@@ -29,7 +29,6 @@ R1    A mission read of the transparent word meets   serious  The collar serves 
 R2    A core reset alone during a transparent word   serious  The in-flight record is on por_n and the       ``te_core_reset_l1``, ``te_core_reset_l2``
       leaves the complement in mission memory.                collar writes a pending restore before its     (rst_n at each phase of a word, every word
                                                               port becomes ready.                            checked afterwards).
-                                                                                                             ``te_core_reset_l2`` is a known issue.
 R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset flag in the TAP domain, the  TAP unit tests ``tap_trst_mid``,
       crossing accept, repeat or corrupt an access.           core takes a request only after seeing its     ``tap_core_reset_mid``,
                                                               level low since its reset, trst_n keeps the    ``tap_both_reset_mid``, ``tap_por_mid``,
@@ -160,7 +159,6 @@ T4    After a core reset the pending restore runs in serious  A slot with a pend
       mission mode while port B is live, which                not ready until the collar has written the     (traffic on both ports from the first
       returns or overwrites the complement.                   saved value.                                   cycle after the reset, mission-mode write
                                                                                                              check).
-                                                                                                             ``te_core_reset_l2`` is a known issue.
 T5    The in-field engine never uses port B, so a    serious  The engine port is chosen per run: A, B or     ``te_port_b_fault`` (port A, port B and
       port-B read-path fault raises no alarm.                 alternating per word.                          alternating runs against a port-B
                                                                                                              read-path fault).

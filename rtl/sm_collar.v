@@ -261,13 +261,15 @@ module sm_collar (
   endgenerate
 
   // read valid after the macro latency
+  // These flops are on por_n. A read taken in the last ready cycle before
+  // a core reset still returns its valid while the core is held in reset.
   /* verilator lint_off UNUSEDSIGNAL */
   reg [1:0] col_func_a_rd_q;
   reg [1:0] col_func_b_rd_q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       col_func_a_rd_q <= 2'b00;
       col_func_b_rd_q <= 2'b00;
     end else begin
@@ -459,7 +461,6 @@ module sm_collar (
   ) u_flight (
       .clk         (clk),
       .por_n       (por_n),
-      .rst_n       (rst_n),
       .core_block  (core_block),
       .eng_valid   (col_eng_s2 && !core_block),
       .eng_op      (col_mac_op_s2),

@@ -4,7 +4,6 @@
 module sm_collar_flight (
     clk,
     por_n,
-    rst_n,
     core_block,
     eng_valid,
     eng_op,
@@ -54,7 +53,6 @@ module sm_collar_flight (
   // ==========================================================================
   input  wire                 clk;
   input  wire                 por_n;
-  input  wire                 rst_n;
   input  wire                 core_block;
 
   // engine operation at the macro pins
@@ -156,7 +154,7 @@ module sm_collar_flight (
   // The collar writes the saved value itself in the first unblocked cycle
   // after a core reset that caught the complement in the array. The macro
   // block covers the whole core reset, so it stands for the reset here and
-  // rst_n is kept out of the record's data path.
+  // the core reset itself is kept out of the record.
   assign fix_now = col_fix_q && !core_block;
 
   always @(posedge clk or negedge por_n) begin
@@ -217,7 +215,9 @@ module sm_collar_flight (
   // Served reads, at the macro latency
   // ==========================================================================
   // A read sees the saved value of its own cycle, before a write of the
-  // other port in the same cycle.
+  // other port in the same cycle. The flags are on por_n, like the read
+  // valid they go with, so a served read taken just before a core reset
+  // still returns the saved value.
   wire col_a_read = col_serve && col_a_hit && !a_we;
   wire col_b_read = col_serve && col_b_hit && !b_we;
 
@@ -226,8 +226,8 @@ module sm_collar_flight (
   reg  [SM_DATA_W-1:0] col_a_serve_data_q [0:1];
   reg  [SM_DATA_W-1:0] col_b_serve_data_q [0:1];
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
       col_a_serve_q <= 2'b00;
       col_b_serve_q <= 2'b00;
     end else begin

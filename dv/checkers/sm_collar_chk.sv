@@ -371,13 +371,15 @@ module sm_collar_chk (
   // ==========================================================================
   // Functional read latency
   // ==========================================================================
+  // Only por_n drops a taken read. A read taken just before a core reset
+  // returns its valid on time, also inside the reset.
   a_func_rvalid_latency :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!por_n)
     func_req && func_ready && !func_we |-> ##RD_LAT func_rvalid);
 
   a_func_rvalid_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) func_rvalid |-> $past(
+  assert property (@(posedge clk) disable iff (!por_n) func_rvalid |-> $past(
       func_req && func_ready && !func_we, RD_LAT
   ));
 
@@ -385,10 +387,10 @@ module sm_collar_chk (
     if (TWO_PORT != 0) begin : g_two_port
       a_func_b_rvalid_latency :
       assert property (
-        @(posedge clk) disable iff (!rst_n)
+        @(posedge clk) disable iff (!por_n)
         func_b_req && func_b_ready && !func_b_we |-> ##RD_LAT func_b_rvalid);
       a_func_b_rvalid_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) func_b_rvalid |-> $past(
+      assert property (@(posedge clk) disable iff (!por_n) func_b_rvalid |-> $past(
           func_b_req && func_b_ready && !func_b_we, RD_LAT
       ));
     end else begin : g_single_port

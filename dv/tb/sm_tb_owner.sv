@@ -25,7 +25,7 @@ package sm_tb_owner_pkg;
     int           addr;
     data_word_t   data;
     data_word_t   known;
-    bit           optional;   // accepted just before a reset
+    bit           optional;   // accepted just before por_n
   } owner_read_t;
 
   typedef struct {
@@ -362,12 +362,15 @@ module sm_tb_owner
     in_reset = (por_n !== 1'b1) || (rst_n !== 1'b1) || h.fuse_loading;
 
     // reset tracking
-    if (in_reset) begin
-      quiet = 0;
+    // Only por_n drops the reads in flight. A core reset or a fuse load
+    // lowers ready, and a read taken before it still returns on time.
+    if (por_n !== 1'b1) begin
       foreach (pending_a[i]) pending_a[i].optional = 1'b1;
       foreach (pending_b[i]) pending_b[i].optional = 1'b1;
       tolerate_until = edge_index + 8;
-    end else if (quiet < 1000) quiet++;
+    end
+    if (in_reset) quiet = 0;
+    else if (quiet < 1000) quiet++;
 
     // read data returns
     if (armed && (func_rvalid === 1'bx || (TWO_PORT && func_b_rvalid === 1'bx)))

@@ -731,7 +731,12 @@ module collar_slot_env #(
       check(dir_rdata == exp_dir[c].data, tagline(
             $sformatf("direct read %h expected %h", dir_rdata, exp_dir[c].data)));
     exp_dir.delete(c);
+    check_func_reads(c);
+  endtask
 
+  // Functional reads, also inside a core reset: a read taken before the
+  // reset returns on time.
+  task automatic check_func_reads(int c);
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
     if (exp_func_rd.exists(c))
       check(func_rdata ==? exp_func_rd[c], tagline(
@@ -775,15 +780,13 @@ module collar_slot_env #(
     c = cycle;
     if (!rst_n) begin
       check(
-          !fail_valid && !fq_valid && !dir_rvalid && !func_rvalid && !func_b_rvalid &&
-            !func_ready && !func_b_ready && !dir_ready && !mem_en && !mem_we && !mem_b_en &&
-            !mem_b_we,
+          !fail_valid && !fq_valid && !dir_rvalid && !func_ready && !func_b_ready &&
+            !dir_ready && !mem_en && !mem_we && !mem_b_en && !mem_b_we,
           tagline("outputs idle in reset"));
+      check_func_reads(c);
       exp_pin.delete();
       exp_fail.delete();
       exp_dir.delete();
-      exp_func_rd.delete();
-      exp_port_b_rd.delete();
       fq_model.delete();
       prev_op.valid = 1'b0;
       dir_taken <= 1'b0;
