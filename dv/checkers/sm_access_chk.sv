@@ -5,8 +5,12 @@ module sm_access_chk (
     input logic        clk,
     input logic        rst_n,
     input logic        apb_valid,
+    input logic        apb_write,
+    input logic [11:0] apb_addr,
     input logic        apb_rsp_valid,
     input logic        tap_valid,
+    input logic        tap_write,
+    input logic [11:0] tap_addr,
     input logic        tap_rsp_valid,
     input logic        tap_pend_q,
     input logic        apb_take,
@@ -79,14 +83,23 @@ module sm_access_chk (
   c_dir_stall : cover property ((dir_req & ~dir_ready) != 0);
   c_both_masters : cover property (apb_valid && tap_valid && !tap_pend_q && bd_state == 2'd0);
 
+  // TAP and APB writing one register in the same cycle
+  c_tap_apb_same_write :
+  cover property (apb_valid && apb_write && tap_valid && tap_write && !tap_pend_q &&
+                  bd_state == 2'd0 && apb_addr == tap_addr);
+
 endmodule
 
 bind sm_access sm_access_chk u_sm_access_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .apb_valid    (apb_valid),
+    .apb_write    (apb_write),
+    .apb_addr     (apb_addr),
     .apb_rsp_valid(apb_rsp_valid),
     .tap_valid    (tap_valid),
+    .tap_write    (tap_write),
+    .tap_addr     (tap_addr),
     .tap_rsp_valid(tap_rsp_valid),
     .tap_pend_q   (acc_tap_pend_q),
     .apb_take     (acc_apb_take),

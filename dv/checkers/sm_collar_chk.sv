@@ -393,12 +393,25 @@ module sm_collar_chk (
       assert property (@(posedge clk) disable iff (!por_n) func_b_rvalid |-> $past(
           func_b_req && func_b_ready && !func_b_we, RD_LAT
       ));
+      c_flight_write_b :
+      cover property (@(posedge clk) rec_pending && take_b && func_b_we && func_b_addr == rec_addr);
     end else begin : g_single_port
       a_no_port_b :
       assert property (
         @(posedge clk) !func_b_ready && !func_b_rvalid && !mem_b_en && !mem_b_we);
     end
   endgenerate
+
+  // ==========================================================================
+  // Corner cases
+  // ==========================================================================
+  // functional write to the word in flight while its record is live
+  c_flight_write_a :
+  cover property (@(posedge clk) rec_pending && take_a && func_we && func_addr == rec_addr);
+
+  // read valid given inside a core reset
+  c_func_rvalid_in_reset :
+  cover property (@(posedge clk) !rst_n && (func_rvalid || func_b_rvalid));
 
   // ==========================================================================
   // Compare latency

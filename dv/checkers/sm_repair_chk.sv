@@ -99,6 +99,14 @@ module sm_repair_chk #(
 
   a_used_bound : assert property (fuse_used <= 8'd128);
 
+  // ==========================================================================
+  // Corner cases
+  // ==========================================================================
+  // reset asserted while the fuse load is active
+  c_por_in_load : cover property (disable iff (1'b0) por_n && loading ##1 !por_n);
+
+  c_core_reset_in_load : cover property (disable iff (1'b0) por_n && rst_n && loading ##1 !rst_n);
+
 endmodule
 
 bind sm_repair sm_repair_chk u_sm_repair_chk (

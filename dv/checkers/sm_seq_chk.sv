@@ -25,10 +25,20 @@ module sm_seq_chk (
     input logic        aborted,
     input logic        sess_active,
     input logic [31:0] sess_cycles,
-    input logic [15:0] sess_count
+    input logic [15:0] sess_count,
+    input logic        elem_take,
+    input logic        elem_down,
+    input logic        elem_cpl,
+    input logic        fire,
+    input logic [13:0] step_addr,
+    input logic        step_mirror,
+    input logic [15:0] sess_mask,
+    input logic [13:0] addr_lo,
+    input logic [13:0] addr_hi
 );
 
   `include "sm_defs.vh"
+  `include "sm_config.vh"
 
   default clocking cb @(posedge clk);
   endclocking
@@ -166,6 +176,31 @@ module sm_seq_chk (
   c_back_to_back :
   cover property (bus_valid [* 16]);
 
+  // First operation of a descending element inside a 1,000-word memory, at
+  // its top word. The sweep runs over the largest memory of the session, so
+  // the element counts as reaching the small memory at its first operation
+  // below 1,000 inside the window. Complement sweeps are left out, because
+  // their mirrored half lands at a different word in each memory.
+  function automatic logic [15:0] small_slots();
+    for (int slot = 0; slot < 16; slot++) small_slots[slot] = (sm_cfg_words(slot) == 1000);
+  endfunction
+
+  localparam logic [15:0] SMALL = small_slots();
+
+  logic elem_reached;
+  wire  in_small = !step_mirror && step_addr < 14'd1000 && step_addr >= addr_lo &&
+                   step_addr <= addr_hi;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) elem_reached <= 1'b0;
+    else if (elem_take) elem_reached <= 1'b0;
+    else if (fire && in_small) elem_reached <= 1'b1;
+  end
+
+  c_top_of_1000_descending :
+  cover property (fire && in_small && !elem_reached && elem_down && !elem_cpl &&
+                  step_addr == 14'd999 && (sess_mask & SMALL) != '0);
+
 endmodule
 
 bind sm_seq sm_seq_chk u_sm_seq_chk (
@@ -192,5 +227,14 @@ bind sm_seq sm_seq_chk u_sm_seq_chk (
     .aborted    (aborted),
     .sess_active(sess_active),
     .sess_cycles(sess_cycles),
-    .sess_count (sess_count)
+    .sess_count (sess_count),
+    .elem_take  (seq_take),
+    .elem_down  (u_addr_gen.seq_down_q),
+    .elem_cpl   (seq_elem_cpl_q),
+    .fire       (seq_fire),
+    .step_addr  (seq_step_addr),
+    .step_mirror(seq_step_mirror),
+    .sess_mask  (sess_mask),
+    .addr_lo    (addr_lo),
+    .addr_hi    (addr_hi)
 );

@@ -30,3 +30,4 @@ dv/checkers/sm_seq_chk.sv
 dv/checkers/sm_tap_chk.sv
 dv/checkers/sm_tap_ctrl_chk.sv
 dv/checkers/sm_tengine_chk.sv
+dv/checkers/sm_top_chk.sv
