@@ -1170,14 +1170,16 @@ not enable the macro port at all.
 15.5 Core reset during an in-field run
 --------------------------------------
 
-A core reset alone ends the in-field run without DONE. A memory whose complement
-has reached the array but whose restore has not keeps its record. Both of its
+A core reset alone ends the in-field run without DONE. A memory whose record
+holds the returned value v when the macro block begins keeps its record,
+whether or not the complement has reached the array, because functional
+writes merged into the saved value have not reached the array. Both of its
 ports stay not ready after the core reset until the collar has written the
 saved value itself, in the first cycle the macro is unblocked, so the restore
 is never a test write in mission mode. That write goes to port A with the
-whole logical word enabled. A record armed before its CPL reached the array is
-dropped, as the array still holds the mission value. por_n clears every
-record.
+whole logical word enabled. A record whose v has not returned yet is dropped,
+as the array still holds the mission value with every functional write of the
+read window. por_n clears every record.
 
 16. TAP
 =======
