@@ -98,7 +98,6 @@ module sm_collar_flight (
   // Engine events
   // ==========================================================================
   wire col_arm = eng_valid && (eng_op == SM_DOP_ARM);
-  wire col_cpl = eng_valid && (eng_op == SM_DOP_CPL);
   wire col_restore = eng_valid && (eng_op == SM_DOP_RESTORE);
 
   // ==========================================================================
@@ -107,7 +106,6 @@ module sm_collar_flight (
   // Every register is on por_n, so a core reset alone keeps the record.
   reg                  col_pend_q;
   reg                  col_have_q;
-  reg                  col_cpl_q;
   reg                  col_fix_q;
   reg                  col_port_q;
   reg  [          1:0] col_age_q;
@@ -152,7 +150,7 @@ module sm_collar_flight (
                                                   col_merge_a;
 
   // The collar writes the saved value itself in the first unblocked cycle
-  // after a core reset that caught the complement in the array. The macro
+  // after a core reset that caught a returned value in the record. The macro
   // block covers the whole core reset, so it stands for the reset here and
   // the core reset itself is kept out of the record.
   assign fix_now = col_fix_q && !core_block;
@@ -161,7 +159,6 @@ module sm_collar_flight (
     if (!por_n) begin
       col_pend_q <= 1'b0;
       col_have_q <= 1'b0;
-      col_cpl_q  <= 1'b0;
       col_fix_q  <= 1'b0;
       col_port_q <= 1'b0;
       col_age_q  <= 2'd0;
@@ -169,20 +166,20 @@ module sm_collar_flight (
       col_data_q <= {SM_DATA_W{1'b0}};
       col_mask_q <= {SM_DATA_W{1'b0}};
     end else if (core_block) begin
-      // a record armed before its complement reached the array is dropped
-      if (!col_cpl_q) begin
+      // A record whose value has not returned is dropped, as the array still
+      // holds the mission value. Once it has returned, writes merged into it
+      // never reached the array, so it is kept and written back.
+      if (!col_have_q) begin
         col_pend_q <= 1'b0;
       end
-      col_fix_q <= col_pend_q && col_cpl_q;
+      col_fix_q <= col_pend_q && col_have_q;
     end else if (fix_now) begin
       col_pend_q <= 1'b0;
       col_have_q <= 1'b0;
-      col_cpl_q  <= 1'b0;
       col_fix_q  <= 1'b0;
     end else if (col_arm) begin
       col_pend_q <= 1'b1;
       col_have_q <= 1'b0;
-      col_cpl_q  <= 1'b0;
       col_port_q <= eng_port;
       col_age_q  <= 2'd1;
       col_addr_q <= eng_addr;
@@ -191,7 +188,6 @@ module sm_collar_flight (
     end else if (col_restore && col_pend_q) begin
       col_pend_q <= 1'b0;
       col_have_q <= 1'b0;
-      col_cpl_q  <= 1'b0;
     end else if (col_window) begin
       col_age_q  <= col_age_q + 2'd1;
       col_data_q <= col_win_data;
@@ -199,9 +195,6 @@ module sm_collar_flight (
     end else if (col_serve) begin
       col_have_q <= 1'b1;
       col_data_q <= col_saved_next;
-      if (col_cpl) begin
-        col_cpl_q <= 1'b1;
-      end
     end
   end
 

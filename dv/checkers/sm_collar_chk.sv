@@ -242,7 +242,7 @@ module sm_collar_chk (
   a_flight_no_func_write_b :
   assert property (p_flight_no_func_write_b);
 
-  // After a core reset that caught the complement in the array both ports
+  // After a core reset that caught a returned value in the record both ports
   // stay not ready until the collar has written the saved value.
   a_fix_holds_ports :
   assert property (@(posedge clk) rec_fix |-> !func_ready && !func_b_ready);
@@ -285,6 +285,12 @@ module sm_collar_chk (
       ck_armed <= 1'b0;
       ck_have  <= 1'b0;
     end else if (core_block) begin
+      // A record whose value has returned holds merged writes that never
+      // reached the array, so the macro block must keep it.
+      a_keep_returned :
+      assert (!(ck_armed && ck_have) || rec_pending)
+      else $error("collar %0d dropped the record of %0d across a core reset after its value returned",
+                  SLOT, ck_addr);
       ck_armed <= ck_armed && rec_pending;
     end else if (rec_fix && ck_armed) begin
       // the collar's own restore, in the first unblocked cycle

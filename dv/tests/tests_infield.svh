@@ -63,6 +63,7 @@ int            te_words_seen[S];
 
 // core reset with a word in flight
 bit            te_rst_low;
+longint        te_fall_cycle;           // first edge that saw rst_n low
 bit            te_reset_seen[S];
 int            te_step_at_reset[S];
 int            te_post_restores[S];
@@ -158,9 +159,9 @@ function automatic void te_engine_op(int s, bit port, bit we, int addr, march_wo
   te_seen[s].push_back(o);
 
   // after a core reset only the collar's own restore of a word whose
-  // complement reached the array may appear
+  // record was kept may appear
   if (te_reset_seen[s]) begin
-    if (te_step[s] >= 2 && we && addr == te_word_addr[s]) te_post_restores[s]++;
+    if (we && addr == te_word_addr[s]) te_post_restores[s]++;
     else tb_error($sformatf("mem%0d %s of %0d at port %s after a core reset (word %0d at step %0d)",
                             s, we ? "write" : "read", addr, port ? "B" : "A", te_word_addr[s],
                             te_step[s]));
@@ -219,11 +220,15 @@ always @(posedge clk) begin
       bit first_b;
       int step_before;
 
-      // Once the core reset is over, a word whose CPL reached the array has
-      // its restore pending and a word armed before that is dropped.
+      // Once the core reset is over, a word whose read value had returned
+      // before the macro block has its restore pending, and a word armed
+      // later is dropped. The block starts after the third edge from the
+      // fall of rst_n, that is two edges after the first edge that sees it.
       if (te_rst_low && rst_n === 1'b1) begin
         te_step_at_reset[s] = te_step[s];
-        if (te_step[s] < 2) te_step[s] = 0;
+        if (te_step[s] == 0 || (te_step[s] == 1 &&
+                                te_word_t[s][0] + slot_rd_lat(s) > te_fall_cycle + 2))
+          te_step[s] = 0;
         else begin
           te_reset_seen[s]  = 1'b1;
           te_restore_due[s] = 1'b1;
@@ -279,6 +284,7 @@ always @(posedge clk) begin
         end
       end
     end
+    if (!te_rst_low && rst_n !== 1'b1) te_fall_cycle = longint'(cycle);
     te_rst_low = (rst_n !== 1'b1);
     if (te_win.add(longint'(cycle), ops) > te_win.limit && te_win.violations <= 4)
       tb_error($sformatf("%0d engine operations in the last %0d cycles, share is %0d",

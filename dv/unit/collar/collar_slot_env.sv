@@ -27,6 +27,7 @@ module collar_slot_env #(
     input  logic        fq_flush,
     input  int          func_rate,
     input  int          func_bank,
+    input  int          func_hot,
     input  int          dir_rate,
     input  int          pop_rate,
     input  logic        repair_on,
@@ -346,6 +347,7 @@ module collar_slot_env #(
     logic [13:0] b_addr;
     a_we       = $urandom_range(1);
     a_addr     = (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
+    if (eng_busy && $urandom_range(99) < func_hot) a_addr = dir_addr;
     func_req   <= ($urandom_range(99) < func_rate);
     func_we    <= a_we;
     func_addr  <= a_addr;
@@ -354,6 +356,7 @@ module collar_slot_env #(
     if (TWO_PORT) begin
       b_we   = $urandom_range(1);
       b_addr = (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
+      if (eng_busy && $urandom_range(99) < func_hot) b_addr = dir_addr;
       if ($urandom_range(99) < 10) b_addr = a_addr;
       if (a_we && b_addr == a_addr) b_we = 1'b0;
       func_b_req   <= ($urandom_range(99) < func_rate);
@@ -388,12 +391,23 @@ module collar_slot_env #(
   logic [71:0] arm_expect  [int];
   int          n_eng_words = 0;
   int          n_merged    = 0;
+  int          n_eng_cut   = 0;
   bit          eng_busy    = 1'b0;
 
   assign dir_op = (eng_on || eng_busy) ? eng_op : (dir_we ? 3'd1 : 3'd0);
 
+  // A core reset ends the word, as it resets the engine. The request falls
+  // with the reset and the rest of the word is not issued.
+  bit eng_reset_seen = 1'b0;
+
+  always @(negedge rst_n) begin
+    eng_reset_seen = 1'b1;
+    if (eng_on || eng_busy) dir_req <= 1'b0;
+  end
+
   task automatic eng_issue(logic [2:0] op, bit port, int a, logic [71:0] wdata, logic [8:0] be);
     @(negedge clk);
+    if (eng_reset_seen || !rst_n) return;
     dir_req   <= 1'b1;
     eng_op    <= op;
     dir_port  <= port;
@@ -401,9 +415,9 @@ module collar_slot_env #(
     dir_wdata <= wdata;
     dir_be    <= be;
     @(posedge clk);
-    while (!dir_ready) @(posedge clk);
+    while (!dir_ready && !eng_reset_seen) @(posedge clk);
     @(negedge clk);
-    dir_req <= 1'b0;
+    if (!eng_reset_seen) dir_req <= 1'b0;
     repeat (SM_DIR_LAT - 1) @(negedge clk);
   endtask
 
@@ -421,20 +435,27 @@ module collar_slot_env #(
         for (int w = 0; w < 24 && w < WORDS && eng_on; w++) begin
           bit          port;
           logic [71:0] v;
-          port     = TWO_PORT && $urandom_range(1);
-          eng_busy = 1'b1;
+          port           = TWO_PORT && $urandom_range(1);
+          eng_busy       = 1'b1;
+          eng_reset_seen = !rst_n;
           eng_issue(SM_DOP_ARM, port, w, '0, '0);
           @(posedge clk);
           v = dir_rdata;
-          check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
-                $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
+          if (!eng_reset_seen)
+            check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
+                  $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
           eng_issue(SM_DOP_CPL, port, w, ~v, 9'h1FF);
           eng_issue(SM_DOP_CHECK, port, w, '0, '0);
           @(posedge clk);
-          check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
-                $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
+          if (!eng_reset_seen)
+            check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
+                  $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
           eng_issue(SM_DOP_RESTORE, port, w, '0, '0);
           eng_busy = 1'b0;
+          if (eng_reset_seen) begin
+            n_eng_cut++;
+            while (!rst_n) @(negedge clk);
+          end
           repeat ($urandom_range(3)) @(negedge clk);
           n_eng_words++;
         end
@@ -869,7 +890,8 @@ module collar_slot_env #(
         SLOT, n_test_write, n_test_cmp, n_fails, n_multi, n_pushes, n_pair, n_qual_skip,
         n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b, n_spare);
     if (TWO_PORT) check(n_test_b > 0 && n_func_b > 0, tagline("port B never used"));
-    $display("slot%0d: %0d words tested in transparent mode", SLOT, n_eng_words);
+    $display("slot%0d: %0d words tested in transparent mode, %0d of them cut by a core reset",
+             SLOT, n_eng_words, n_eng_cut);
     check(n_eng_words > 0, tagline("no word tested in transparent mode"));
     check(u_macro.protocol_errors == 0, tagline("macro protocol errors"));
   end

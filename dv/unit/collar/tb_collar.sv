@@ -41,6 +41,7 @@ module tb;
   logic [   5:0] bus_tag;
   int            func_rate      [NS];
   int            func_bank;
+  int            func_hot;
   int            dir_rate       [NS];
   int            pop_rate;
   logic [NS-1:0] hiwater;
@@ -80,6 +81,7 @@ module tb;
           .fq_flush      (fq_flush),
           .func_rate     (func_rate[s]),
           .func_bank     (func_bank),
+          .func_hot      (func_hot),
           .dir_rate      (dir_rate[s]),
           .pop_rate      (pop_rate),
           .repair_on     (repair_on),
@@ -288,6 +290,7 @@ module tb;
     bus_tag        = 0;
     next_tag       = 0;
     func_bank      = 0;
+    func_hot       = 0;
     pop_rate       = 60;
     bubble_rate    = 5;
     foreach (func_rate[i]) func_rate[i] = 0;
@@ -351,6 +354,29 @@ module tb;
     repeat (6) @(negedge clk);
     transparent = 1'b0;
     func_bank   = 0;
+    repeat (4) @(negedge clk);
+
+    // Transparent mode again, with core resets at random points of the
+    // words. Every word must still end with its mission value.
+    $display("phase: transparent with core resets");
+    transparent = 1'b1;
+    func_bank   = 24;
+    func_hot    = 40;
+    foreach (func_rate[i]) func_rate[i] = 60;
+    repeat (4) @(negedge clk);
+    eng_on = 1'b1;
+    for (int r = 0; r < 60; r++) begin
+      repeat ($urandom_range(40, 2)) @(negedge clk);
+      core_reset($urandom_range(3, 1));
+    end
+    repeat (200) @(negedge clk);
+    eng_on = 1'b0;
+    repeat (80) @(negedge clk);
+    foreach (func_rate[i]) func_rate[i] = 0;
+    repeat (6) @(negedge clk);
+    transparent = 1'b0;
+    func_bank   = 0;
+    func_hot    = 0;
     repeat (4) @(negedge clk);
     test_mode = '1;
 
