@@ -49,7 +49,9 @@ por_n     clk      Power-on reset. Asserts asynchronously, is released two
                    the state kept across a core reset (power-token keeper,
                    repair registers, spare-word data, fuse-load state and the
                    transparent word in flight). Its release starts the fuse
-                   load (section 13.3).
+                   load (section 13.3) and then runs the release of a core
+                   reset, so the core flops leave reset at the fifth clk edge
+                   after por_n rises.
 rst_n     clk      Core reset. Clears every register and all test state. It is
                    sampled by clk, so clk must run while it is low, and it must
                    be low across at least two clk edges to be caught surely.
@@ -183,7 +185,7 @@ PSLVERR is returned, and the write has no effect, in these cases:
 
 * an address that is not mapped;
 * a write to a read-only register;
-* a write to a configuration register while STATUS.BUSY is set;
+* a write to a locked configuration register (section 4);
 * a refused command (section 5.2) or a refused backdoor access (section 9);
 * a write with ``pprot[0]`` low.
 
@@ -208,9 +210,9 @@ Offset Name           Access Reset       Fields
 0x01C  ADDR_HI        RW, L  0x3FFF      [13:0] highest address
 0x020  PAUSE          RW, L  0           [23:0] retention pause in cycles
 0x024  STOP_N         RW, L  0           [15:0] stop on the Nth fail, 0 never
-0x028  BUDGET         RW, L  0xFF        [7:0] power budget in tokens
+0x028  BUDGET         RW, LT 0xFF        [7:0] power budget in tokens
 0x030  WAIT_LIMIT     RW, L  0xFFFFFF    [23:0] token wait reported after this
-0x034  HOLD_LIMIT     RW, L  0           [23:0] token hold limit, 0 none
+0x034  HOLD_LIMIT     RW, LT 0           [23:0] token hold limit, 0 none
 0x038  QTIMEOUT       RW, L  1024        [15:0] quiesce timeout in cycles
 0x03C  TESTMODE       RW, L  0           [3:0] SLOT [8] EN
 0x040  STATUS         RO     0           see 4.1
@@ -234,7 +236,7 @@ Offset Name           Access Reset       Fields
 0x088  BD_DATA2       RW     0           [7:0] data bits 71:64
 0x0C0  FAIL_CNT[n]    RO     0           [15:0] failing compares of memory n, saturating
 0x100  GEOM[n]        RO     config      see 4.3
-0x140  SLOT_CFG[n]    RW, L  0x101       [3:0] WEIGHT [7:4] GROUP [8] ENABLE
+0x140  SLOT_CFG[n]    RW, LT 0x101       [3:0] WEIGHT [7:4] GROUP [8] ENABLE
 0x180  UCODE[n]       RW, L  0           March element n, see 6.2
 0x1C0  ROM[n]         RO     constant    n = 0..7 MATS+, n = 8..15 March C-
 0x200  REPAIR_CTRL    WO     0           see 13.1
@@ -256,8 +258,11 @@ Offset Name           Access Reset       Fields
 
 Registers with ``[n]`` repeat for n = 0 to 15 at a stride of 4 bytes.
 REPAIR[m][k] is word k (0 to 7) of memory m at ``0x300 + 0x20*m + 4*k``.
-"T" registers refuse writes with PSLVERR while TE_STATUS.BUSY is set. Every
-other offset is unmapped.
+"T" registers refuse writes with PSLVERR while TE_STATUS.BUSY is set, and
+"LT" registers refuse them while either STATUS.BUSY or TE_STATUS.BUSY is set.
+The budget, the hold limit and the weights are locked for in-field runs too,
+because their sessions hold tokens against the same budget. Every other offset
+is unmapped.
 
 4.1 STATUS
 ----------
@@ -726,6 +731,8 @@ Backdoor command while a run is busy       refused with PSLVERR
 Backdoor command on a slot not in test     refused with PSLVERR
 mode
 Configuration write while BUSY             refused with PSLVERR, register unchanged
+BUDGET, HOLD_LIMIT or SLOT_CFG write      refused with PSLVERR, register unchanged
+while TE_STATUS.BUSY
 START while BUSY or TE_STATUS.BUSY         refused with PSLVERR
 TE START while BUSY, TESTMODE.EN or        refused with PSLVERR
 TE_STATUS.BUSY
