@@ -382,8 +382,8 @@ repaired column and gathers it back.
 as static configuration. ``sm_repair_fuse`` runs the fuse load on por_n and
 the program sequence on the core reset, and keeps FUSE_USED, which both of
 them advance. The merge is a single write of every repairable memory's
-entries. STATUS.BUSY reaches ``sm_repair`` as ``seq_busy`` OR the START pulse,
-which rises and falls with it.
+entries. ``sm_repair`` and ``sm_tengine`` take STATUS.BUSY from the register
+file's ``run_busy`` output, the same bit that STATUS reads.
 
 ``sm_col_steer`` is combinational. It has the ports below, where c is
 ``col_bit`` when ``col_valid`` is set and ``D_m`` otherwise.

@@ -778,9 +778,6 @@ module sm_top (
   // Repair registers and fuse interface
   // ==========================================================================
 
-  // STATUS.BUSY rises with the START pulse and stays up with the sequencer
-  wire                                 rf_status_busy = seq_busy | rf_cmd_start;
-
   wire                                 te_alarm;
 
   sm_repair u_repair (
@@ -796,7 +793,7 @@ module sm_top (
       .reg_rvalid     (rep_reg_rvalid),
       .reg_rdata      (rep_reg_rdata),
       .reg_err        (rep_reg_err),
-      .run_busy       (rf_status_busy),
+      .run_busy       (rf_run_busy),
       .te_busy        (te_busy),
       .start          (rf_cmd_start),
       .slot_done      (sch_slot_done),
@@ -942,7 +939,7 @@ module sm_top (
       .reg_rvalid    (te_reg_rvalid),
       .reg_rdata     (te_reg_rdata),
       .reg_err       (te_reg_err),
-      .march_busy    (rf_status_busy),
+      .march_busy    (rf_run_busy),
       .testmode_en   (rf_testmode_en),
       .repair_loading(rep_loading),
       .repair_busy   (rep_busy),
@@ -975,13 +972,5 @@ module sm_top (
       .fail_event    (te_fail_event),
       .alarm         (te_alarm)
   );
-
-  // outputs whose readers are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unbuilt_inputs = &{
-    1'b0,
-    rf_run_busy
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
