@@ -48,7 +48,8 @@ Unit                                 Modules
 ==================================== ==================================================
 APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
                                      ``sm_rom``
-Access manager and backdoor          ``sm_access``, ``sm_reg_decode``
+Access manager and backdoor          ``sm_access``, ``sm_reg_decode``,
+                                     ``sm_reg_target``
 Nested test-control sequencer        ``sm_seq``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
@@ -336,6 +337,15 @@ for 0x200 to 0x23F and 0x300 to 0x4FF, the in-field engine for 0x240 to
 protocol of the register file. It takes an access in the cycle ``valid`` is
 high (it is always ready) and answers in the next cycle with ``rvalid``,
 ``rdata`` (0 unless a read hits) and ``err``.
+
+Each target instantiates ``sm_reg_target`` for this protocol. It aligns the
+address to the word, forms the write strobe and the byte-lane mask, and
+registers the answer. The target decodes the word and returns whether it
+hits, whether it is read-only or locked, the lock condition, a refused
+command and the read value. An access is refused with ``err`` when it hits
+no register (unless it is a write without byte lanes), or when it writes a
+read-only register, a locked register while the lock is set, or a refused
+command.
 
 The answers of the targets are merged with an OR, since each answers only the
 access it took. Until the in-field engine is built, ``sm_reg_decode`` is

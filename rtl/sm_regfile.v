@@ -86,16 +86,13 @@ module sm_regfile (
   // register access
   input wire reg_valid;
   input wire reg_write;
-  // byte offset bits are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [SM_PADDR_W-1:0] reg_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [31:0] reg_wdata;
   input wire [3:0] reg_strb;
   output wire reg_ready;
-  output reg reg_rvalid;
-  output reg [31:0] reg_rdata;
-  output reg reg_err;
+  output wire reg_rvalid;
+  output wire [31:0] reg_rdata;
+  output wire reg_err;
 
   // configuration
   output wire parallel;
@@ -242,16 +239,13 @@ module sm_regfile (
   // ==========================================================================
   // Access decode
   // ==========================================================================
-  wire rf_take = reg_valid;
-  wire [SM_PADDR_W-1:0] rf_word = {reg_addr[SM_PADDR_W-1:2], 2'b00};
+  wire [SM_PADDR_W-1:0] rf_word;
   wire [SM_PADDR_W-1:6] rf_block = reg_addr[SM_PADDR_W-1:6];
   wire [SM_ELEM_W-1:0] rf_entry = reg_addr[5:2];
-  wire rf_wr = rf_take & reg_write & (|reg_strb);
-  wire rf_wr_no_lanes = reg_write & ~(|reg_strb);
-  wire [31:0] rf_lane_mask = {
-    {8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}
-  };
-  wire [31:0] rf_wr_bits = reg_wdata & rf_lane_mask;
+  wire rf_wr;
+  wire [31:0] rf_lane_mask;
+  wire [31:0] rf_wr_bits;
+  wire rf_wr_ok;
 
   wire rf_busy = rf_run_busy_q | seq_busy;
   wire rf_fifo_empty = (fc_fifo_level == {SM_FIFO_LVL_W{1'b0}});
@@ -507,26 +501,33 @@ module sm_regfile (
     endcase
   end
 
-  // A write without byte lanes completes without error wherever it points.
-  wire rf_access_err = (~rf_hit & ~rf_wr_no_lanes) | (rf_wr & (rf_read_only | (rf_locked & rf_busy) | rf_cmd_refused));
-  wire rf_wr_ok = rf_wr & ~rf_access_err;
-
   // ==========================================================================
-  // Response
+  // Access checks and response
   // ==========================================================================
-  assign reg_ready = 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rvalid <= 1'b0;
-      reg_rdata  <= 32'd0;
-      reg_err    <= 1'b0;
-    end else begin
-      reg_rvalid <= rf_take;
-      reg_rdata  <= (rf_take & ~reg_write & rf_hit) ? rf_rd_val : 32'd0;
-      reg_err    <= rf_take & rf_access_err;
-    end
-  end
+  sm_reg_target u_target (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_valid (reg_valid),
+      .reg_write (reg_write),
+      .reg_addr  (reg_addr),
+      .reg_wdata (reg_wdata),
+      .reg_strb  (reg_strb),
+      .reg_ready (reg_ready),
+      .reg_rvalid(reg_rvalid),
+      .reg_rdata (reg_rdata),
+      .reg_err   (reg_err),
+      .word      (rf_word),
+      .wr        (rf_wr),
+      .lane_mask (rf_lane_mask),
+      .wr_bits   (rf_wr_bits),
+      .hit       (rf_hit),
+      .read_only (rf_read_only),
+      .locked    (rf_locked),
+      .lock      (rf_busy),
+      .refused   (rf_cmd_refused),
+      .rd_val    (rf_rd_val),
+      .wr_ok     (rf_wr_ok)
+  );
 
   // ==========================================================================
   // Configuration registers
@@ -629,7 +630,7 @@ module sm_regfile (
 
   // The pop is issued in the cycle the read is taken, so an access in the
   // next cycle already sees the following record.
-  assign fifo_pop = rf_take & ~reg_write & (rf_word == SM_REG_FIFO_DATA1) & ~rf_fifo_empty;
+  assign fifo_pop = reg_valid & ~reg_write & (rf_word == SM_REG_FIFO_DATA1) & ~rf_fifo_empty;
 
   // ==========================================================================
   // Run status and interrupts

@@ -62,16 +62,13 @@ module sm_repair (
   // register access
   input  wire                      reg_valid;
   input  wire                      reg_write;
-  // byte offset bits are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
   input  wire [SM_PADDR_W-1:0]     reg_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   input  wire [31:0]               reg_wdata;
   input  wire [3:0]                reg_strb;
   output wire                      reg_ready;
-  output reg                       reg_rvalid;
-  output reg  [31:0]               reg_rdata;
-  output reg                       reg_err;
+  output wire                      reg_rvalid;
+  output wire [31:0]               reg_rdata;
+  output wire                      reg_err;
 
   // run state
   input  wire                      run_busy;
@@ -190,15 +187,17 @@ module sm_repair (
   localparam [SM_PADDR_W-1:0] SLOT_SPAN = SM_REPAIR_SLOT_STRIDE * S;
   localparam [SM_PADDR_W-1:0] FUSE_USED_W = SM_FUSE_USED_FULL + 1;
 
-  wire                  take = reg_valid;
-  wire [SM_PADDR_W-1:0] word = {reg_addr[SM_PADDR_W-1:2], 2'b00};
-  wire                  wr = take && reg_write && (|reg_strb);
-  wire                  wr_no_lanes = reg_write && !(|reg_strb);
-  wire [          31:0] lane_mask = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
-  wire [          31:0] wr_bits = reg_wdata & lane_mask;
+  wire [SM_PADDR_W-1:0] rep_word;
+  wire                  rep_wr;
+  // only REPAIR_MODE is written under the lane mask
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [          31:0] rep_lane_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          31:0] rep_wr_bits;
+  wire                  rep_wr_ok;
 
-  wire [SM_PADDR_W-1:0] slot_offset = word - SM_REG_REPAIR_SLOT;
-  wire                  in_slot_window = (word >= SM_REG_REPAIR_SLOT) && (slot_offset < SLOT_SPAN);
+  wire [SM_PADDR_W-1:0] slot_offset = rep_word - SM_REG_REPAIR_SLOT;
+  wire                  in_slot_window = (rep_word >= SM_REG_REPAIR_SLOT) && (slot_offset < SLOT_SPAN);
   wire [ SM_SLOT_W-1:0] reg_slot = slot_offset[8:5];
   wire [           2:0] reg_entry = slot_offset[4:2];
 
@@ -226,10 +225,10 @@ module sm_repair (
   // ==========================================================================
   // REPAIR_CTRL commands
   // ==========================================================================
-  wire ctrl_wr = wr && (word == SM_REG_REPAIR_CTRL);
-  wire cmd_merge = wr_bits[SM_RCMD_MERGE];
-  wire cmd_program = wr_bits[SM_RCMD_PROGRAM];
-  wire cmd_clear = wr_bits[SM_RCMD_CLEAR];
+  wire ctrl_wr = rep_wr && (rep_word == SM_REG_REPAIR_CTRL);
+  wire cmd_merge = rep_wr_bits[SM_RCMD_MERGE];
+  wire cmd_program = rep_wr_bits[SM_RCMD_PROGRAM];
+  wire cmd_clear = rep_wr_bits[SM_RCMD_CLEAR];
   wire cmd_any = cmd_merge || cmd_program || cmd_clear;
   wire cmd_multi = (cmd_merge && cmd_program) || (cmd_merge && cmd_clear) || (cmd_program && cmd_clear);
   wire cmd_blocked = run_busy || te_busy || rep_loading || rep_busy;
@@ -248,25 +247,25 @@ module sm_repair (
   // ==========================================================================
   // Read mux and access type
   // ==========================================================================
-  reg        hit;
-  reg        read_only;
-  reg        locked;
-  reg [31:0] rd_val;
+  reg        rep_hit;
+  reg        rep_read_only;
+  reg        rep_locked;
+  reg [31:0] rep_rd_val;
 
   always @(*) begin
-    hit       = 1'b1;
-    read_only = 1'b1;
-    locked    = 1'b0;
-    rd_val    = 32'd0;
-    case (word)
-      SM_REG_REPAIR_CTRL: read_only = 1'b0;
+    rep_hit       = 1'b1;
+    rep_read_only = 1'b1;
+    rep_locked    = 1'b0;
+    rep_rd_val    = 32'd0;
+    case (rep_word)
+      SM_REG_REPAIR_CTRL: rep_read_only = 1'b0;
       SM_REG_REPAIR_MODE: begin
-        read_only = 1'b0;
-        locked    = 1'b1;
-        rd_val    = {30'd0, rep_mode_q};
+        rep_read_only = 1'b0;
+        rep_locked    = 1'b1;
+        rep_rd_val    = {30'd0, rep_mode_q};
       end
       SM_REG_REPAIR_STATUS: begin
-        rd_val = {
+        rep_rd_val = {
           24'd0,
           |rep_load_err,
           rep_pgm_timeout_q,
@@ -278,42 +277,49 @@ module sm_repair (
           rep_loading
         };
       end
-      SM_REG_LOAD_ERR: rd_val = {{(32 - S) {1'b0}}, rep_load_err};
-      SM_REG_REPAIRABLE: rd_val = {{(32 - S) {1'b0}}, rep_repairable};
-      SM_REG_UNREPAIRABLE: rd_val = {{(32 - S) {1'b0}}, rep_unrepairable};
+      SM_REG_LOAD_ERR: rep_rd_val = {{(32 - S) {1'b0}}, rep_load_err};
+      SM_REG_REPAIRABLE: rep_rd_val = {{(32 - S) {1'b0}}, rep_repairable};
+      SM_REG_UNREPAIRABLE: rep_rd_val = {{(32 - S) {1'b0}}, rep_unrepairable};
       SM_REG_FUSE_USED: begin
-        rd_val = {{(32 - FUSE_USED_W) {1'b0}}, rep_fuse_full, rep_fuse_used};
+        rep_rd_val = {{(32 - FUSE_USED_W) {1'b0}}, rep_fuse_full, rep_fuse_used};
       end
       default: begin
         if (in_slot_window) begin
-          rd_val = rep_slot_table[{reg_slot, reg_entry}*32+:32];
+          rep_rd_val = rep_slot_table[{reg_slot, reg_entry}*32+:32];
         end else begin
-          hit = 1'b0;
+          rep_hit = 1'b0;
         end
       end
     endcase
   end
 
-  // A write without byte lanes completes without error wherever it points.
-  wire access_err = (!hit && !wr_no_lanes) || (wr && (read_only || (locked && run_busy) || cmd_refused));
-  wire wr_ok = wr && !access_err;
-
   // ==========================================================================
-  // Response
+  // Access checks and response
   // ==========================================================================
-  assign reg_ready = 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rvalid <= 1'b0;
-      reg_rdata  <= 32'd0;
-      reg_err    <= 1'b0;
-    end else begin
-      reg_rvalid <= take;
-      reg_rdata  <= (take && !reg_write && hit) ? rd_val : 32'd0;
-      reg_err    <= take && access_err;
-    end
-  end
+  sm_reg_target u_target (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_valid (reg_valid),
+      .reg_write (reg_write),
+      .reg_addr  (reg_addr),
+      .reg_wdata (reg_wdata),
+      .reg_strb  (reg_strb),
+      .reg_ready (reg_ready),
+      .reg_rvalid(reg_rvalid),
+      .reg_rdata (reg_rdata),
+      .reg_err   (reg_err),
+      .word      (rep_word),
+      .wr        (rep_wr),
+      .lane_mask (rep_lane_mask),
+      .wr_bits   (rep_wr_bits),
+      .hit       (rep_hit),
+      .read_only (rep_read_only),
+      .locked    (rep_locked),
+      .lock      (run_busy),
+      .refused   (cmd_refused),
+      .rd_val    (rep_rd_val),
+      .wr_ok     (rep_wr_ok)
+  );
 
   // ==========================================================================
   // Mode, merge, status and verdict scope
@@ -332,8 +338,8 @@ module sm_repair (
       bira_clear        <= 1'b0;
       repair_event      <= 1'b0;
     end else begin
-      if (wr_ok && (word == SM_REG_REPAIR_MODE)) begin
-        rep_mode_q <= (rep_mode_q & ~lane_mask[1:0]) | wr_bits[1:0];
+      if (rep_wr_ok && (rep_word == SM_REG_REPAIR_MODE)) begin
+        rep_mode_q <= (rep_mode_q & ~rep_lane_mask[1:0]) | rep_wr_bits[1:0];
       end
 
       // merge

@@ -80,16 +80,13 @@ module sm_tengine (
   // register target
   input  wire                       reg_valid;
   input  wire                       reg_write;
-  // byte offset bits are ignored
-  /* verilator lint_off UNUSEDSIGNAL */
   input  wire [SM_PADDR_W-1:0]      reg_addr;
-  /* verilator lint_on UNUSEDSIGNAL */
   input  wire [31:0]                reg_wdata;
   input  wire [3:0]                 reg_strb;
   output wire                       reg_ready;
-  output reg                        reg_rvalid;
-  output reg  [31:0]                reg_rdata;
-  output reg                        reg_err;
+  output wire                       reg_rvalid;
+  output wire [31:0]                reg_rdata;
+  output wire                       reg_err;
 
   // START checks and logging
   input  wire                       march_busy;
@@ -176,10 +173,11 @@ module sm_tengine (
   // ==========================================================================
   // Access decode
   // ==========================================================================
-  wire [SM_PADDR_W-1:0] te_word     = {reg_addr[SM_PADDR_W-1:2], 2'b00};
-  wire                  te_wr       = reg_valid & reg_write & (|reg_strb);
-  wire                  te_no_lanes = reg_write & ~(|reg_strb);
-  wire [31:0]           te_lanes    = {{8{reg_strb[3]}}, {8{reg_strb[2]}}, {8{reg_strb[1]}}, {8{reg_strb[0]}}};
+  wire [SM_PADDR_W-1:0] te_word;
+  wire                  te_wr;
+  wire [31:0]           te_lanes;
+  wire [31:0]           te_wr_bits;
+  wire                  te_wr_ok;
 
   wire [31:0] te_ctrl_view   = {26'd0, te_port_q, 4'd0};
   wire [31:0] te_share_view  = {6'd0, te_share_w_q, 11'd0, te_share_n_q};
@@ -189,9 +187,9 @@ module sm_tengine (
 
   // written value under the byte lanes, of which only the fields are read
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] te_ctrl_new  = (te_ctrl_view & ~te_lanes) | (reg_wdata & te_lanes);
-  wire [31:0] te_share_new = (te_share_view & ~te_lanes) | (reg_wdata & te_lanes);
-  wire [31:0] te_slots_new = (te_slots_view & ~te_lanes) | (reg_wdata & te_lanes);
+  wire [31:0] te_ctrl_new  = (te_ctrl_view & ~te_lanes) | te_wr_bits;
+  wire [31:0] te_share_new = (te_share_view & ~te_lanes) | te_wr_bits;
+  wire [31:0] te_slots_new = (te_slots_view & ~te_lanes) | te_wr_bits;
   /* verilator lint_on UNUSEDSIGNAL */
 
   wire [SM_TE_N_W-1:0]   te_new_n    = te_share_new[SM_TE_SHARE_N_LSB+:SM_TE_N_W];
@@ -256,9 +254,6 @@ module sm_tengine (
                    & te_share_ok & te_slots_ok & (te_new_port != SM_TE_PORT_RSVD);
 
   wire te_cmd_refused = te_go_start & (te_go_abort | ~te_start_ok);
-  wire te_access_err  = (~te_hit & ~te_no_lanes)
-                      | (te_wr & (te_read_only | (te_locked & te_busy_q) | te_cmd_refused));
-  wire te_wr_ok       = te_wr & ~te_access_err;
 
   wire te_start = te_wr_ok & te_go_start;
   wire te_abort = te_wr_ok & te_go_abort & te_busy_q;
@@ -285,19 +280,30 @@ module sm_tengine (
     end
   end
 
-  assign reg_ready = 1'b1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      reg_rvalid <= 1'b0;
-      reg_rdata  <= 32'd0;
-      reg_err    <= 1'b0;
-    end else begin
-      reg_rvalid <= reg_valid;
-      reg_rdata  <= (reg_valid & ~reg_write & te_hit) ? te_rd_val : 32'd0;
-      reg_err    <= reg_valid & te_access_err;
-    end
-  end
+  sm_reg_target u_target (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_valid (reg_valid),
+      .reg_write (reg_write),
+      .reg_addr  (reg_addr),
+      .reg_wdata (reg_wdata),
+      .reg_strb  (reg_strb),
+      .reg_ready (reg_ready),
+      .reg_rvalid(reg_rvalid),
+      .reg_rdata (reg_rdata),
+      .reg_err   (reg_err),
+      .word      (te_word),
+      .wr        (te_wr),
+      .lane_mask (te_lanes),
+      .wr_bits   (te_wr_bits),
+      .hit       (te_hit),
+      .read_only (te_read_only),
+      .locked    (te_locked),
+      .lock      (te_busy_q),
+      .refused   (te_cmd_refused),
+      .rd_val    (te_rd_val),
+      .wr_ok     (te_wr_ok)
+  );
 
   // ==========================================================================
   // Run control

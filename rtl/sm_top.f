@@ -8,6 +8,7 @@ rtl/sm_access.v
 rtl/sm_tap.v
 rtl/sm_tap_cdc.v
 rtl/sm_reg_decode.v
+rtl/sm_reg_target.v
 rtl/sm_rom.v
 rtl/sm_rf_prog.v
 rtl/sm_regfile.v

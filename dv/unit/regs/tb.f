@@ -3,6 +3,7 @@ rtl/sm_rom.v
 rtl/sm_rf_prog.v
 rtl/sm_apb.v
 rtl/sm_access.v
+rtl/sm_reg_target.v
 rtl/sm_regfile.v
 dv/checkers/sm_apb_chk.sv
 dv/checkers/sm_access_chk.sv

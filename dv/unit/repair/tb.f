@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/sm_reg_target.v
 rtl/sm_repair_fuse.v
 rtl/sm_repair.v
 dv/checkers/sm_repair_chk.sv

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/unit/tengine
 rtl/sm_collar_cmp.v
+rtl/sm_reg_target.v
 rtl/sm_te_share.v
 rtl/sm_tengine.v
 dv/checkers/sm_tengine_chk.sv
