@@ -128,10 +128,12 @@ module sm_sched_slot (
 
       case (sch_te_state_q)
         T_IDLE: begin
-          // a request dropped on a timeout falls in the cycle after the pulse
+          // A request dropped on a timeout falls in the cycle after the pulse.
+          // A session that ends in the cycle its request is first seen is
+          // never taken, because its request falls in the next cycle.
           if (sch_te_drop_q) begin
             sch_te_drop_q <= te_sess_req && (te_sess_slot == sch_te_slot_q);
-          end else if (te_sess_req && march_idle) begin
+          end else if (te_sess_req && !te_sess_done && march_idle) begin
             sch_te_slot_q  <= te_sess_slot;
             te_tok_count   <= {{(SM_TOK_W - SM_WEIGHT_W) {1'b0}}, sch_te_weight};
             sch_te_count_q <= 16'd0;

@@ -1237,6 +1237,10 @@ module tb;
       slot_weight[slot*SM_WEIGHT_W+:SM_WEIGHT_W] <= 4'($urandom_range(1, 8));
       te_session(slot, 50, 4, $urandom_range(0, 40));
     end
+
+    // a session that ends in the first cycle of its request, then another
+    te_session(5, 50, 4, 1);
+    te_session(9, 50, 4, 8);
     wait (ph_held == 0 && !ph_queued);
     ph_on = 0;
     while (orphan_req || pwr_req) tick();
