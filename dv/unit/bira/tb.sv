@@ -12,11 +12,13 @@ module tb;
   localparam int LANES = 5;
   localparam int CLASS_SLOT[LANES] = '{0, 1, 5, 11, 12};
 
-  logic clk;
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  logic   clk;
+  longint cycle;
+
+  sm_tb_clock #(.MAX_CYCLES(60_000_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   string  name;
   int     map_count;
@@ -312,22 +314,6 @@ module tb;
     check(full && reqs.size() == 2 && reqs[0].addr == 127 && b.fuse_used == 128,
           $sformatf("program into a full array: %0d requests", reqs.size()));
   endtask
-
-  // ==========================================================================
-  // Cycle watchdog
-  // ==========================================================================
-  longint cycle = 0;
-  longint max_cycles;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 60_000_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: %0d cycles", max_cycles);
-    $display("TEST %s FAILED", name);
-    $fatal(1, "watchdog");
-  end
 
   // ==========================================================================
   // Run

@@ -12,13 +12,14 @@ module tb;
   // XOR twists and odd or non-power-of-two word counts.
   localparam int NS = 7;
   localparam int SLOT_LIST[NS] = '{0, 1, 2, 3, 5, 10, 11};
-  localparam int MAX_CYCLES = 2_000_000;
 
-  logic clk = 1'b0;
-  int   cycle = 0;
+  logic   clk;
+  longint cycle;
 
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
+  sm_tb_clock #(.MAX_CYCLES(2_000_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   logic          por_n;
   logic          rst_n;
@@ -185,9 +186,7 @@ module tb;
   task automatic core_reset(int hold);
     core_block = 1'b1;
     @(negedge clk);
-    rst_n = 1'b0;
-    repeat (hold) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.pulse_low(rst_n, hold);
     @(negedge clk);
     core_block = 1'b0;
   endtask
@@ -473,13 +472,6 @@ module tb;
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "collar unit test failed");
     $finish;
-  end
-
-  initial begin
-    wait (cycle >= MAX_CYCLES);
-    $display("cycle watchdog expired");
-    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
-    $fatal(1, "collar unit test timed out");
   end
 
 endmodule

@@ -76,8 +76,13 @@ module fail_cap_bench (
   logic [SM_REC_W-1:0]      infield_data;
   logic                     infield_ready;
 
-  initial clk = 1'b0;
-  always #(PERIOD / 2.0) clk = ~clk;
+  sm_tb_clock #(
+      .PERIOD    (PERIOD),
+      .MAX_CYCLES(1_500_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle()
+  );
 
   sm_fail_cap u_dut (
       .clk          (clk),
@@ -573,9 +578,7 @@ module fail_cap_bench (
     req_clear    = 0;
     req_resume   = 0;
     defaults();
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.pulse_low(rst_n, 4);
     repeat (2) @(negedge clk);
 
     // records in order, with random software reads

@@ -25,8 +25,13 @@ module reset_ctrl_bench (
   logic core_rst_n;
   logic core_block;
 
-  initial clk = 1'b0;
-  always #(PERIOD / 2.0) clk = ~clk;
+  sm_tb_clock #(
+      .PERIOD    (PERIOD),
+      .MAX_CYCLES(1_500_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle()
+  );
 
   sm_reset_ctrl u_dut (
       .clk       (clk),

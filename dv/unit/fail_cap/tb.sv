@@ -32,23 +32,4 @@ module tb;
     $finish;
   end
 
-  // ==========================================================================
-  // Cycle watchdog
-  // ==========================================================================
-  // Both benches run on clocks of the same period, so the fail capture clock
-  // counts for both. +MAX_CYCLES=N overrides the limit.
-  longint cycle = 0;
-  longint max_cycles;
-
-  always @(posedge u_fail_cap.clk) cycle <= cycle + 1;
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 1_500_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: benches still running after %0d cycles", max_cycles);
-    $display("%0d passed, %0d failed", fail_cap_passed + reset_passed,
-             fail_cap_failed + reset_failed + 1);
-    $fatal(1, "watchdog");
-  end
-
 endmodule

@@ -12,19 +12,21 @@ module tb;
   // ==========================================================================
   // Clock, reset and bench state
   // ==========================================================================
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  logic   clk;
+  longint cycle;
+  logic   rst_n = 1'b1;
+
+  sm_tb_clock #(.MAX_CYCLES(500_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   reg_model  model;
   fifo_stub  fifo;
   dir_stub   mem;
   int        n_pass = 0;
   int        n_fail = 0;
-  int        cycle = 0;
   bit        stall_en = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
   // Unit ports
@@ -1425,16 +1427,6 @@ module tb;
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "regs unit testbench failed");
     $finish;
-  end
-
-  // cycle watchdog, +MAX_CYCLES=N overrides the limit
-  initial begin
-    int max_cycles;
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 500_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: still running after %0d cycles", max_cycles);
-    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
-    $fatal(1, "regs unit testbench cycle watchdog expired");
   end
 
 endmodule

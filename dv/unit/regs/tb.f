@@ -8,5 +8,6 @@ rtl/sm_regfile.v
 dv/checkers/sm_apb_chk.sv
 dv/checkers/sm_access_chk.sv
 dv/checkers/sm_regfile_chk.sv
+dv/tb/sm_tb_clock.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/regs/regs_tb.sv

@@ -16,29 +16,22 @@ module tb;
   // Clock, resets, watchdog
   // ==========================================================================
   // The resets fall after time zero, so that the asynchronous resets see an edge.
-  logic clk = 1'b0;
-  logic por_n = 1'b1;
-  logic rst_n = 1'b1;
-  int   cycle = 0;
-  int   max_cycles;
-  int   errors = 0;
-  string name;
+  logic   clk;
+  longint cycle;
+  logic   por_n = 1'b1;
+  logic   rst_n = 1'b1;
+  int     errors = 0;
+  string  name;
 
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle++;
+  sm_tb_clock #(.MAX_CYCLES(200_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   initial begin
     #1;
     por_n = 1'b0;
     rst_n = 1'b0;
-  end
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 200_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: %0d cycles", max_cycles);
-    $display("TEST %s FAILED", name);
-    $fatal(1, "watchdog");
   end
 
   task automatic error(string what);
@@ -220,7 +213,7 @@ module tb;
   endtask
 
   task automatic wait_loaded(int limit = 2000);
-    int start_cycle = cycle;
+    longint start_cycle = cycle;
     while (loading && cycle - start_cycle < limit) @(posedge clk);
     check(!loading, "fuse load did not end");
     repeat (2) @(posedge clk);

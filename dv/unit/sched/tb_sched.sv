@@ -16,11 +16,15 @@ module tb;
   // Clock, resets and scheduler ports
   // ==========================================================================
   logic                      clk;
+  longint                    cycle;
 
-  initial begin
-    clk = 1'b0;
-    forever #4 clk = ~clk;
-  end
+  sm_tb_clock #(
+      .PERIOD    (8.0),
+      .MAX_CYCLES(1_000_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   logic                      por_n;
   logic                      rst_n;
@@ -179,10 +183,6 @@ module tb;
   int                        errors;
   int                        n_passed;
   int                        n_failed;
-  longint                    cycle;
-
-  always @(posedge clk) cycle <= cycle + 1;
-
   function automatic void fail(string msg);
     errors++;
     $display("ERROR: [%0d] %s: %s", cycle, case_name, msg);
@@ -1749,7 +1749,6 @@ module tb;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     if (!$value$plusargs("case=%s", only_case)) only_case = "";
     model    = new();
-    cycle    = 0;
     n_passed = 0;
     n_failed = 0;
     run_requests = 0;
@@ -1783,20 +1782,6 @@ module tb;
     $display("%0d passed, %0d failed", n_passed, n_failed);
     if (n_failed != 0) $fatal(1, "scheduler testbench failed");
     $finish;
-  end
-
-  // ==========================================================================
-  // Cycle watchdog
-  // ==========================================================================
-  // +MAX_CYCLES=N overrides the limit
-  longint                    max_cycles;
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 1_000_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: still running after %0d cycles", max_cycles);
-    $display("%0d passed, %0d failed", n_passed, n_failed + 1);
-    $fatal(1, "cycle watchdog expired");
   end
 
 endmodule

@@ -16,7 +16,8 @@ module tb;
   localparam int SESS_BUDGET = 32;
   localparam int RING_RECENT = 48;
 
-  logic                   clk = 1'b0;
+  logic                   clk;
+  longint                 cycle;
   logic                   rst_n = 1'b0;
 
   logic                   cmd_start = 1'b0;
@@ -68,7 +69,10 @@ module tb;
 
   assign prog_elem = prog_store[prog_idx];
 
-  always #5 clk = ~clk;
+  sm_tb_clock #(.MAX_CYCLES(5_000_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   sm_seq u_dut (
       .clk        (clk),
@@ -160,7 +164,6 @@ module tb;
   // Error bookkeeping
   // ==========================================================================
   int errors = 0;
-  int cycle = 0;
   string test_name = "";
 
   task automatic fail(input string msg);
@@ -169,8 +172,6 @@ module tb;
       $display("ERROR [%s] cycle %0d: %s", test_name, cycle, msg);
     end
   endtask
-
-  always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
   // Program helpers
@@ -1235,20 +1236,6 @@ module tb;
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failures");
     $finish;
-  end
-
-  // ==========================================================================
-  // Cycle watchdog
-  // ==========================================================================
-  // +MAX_CYCLES=N overrides the limit
-  longint max_cycles;
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 5_000_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: still running after %0d cycles", max_cycles);
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $fatal(1, "cycle watchdog expired");
   end
 
 endmodule

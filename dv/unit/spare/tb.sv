@@ -12,23 +12,16 @@ module tb;
   // ==========================================================================
   // Clock, watchdog, reporting
   // ==========================================================================
-  logic  clk = 1'b0;
-  logic  por_n = 1'b0;
-  int    cycle = 0;
-  int    max_cycles;
-  int    errors = 0;
-  string name;
+  logic   clk;
+  longint cycle;
+  logic   por_n = 1'b0;
+  int     errors = 0;
+  string  name;
 
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle++;
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 100_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: %0d cycles", max_cycles);
-    $display("TEST %s FAILED", name);
-    $fatal(1, "watchdog");
-  end
+  sm_tb_clock #(.MAX_CYCLES(100_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   task automatic check(bit ok, string what);
     if (!ok) begin

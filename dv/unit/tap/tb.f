@@ -9,4 +9,5 @@ dv/checkers/sm_tap_chk.sv
 dv/checkers/sm_tap_ctrl_chk.sv
 dv/tb/sm_tb_pkg.sv
 dv/tb/sm_tb_jtag.sv
+dv/tb/sm_tb_clock.sv
 dv/unit/tap/tb_tap.sv

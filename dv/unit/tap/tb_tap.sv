@@ -21,10 +21,13 @@ module tb;
   logic trst_n;
   real  tck_period;
 
-  initial begin
-    clk = 1'b0;
-    forever #(CLK_PERIOD / 2.0) clk = ~clk;
-  end
+  sm_tb_clock #(
+      .PERIOD    (CLK_PERIOD),
+      .MAX_CYCLES(2_000_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle()
+  );
 
   initial begin
     tck        = 1'b0;
@@ -33,6 +36,7 @@ module tb;
     forever #(tck_period / 2.0) tck = ~tck;
   end
 
+  // reporting count of the bench package
   always @(posedge clk) cycle++;
 
   // ==========================================================================
@@ -653,18 +657,6 @@ module tb;
       endcase
     end
   endtask
-
-  // ==========================================================================
-  // Watchdog
-  // ==========================================================================
-  longint max_cycles;
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 2_000_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: %0d cycles", max_cycles);
-    $fatal(1, "watchdog");
-  end
 
   // ==========================================================================
   // Main

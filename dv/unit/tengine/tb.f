@@ -5,5 +5,6 @@ rtl/sm_reg_target.v
 rtl/sm_te_share.v
 rtl/sm_tengine.v
 dv/checkers/sm_tengine_chk.sv
+dv/tb/sm_tb_clock.sv
 dv/unit/tengine/te_collar_model.sv
 dv/unit/tengine/tb.sv

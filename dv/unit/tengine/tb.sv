@@ -60,8 +60,13 @@ module tb;
   wire                   alarm;
   logic [S-1:0]          transparent;
 
-  initial clk = 1'b0;
-  always #(PERIOD / 2.0) clk = ~clk;
+  sm_tb_clock #(
+      .PERIOD    (PERIOD),
+      .MAX_CYCLES(4_000_000)
+  ) u_clock (
+      .clk  (clk),
+      .cycle()
+  );
 
   sm_tengine u_dut (
       .clk           (clk),
@@ -553,9 +558,7 @@ module tb;
     budget          = 8'd16;
     slot_enable     = '1;
     for (int s = 0; s < S; s++) slot_weight[s*4+:4] = 4'(1 + s % 3);
-    rst_n = 1'b0;
-    repeat (4) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.pulse_low(rst_n, 4);
     repeat (2) @(negedge clk);
 
     run_test(name);
@@ -566,19 +569,6 @@ module tb;
     $display("%0d passed, %0d failed", errors == 0, errors != 0);
     if (errors != 0) $fatal(1, "test failed");
     $finish;
-  end
-
-  // ==========================================================================
-  // Cycle watchdog
-  // ==========================================================================
-  longint max_cycles;
-
-  initial begin
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 4_000_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: still running after %0d cycles", max_cycles);
-    $display("0 passed, 1 failed");
-    $fatal(1, "watchdog");
   end
 
 endmodule

@@ -382,11 +382,7 @@
       int times[$];
       alone_n = SM_TE_N_W'(n_list[k]);
       alone_w = SM_TE_WIN_W'(w_list[k]);
-      if (k != 0) begin
-        rst_n = 1'b0;
-        repeat (2) @(negedge clk);
-        rst_n = 1'b1;
-      end
+      if (k != 0) u_clock.pulse_low(rst_n, 2);
 
       for (int t = 0; t < 10 * w_list[k]; t++) begin
         @(negedge clk);
