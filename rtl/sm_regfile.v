@@ -332,6 +332,7 @@ module sm_regfile (
   reg rf_hit;
   reg rf_read_only;
   reg rf_locked;
+  reg rf_te_locked;
   reg [31:0] rf_rd_val;
 
   wire rf_tm_active = sch_slot_test[rf_tm_slot_q] & ~rf_busy & ~seq_sess_active;
@@ -341,6 +342,7 @@ module sm_regfile (
     rf_hit       = 1'b1;
     rf_read_only = 1'b0;
     rf_locked    = 1'b0;
+    rf_te_locked = 1'b0;
     rf_rd_val    = 32'd0;
     case (rf_word)
       SM_REG_ID: begin
@@ -381,16 +383,18 @@ module sm_regfile (
         rf_rd_val = {16'd0, rf_stop_n_q};
       end
       SM_REG_BUDGET: begin
-        rf_locked = 1'b1;
-        rf_rd_val = {{(32 - SM_TOK_W) {1'b0}}, rf_budget_q};
+        rf_locked    = 1'b1;
+        rf_te_locked = 1'b1;
+        rf_rd_val    = {{(32 - SM_TOK_W) {1'b0}}, rf_budget_q};
       end
       SM_REG_WAIT_LIMIT: begin
         rf_locked = 1'b1;
         rf_rd_val = {8'd0, rf_wait_limit_q};
       end
       SM_REG_HOLD_LIMIT: begin
-        rf_locked = 1'b1;
-        rf_rd_val = {8'd0, rf_hold_limit_q};
+        rf_locked    = 1'b1;
+        rf_te_locked = 1'b1;
+        rf_rd_val    = {8'd0, rf_hold_limit_q};
       end
       SM_REG_QTIMEOUT: begin
         rf_locked = 1'b1;
@@ -479,8 +483,9 @@ module sm_regfile (
             rf_rd_val    = rf_geom_table[rf_entry*32+:32];
           end
           BLK_SLOT_CFG: begin
-            rf_locked = 1'b1;
-            rf_rd_val = {
+            rf_locked    = 1'b1;
+            rf_te_locked = 1'b1;
+            rf_rd_val    = {
               {(32 - SLOT_CFG_ENABLE - 1) {1'b0}},
               rf_enable_q[rf_entry],
               rf_group_q[rf_entry*SM_GROUP_W+:SM_GROUP_W],
@@ -504,6 +509,10 @@ module sm_regfile (
   // ==========================================================================
   // Access checks and response
   // ==========================================================================
+  // The budget, the hold limit and the slot settings stay locked through an
+  // in-field run, whose sessions hold tokens against them.
+  wire rf_lock = rf_busy | (rf_te_locked & te_busy);
+
   sm_reg_target u_target (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -523,7 +532,7 @@ module sm_regfile (
       .hit       (rf_hit),
       .read_only (rf_read_only),
       .locked    (rf_locked),
-      .lock      (rf_busy),
+      .lock      (rf_lock),
       .refused   (rf_cmd_refused),
       .rd_val    (rf_rd_val),
       .wr_ok     (rf_wr_ok)

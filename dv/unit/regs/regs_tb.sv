@@ -705,7 +705,7 @@ module tb;
       bit [31:0] mask;
       bit [31:0] rst;
       reg_info(all_addrs[i], kind, mask, rst);
-      if (kind == K_RW || kind == K_RWL || kind == K_BD) begin
+      if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD) begin
         wr(all_addrs[i], 32'hFFFF_FFFF);
         rd_check(all_addrs[i]);
         wr(all_addrs[i], 32'h0);
@@ -850,7 +850,7 @@ module tb;
       bit [31:0] mask;
       bit [31:0] rst;
       reg_info(all_addrs[i], kind, mask, rst);
-      if (kind == K_RWL) wr(all_addrs[i], $urandom);
+      if (kind == K_RWL || kind == K_RWLT) wr(all_addrs[i], $urandom);
     end
     wr(A_INT_EN, 32'hFF);
     wr(A_CTRL, 32'h2);
@@ -877,6 +877,29 @@ module tb;
     wr(A_CTRL, 2);
     wr(A_MODE, 32'h1);
     rd(A_MODE, value);
+    check_outputs();
+
+    // an in-field run locks the budget, the hold limit and the slot settings
+    model.te_busy = 1;
+    drive_status();
+    foreach (all_addrs[i]) begin
+      kind_e     kind;
+      bit [31:0] mask;
+      bit [31:0] rst;
+      reg_info(all_addrs[i], kind, mask, rst);
+      if (kind == K_RWL || kind == K_RWLT) begin
+        wr(all_addrs[i], $urandom);
+        rd_check(all_addrs[i]);
+      end
+    end
+    check_outputs();
+    model.te_busy = 0;
+    drive_status();
+    wr(A_BUDGET, 32'h12);
+    wr(A_HOLD_LIMIT, 32'h345);
+    wr(A_SLOT_CFG + 4 * 7, 32'h1A3);
+    rd_check(A_BUDGET);
+    rd_check(A_SLOT_CFG + 4 * 7);
     check_outputs();
   endtask
 

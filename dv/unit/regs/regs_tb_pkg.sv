@@ -58,6 +58,7 @@ package regs_tb_pkg;
     K_CTRL,
     K_RW,
     K_RWL,
+    K_RWLT,
     K_W1C,
     K_BD,
     K_BDCMD
@@ -98,9 +99,9 @@ package regs_tb_pkg;
       A_ADDR_HI:    begin kind = K_RWL; mask = 32'h0000_3FFF; rst = 32'h3FFF; end
       A_PAUSE:      begin kind = K_RWL; mask = 32'h00FF_FFFF; end
       A_STOP_N:     begin kind = K_RWL; mask = 32'h0000_FFFF; end
-      A_BUDGET:     begin kind = K_RWL; mask = 32'h0000_00FF; rst = 32'hFF; end
+      A_BUDGET:     begin kind = K_RWLT; mask = 32'h0000_00FF; rst = 32'hFF; end
       A_WAIT_LIMIT: begin kind = K_RWL; mask = 32'h00FF_FFFF; rst = 32'hFF_FFFF; end
-      A_HOLD_LIMIT: begin kind = K_RWL; mask = 32'h00FF_FFFF; end
+      A_HOLD_LIMIT: begin kind = K_RWLT; mask = 32'h00FF_FFFF; end
       A_QTIMEOUT:   begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1024; end
       A_TESTMODE:   begin kind = K_RWL; mask = 32'h0000_010F; end
       A_STATUS, A_SLOT_FAIL, A_SLOT_DONE, A_UNSCHED, A_QTIMED: kind = K_RO;
@@ -116,7 +117,7 @@ package regs_tb_pkg;
       default: begin
         if (w >= A_FAIL_CNT && w < A_SLOT_CFG) kind = K_RO;
         else if (w >= A_SLOT_CFG && w < A_UCODE) begin
-          kind = K_RWL;
+          kind = K_RWLT;
           mask = 32'h1FF;
           rst  = 32'h101;
         end else if (w >= A_UCODE && w < A_ROM) begin
@@ -306,7 +307,7 @@ package regs_tb_pkg;
       store.delete();
       for (int a = 0; a < 12'h200; a += 4) begin
         reg_info(12'(a), kind, mask, rst);
-        if (kind == K_RW || kind == K_RWL || kind == K_BD) store[a] = rst;
+        if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD) store[a] = rst;
       end
       run_busy  = 0;
       done      = 0;
@@ -566,7 +567,7 @@ package regs_tb_pkg;
               fifo_changed();
             end
           end
-          K_RW, K_RWL, K_BD: r.data = store[w];
+          K_RW, K_RWL, K_RWLT, K_BD: r.data = store[w];
           K_W1C: r.data = {24'd0, int_st};
           default: r.data = 0;
         endcase
@@ -583,6 +584,10 @@ package regs_tb_pkg;
         K_NONE, K_RO: r.err = 1;
         K_RWL: begin
           if (busy()) r.err = 1;
+          else store[w] = ((store[w] & ~lanes) | bits) & mask;
+        end
+        K_RWLT: begin
+          if (busy() || te_busy) r.err = 1;
           else store[w] = ((store[w] & ~lanes) | bits) & mask;
         end
         K_RW, K_BD: store[w] = ((store[w] & ~lanes) | bits) & mask;
