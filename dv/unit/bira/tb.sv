@@ -7,10 +7,12 @@ module tb;
   import sm_tb_pkg::*;
   import sm_ref_repair_pkg::*;
 
-  // Geometry classes: wide and deep, mirrored with a twist, byte wide,
-  // odd width, and the smallest memory
-  localparam int LANES = 5;
-  localparam int CLASS_SLOT[LANES] = '{0, 1, 5, 11, 12};
+  // One lane per slot geometry. The five classes of bira_maps and
+  // bira_directed are wide and deep, mirrored with a twist, byte wide, odd
+  // width, and the smallest memory. The bira_geom tests run every lane.
+  localparam int          LANES         = SM_SLOTS;
+  localparam bit [15:0]   CLASS_LANES   = 16'h1823;
+  localparam bit [15:0]   ALL_LANES     = 16'hFFFF;
 
   logic clk;
   initial begin
@@ -19,6 +21,7 @@ module tb;
   end
 
   string  name;
+  bit [15:0] active;
   int     map_count;
   int     gap_pct;
   bit     go;
@@ -28,6 +31,7 @@ module tb;
   int     total_agree;
   int     total_misses;
   int     total_errors;
+  int     idle_lanes;
   longint total_fails;
   int     failures;
 
@@ -36,26 +40,29 @@ module tb;
   // ==========================================================================
   for (genvar i = 0; i < LANES; i++) begin : g_lane
     bira_lane #(
-        .SLOT(CLASS_SLOT[i])
+        .SLOT(i)
     ) u_lane (
         .clk(clk)
     );
 
     initial begin
       wait (go);
-      u_lane.reset_unit();
-      case (name)
-        "bira_maps": u_lane.run_maps(map_count, gap_pct);
-        "bira_directed": u_lane.run_directed();
-        default: ;
-      endcase
-      if (name == "bira_directed")
-        $display("bira directed: slot=%0d cases=%0d errors=%0d", CLASS_SLOT[i], u_lane.cases,
-                 u_lane.errors);
-      if (name == "bira_maps")
-        $display("bira maps: slot=%0d maps=%0d unsound=%0d agree_pct=%0.2f misses=%0d repairable=%0d column=%0d fails=%0d",
-                 CLASS_SLOT[i], u_lane.maps, u_lane.unsound, u_lane.agree_pct(), u_lane.misses,
-                 u_lane.repairable, u_lane.with_column, u_lane.fail_count);
+      if (active[i]) begin
+        u_lane.reset_unit();
+        case (name)
+          "bira_maps", "bira_geom_maps": u_lane.run_maps(map_count, gap_pct);
+          "bira_directed", "bira_geom_directed": u_lane.run_directed();
+          default: ;
+        endcase
+        if (u_lane.cases > 0)
+          $display("bira directed: slot=%0d cases=%0d errors=%0d", i, u_lane.cases,
+                   u_lane.errors);
+        if (u_lane.maps > 0)
+          $display("bira maps: slot=%0d maps=%0d unsound=%0d agree_pct=%0.2f misses=%0d repairable=%0d column=%0d fails=%0d",
+                   i, u_lane.maps, u_lane.unsound, u_lane.agree_pct(), u_lane.misses,
+                   u_lane.repairable, u_lane.with_column, u_lane.fail_count);
+        if (u_lane.maps == 0 && u_lane.cases == 0) idle_lanes++;
+      end
       total_maps    += u_lane.maps;
       total_unsound += u_lane.unsound;
       total_agree   += u_lane.agree;
@@ -339,9 +346,11 @@ module tb;
     if (!$value$plusargs("MAPS=%d", map_count)) map_count = 20000;
     if (!$value$plusargs("GAP_PCT=%d", gap_pct)) gap_pct = 20;
 
+    active = (name inside {"bira_geom_maps", "bira_geom_directed"}) ? ALL_LANES : CLASS_LANES;
+
     case (name)
       "bira_model_cases": model_cases();
-      "bira_maps", "bira_directed": begin
+      "bira_maps", "bira_directed", "bira_geom_maps", "bira_geom_directed": begin
         if (!g_lane[0].u_lane.HAVE_DUT) begin
           failures++;
           $display("FAIL the analyzer is not in this build (define SM_BIRA_DUT)");
@@ -352,7 +361,7 @@ module tb;
           all_done = 1'b1;
           foreach (lane_done[i]) if (!lane_done[i]) all_done = 1'b0;
         end while (!all_done);
-        if (name == "bira_maps") begin
+        if (name inside {"bira_maps", "bira_geom_maps"}) begin
           $display("bira maps: total maps=%0d unsound=%0d agree_pct=%0.2f misses=%0d fails=%0d cycles=%0d",
                    total_maps, total_unsound,
                    total_maps > 0 ? 100.0 * real'(total_agree) / real'(total_maps) : 0.0,
@@ -371,6 +380,10 @@ module tb;
           end
         end
         if (total_errors != 0) failures++;
+        if (idle_lanes != 0) begin
+          failures++;
+          $display("FAIL %0d selected lanes ran no case", idle_lanes);
+        end
       end
       default: begin
         failures++;
