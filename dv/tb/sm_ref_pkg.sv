@@ -57,6 +57,13 @@ package sm_ref_pkg;
     longint    num_ops;
   } session_t;
 
+  // Every differing bit of one failing compare, as the analyzer takes it
+  typedef struct {
+    int     mem;
+    int     addr;
+    word_t  vec;
+  } fail_vec_t;
+
   typedef struct {
     longint op_seq;
     int     slot;
@@ -598,6 +605,13 @@ package sm_ref_pkg;
     sm_ref_mem mem[SM_SLOTS];
     sm_ref_cfg cfg;
 
+    // current repair, applied in runs without REPAIR_MODE.RAW
+    bit        rep_word_valid[SM_SLOTS][SM_SPARE_WORDS];
+    int        rep_word_addr[SM_SLOTS][SM_SPARE_WORDS];
+    bit        rep_col_valid[SM_SLOTS];
+    int        rep_col_bit[SM_SLOTS];
+    word_t     spare_data[SM_SLOTS][SM_SPARE_WORDS];
+
     // results
     fail_rec_t recs[$];
     session_t  sessions[$];
@@ -615,6 +629,8 @@ package sm_ref_pkg;
     // tracing, off for speed
     bit        trace_en;
     access_t   trace[$];
+    bit        fail_vec_en;
+    fail_vec_t fail_vecs[$];
 
     // run state
     int        rr;
@@ -635,8 +651,43 @@ package sm_ref_pkg;
         g_xor[m]       = sm_cfg_xor(m);
         g_mirror[m]    = sm_cfg_mirror(m) != 0;
       end
-      trace_en = 0;
+      trace_en    = 0;
+      fail_vec_en = 0;
       reset_memories();
+      clear_repair();
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Repair steering
+    // ------------------------------------------------------------------------
+    function void clear_repair();
+      for (int m = 0; m < SM_SLOTS; m++) begin
+        for (int k = 0; k < SM_SPARE_WORDS; k++) begin
+          rep_word_valid[m][k] = 1'b0;
+          rep_word_addr[m][k]  = 0;
+          spare_data[m][k]     = '0;
+        end
+        rep_col_valid[m] = 1'b0;
+        rep_col_bit[m]   = 0;
+      end
+    endfunction
+
+    function void set_spare_word(int m, int k, bit valid, int addr);
+      rep_word_valid[m][k] = valid;
+      rep_word_addr[m][k]  = addr;
+    endfunction
+
+    function void set_spare_col(int m, bit valid, int col_bit);
+      rep_col_valid[m] = valid;
+      rep_col_bit[m]   = col_bit;
+    endfunction
+
+    // Spare-word entry serving a test access, -1 for the macro
+    function int spare_index(int m, int addr);
+      if (cfg.raw) return -1;
+      for (int k = 0; k < SM_SPARE_WORDS; k++)
+        if (rep_word_valid[m][k] && rep_word_addr[m][k] == addr) return k;
+      return -1;
     endfunction
 
     // Geometry override, for benches that need a tiny memory
@@ -777,17 +828,22 @@ package sm_ref_pkg;
         word_t got;
         word_t diff;
         bit    port;
+        int    spare;
         m = members[j];
         if (!take[m]) continue;
-        port = op_port(m, e, port_pass);
-        exp  = background(m, addrs[m], bg_kind, walk_idx, pol);
+        port  = op_port(m, e, port_pass);
+        exp   = background(m, addrs[m], bg_kind, walk_idx, pol);
+        spare = spare_index(m, addrs[m]);
+        // A spare word is written beside its macro word and read alone
         if (kind == SM_OPK_WRITE) begin
           mem[m].write(addrs[m], exp, g_phys_mask[m], t_lo, t_hi, port);
+          if (spare >= 0) spare_data[m][spare] = exp & g_phys_mask[m];
           acc_writes[m]++;
           if (port == SM_PORT_B) acc_b[m]++;
           got = exp;
         end else begin
           got = mem[m].read(addrs[m], t_lo, t_hi, port);
+          if (spare >= 0) got = spare_data[m][spare];
           acc_reads[m]++;
           if (port == SM_PORT_B) acc_b[m]++;
         end
@@ -795,10 +851,12 @@ package sm_ref_pkg;
           trace.push_back('{op_seq: op_seq - 1, slot: m, addr: addrs[m], kind: kind, pair: pair,
                             elem: elem, phase: phase, port: port, data: got});
         if (kind != SM_OPK_READ) continue;
-        // Without a repair the spare column is compared only in a raw test.
+        // A repaired test skips the repaired column, or the spare column
+        // while no column is repaired
         diff = (got ^ exp) & g_phys_mask[m];
-        if (!cfg.raw) diff[g_width[m]] = 1'b0;
+        if (!cfg.raw) diff[rep_col_valid[m] ? rep_col_bit[m] : g_width[m]] = 1'b0;
         if (diff == 0) continue;
+        if (fail_vec_en) fail_vecs.push_back('{mem: m, addr: addrs[m], vec: diff});
 
         // failing compare
         total_fails++;
@@ -1001,6 +1059,7 @@ package sm_ref_pkg;
       recs.delete();
       sessions.delete();
       trace.delete();
+      fail_vecs.delete();
       slot_fail     = '0;
       slot_done     = '0;
       unsched       = '0;
