@@ -719,6 +719,155 @@ task automatic cov_backdoor_repair();
 endtask
 
 // ============================================================================
+// HOLD_LIMIT release timing, March and transparent sessions
+// ============================================================================
+// A release while the member's quiesce request stays high is a hold release.
+// It must come from HOLD_LIMIT cycles after the grant to the slack after
+// that, and the request must follow within cov_rereq_max cycles. The grant
+// pulse's own cycle may count as held, hence the lower bound of
+// HOLD_LIMIT - 1. Between a hold release and the next grant the in-field
+// engine issues nothing. A transparent session whose last word ends the
+// hold drops its quiesce request in the next cycle instead, which counts as
+// the release at the session end.
+bit     cov_hold_mon;
+int     cov_hold_slot;
+int     cov_hold_limit;
+int     cov_hold_slack;
+int     cov_rereq_max;
+bit     cov_hold_granted;
+longint cov_hold_grant_t;
+longint cov_hold_rel_t;
+bit     cov_hold_wait_req;
+bit     cov_hold_wait_grant;
+int     cov_hold_ops;
+int     cov_hold_releases;
+int     cov_end_releases;
+int     cov_hold_worst;
+
+task automatic cov_hold_start(int slot, int limit, int slack, int rereq_max);
+  cov_hold_slot       = slot;
+  cov_hold_limit      = limit;
+  cov_hold_slack      = slack;
+  cov_rereq_max       = rereq_max;
+  cov_hold_granted    = 1'b0;
+  cov_hold_wait_req   = 1'b0;
+  cov_hold_wait_grant = 1'b0;
+  cov_hold_releases   = 0;
+  cov_end_releases    = 0;
+  cov_hold_worst      = 0;
+  cov_hold_mon        = 1'b1;
+endtask
+
+always @(posedge clk) begin
+  if (cov_hold_mon) begin
+    if (cov_hold_wait_req) begin
+      if (pwr_req === 1'b1) cov_hold_wait_req = 1'b0;
+      else if (longint'(cycle) - cov_hold_rel_t > cov_rereq_max) begin
+        tb_error($sformatf("no token request within %0d cycles of a hold release", cov_rereq_max));
+        cov_hold_wait_req = 1'b0;
+      end
+    end
+    if (cov_hold_wait_grant && quiesce_req[cov_hold_slot] !== 1'b1) begin
+      // the engine finished with the word that ended the hold
+      if (longint'(cycle) - cov_hold_rel_t <= 1 && pwr_req !== 1'b1) begin
+        cov_hold_releases--;
+        cov_end_releases++;
+        cov_hold_wait_req = 1'b0;
+      end else begin
+        tb_error($sformatf("quiesce request of slot %0d fell %0d cycles after a hold release",
+                           cov_hold_slot, longint'(cycle) - cov_hold_rel_t));
+      end
+      cov_hold_wait_grant = 1'b0;
+    end
+    if (pwr_grant === 1'b1) begin
+      if (cov_hold_wait_grant && te_win != null && te_win.total != cov_hold_ops)
+        tb_error($sformatf("%0d engine operations between a hold release and the grant",
+                           te_win.total - cov_hold_ops));
+      cov_hold_wait_grant = 1'b0;
+      cov_hold_granted    = 1'b1;
+      cov_hold_grant_t    = longint'(cycle);
+    end
+    if (pwr_rel === 1'b1 && cov_hold_granted) begin
+      longint held;
+      held             = longint'(cycle) - cov_hold_grant_t;
+      cov_hold_granted = 1'b0;
+      if (quiesce_req[cov_hold_slot] === 1'b1) begin
+        cov_hold_releases++;
+        if (held - cov_hold_limit > cov_hold_worst) cov_hold_worst = int'(held - cov_hold_limit);
+        if (held < cov_hold_limit - 1 || held > cov_hold_limit + cov_hold_slack)
+          tb_error($sformatf("hold release %0d cycles after the grant, HOLD_LIMIT %0d, slack %0d",
+                             held, cov_hold_limit, cov_hold_slack));
+        cov_hold_rel_t      = longint'(cycle);
+        cov_hold_wait_req   = 1'b1;
+        cov_hold_wait_grant = 1'b1;
+        cov_hold_ops        = (te_win != null) ? te_win.total : 0;
+      end else begin
+        cov_end_releases++;
+      end
+    end
+  end
+end
+
+task automatic cov_hold_limit_test();
+  bit        ok;
+  bit [15:0] slots = 16'h0200;
+  te_model_t m;
+  te_cfg_t   c;
+  bit [31:0] status;
+  int        limits[2] = '{300, 250};
+
+  // March C- on 256 words of slot 1, 1,540 issue cycles against a limit of 200
+  pwr.reset_stats();
+  set_slots(16'h0002, 3);
+  set_window(0, 255);
+  reg_write(SM_REG_HOLD_LIMIT, 32'd200);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MARCHC, 1'b0));
+  cov_hold_start(1, 200, 16, 2);
+  start_run();
+  wait_done(100000, ok);
+  cov_hold_mon = 1'b0;
+  tb_check(run_pass === 1'b1, "March run with a hold limit did not pass");
+  $display("hold limit: March session, %0d hold releases, %0d at the end, worst %0d cycles past the limit",
+           cov_hold_releases, cov_end_releases, cov_hold_worst);
+  tb_check(cov_hold_releases >= 6, $sformatf("%0d hold releases in the March run", cov_hold_releases));
+  tb_check(cov_end_releases == 1, $sformatf("%0d releases at the session end", cov_end_releases));
+  set_slots(16'hFFFF);
+  set_window(0, 16'h3FFF);
+
+  // in-field runs of slot 9 at 8 in 64: 400 operations against limits of
+  // 300 and 250 cycles. With 300 the last word ends the last hold.
+  foreach (limits[n]) begin
+    m = new();
+    c = new();
+    c.slots  = slots;
+    c.port   = 0;
+    c.log_en = 1'b0;
+    te_load(m, slots, $urandom);
+    m.run(c);
+    te_mon_clear();
+    te_take_snapshot(slots);
+    te_program(slots, 0, 8, 64, 1'b0);
+    reg_write(SM_REG_HOLD_LIMIT, 32'(limits[n]));
+    te_mon_en = 1'b1;
+    cov_hold_start(9, limits[n], 4 * 64 + 16, 1);
+    te_run(m, slots, 0, 8, 64, 1'b0, status);
+    cov_hold_mon = 1'b0;
+    wait_clk(8);
+    te_mon_en = 1'b0;
+    te_check_ops(m, slots);
+    te_check_end(m, status);
+    te_check_contents(slots, $sformatf("in-field run with a hold limit of %0d", limits[n]));
+    $display("hold limit: transparent session, limit %0d, %0d hold releases, %0d at the end, worst %0d cycles past the limit",
+             limits[n], cov_hold_releases, cov_end_releases, cov_hold_worst);
+    tb_check(cov_hold_releases >= 6, $sformatf("%0d hold releases in the in-field run",
+                                               cov_hold_releases));
+    tb_check(cov_end_releases == 1, $sformatf("%0d releases at the session end", cov_end_releases));
+  end
+  reg_write(SM_REG_HOLD_LIMIT, 32'd0);
+  te_owners_default(slots);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -731,6 +880,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_lock_lt":           cov_lock_lt();
     "cov_testmode_retry":    cov_testmode_retry();
     "cov_backdoor_repair":   cov_backdoor_repair();
+    "cov_hold_limit":        cov_hold_limit_test();
     default:                 found = 1'b0;
   endcase
 endtask
