@@ -868,6 +868,56 @@ task automatic cov_hold_limit_test();
 endtask
 
 // ============================================================================
+// In-field share across runs
+// ============================================================================
+// The first operation of a run waits until the last one of the previous run
+// is W cycles old, W being the new run's window. The second run is started
+// as soon as the first is done, with a window far longer than the start-up.
+task automatic cov_te_share_runs();
+  bit [15:0] slots = 16'h1000;
+  int        shares[3][2] = '{'{8, 64}, '{16, 400}, '{2, 20}};
+  longint    last_t;
+  bit [31:0] status;
+
+  last_t = -1;
+  foreach (shares[n]) begin
+    te_model_t m;
+    te_cfg_t   c;
+    longint    gap;
+    m = new();
+    c = new();
+    c.slots  = slots;
+    c.port   = 0;
+    c.log_en = 1'b0;
+    te_load(m, slots, $urandom);
+    m.run(c);
+    te_mon_clear();
+    te_take_snapshot(slots);
+    te_program(slots, 0, shares[n][0], shares[n][1], 1'b0);
+    te_mon_en = 1'b1;
+    te_run(m, slots, 0, shares[n][0], shares[n][1], 1'b0, status);
+    te_check_ops(m, slots);
+    te_check_end(m, status);
+    te_check_contents(slots, $sformatf("run %0d", n));
+    if (te_seen[12].size() == 0) begin
+      tb_error($sformatf("run %0d: no engine operation seen", n));
+      continue;
+    end
+    if (last_t >= 0) begin
+      gap = te_seen[12][0].t - last_t;
+      $display("share across runs: run %0d at %0d in %0d started %0d cycles after the last operation of run %0d",
+               n, shares[n][0], shares[n][1], gap, n - 1);
+      tb_check(gap >= shares[n][1],
+               $sformatf("run %0d started %0d cycles after the last operation, window %0d", n, gap,
+                         shares[n][1]));
+    end
+    last_t = te_seen[12][te_seen[12].size() - 1].t;
+  end
+  te_mon_en = 1'b0;
+  te_owners_default(slots);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -881,6 +931,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_testmode_retry":    cov_testmode_retry();
     "cov_backdoor_repair":   cov_backdoor_repair();
     "cov_hold_limit":        cov_hold_limit_test();
+    "cov_te_share_runs":     cov_te_share_runs();
     default:                 found = 1'b0;
   endcase
 endtask
