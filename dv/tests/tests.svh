@@ -12,6 +12,7 @@
 `include "tests_infield.svh"
 `include "tests_repair.svh"
 `include "tests_rand.svh"
+`include "tests_audit.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -25,4 +26,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ports_test(name, found);
   if (!found) run_infield_test(name, found);
   if (!found) run_repair_test(name, found);
+  if (!found) run_audit_test(name, found);
 endtask

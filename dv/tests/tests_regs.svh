@@ -194,6 +194,23 @@ task automatic check_reset_values(string when);
       reg_check(regs[i].addr, regs[i].reset, $sformatf("%s reset value of %s", when,
                                                         regs[i].name),
                 (regs[i].addr == SM_REG_INT_STATUS) ? ~(32'h1 << SM_INT_REPAIR) : 32'hFFFF_FFFF);
+
+  // repair and in-field registers, outside the table. REPAIR_STATUS bits 0,
+  // 1 and 7 follow the fuse load and its contents.
+  reg_check(SM_REG_REPAIR_CTRL, 32'h0, $sformatf("%s REPAIR_CTRL", when));
+  reg_check(SM_REG_REPAIR_MODE, 32'h0, $sformatf("%s reset value of REPAIR_MODE", when));
+  reg_check(SM_REG_REPAIR_STATUS, 32'h0, $sformatf("%s reset value of REPAIR_STATUS", when),
+            32'hFFFF_FF7C);
+  reg_check(SM_REG_REPAIRABLE, 32'h0, $sformatf("%s reset value of REPAIRABLE", when));
+  reg_check(SM_REG_UNREPAIRABLE, 32'h0, $sformatf("%s reset value of UNREPAIRABLE", when));
+  reg_check(SM_REG_TE_CTRL, 32'h0, $sformatf("%s reset value of TE_CTRL", when));
+  reg_check(SM_REG_TE_SHARE, 32'h0040_0008, $sformatf("%s reset value of TE_SHARE", when));
+  reg_check(SM_REG_TE_SLOTS, 32'h0, $sformatf("%s reset value of TE_SLOTS", when));
+  reg_check(SM_REG_TE_STATUS, 32'h0, $sformatf("%s reset value of TE_STATUS", when));
+  reg_check(SM_REG_TE_FAIL, 32'h0, $sformatf("%s reset value of TE_FAIL", when));
+  reg_check(SM_REG_TE_FAIL_ADDR, 32'h0, $sformatf("%s reset value of TE_FAIL_ADDR", when));
+  reg_check(SM_REG_TE_QTIMED, 32'h0, $sformatf("%s reset value of TE_QTIMED", when));
+
   tb_check(irq === 1'b0 && run_done === 1'b0 && run_pass === 1'b0 && infield_alarm === 1'b0,
            $sformatf("%s status outputs not low", when));
   wait_fuse_load();
