@@ -320,6 +320,289 @@ task automatic rst_first_access(reset_kind_e kind);
 endtask
 
 // ----------------------------------------------------------------------------
+// Token grant around the end of a core reset
+// ----------------------------------------------------------------------------
+// The grant of a request kept across the reset is placed in the cycle that
+// edge grant_edge ends, counted from the release, or from the fall when
+// in_reset is set. It must go back in the next cycle.
+task automatic rst_grant_case(int grant_edge, bit in_reset);
+  string       what = $sformatf("grant at edge %0d %s", grant_edge,
+                                in_reset ? "into rst_n" : "after rst_n rises");
+  rst_sample_t samples[$];
+  int          count;
+  int          grants;
+  int          rels;
+  int          last_req;
+
+  tb_note(what);
+  pwr.reserve(pwr.free_tokens);
+  set_slots(16'h1000, 3);
+  set_window(0, 15);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+  start_run();
+  count = 0;
+  while (pwr_req !== 1'b1 && count < 500) begin
+    wait_clk(1);
+    count++;
+  end
+  tb_check(pwr_req === 1'b1 && pwr_req_count === 8'd3, {what, ": no request of 3 tokens"});
+  wait_clk($urandom_range(6, 2));
+
+  @(posedge clk);
+  #(4.0);
+  rst_n = 1'b0;
+  rst_rec_start();
+  if (in_reset) begin
+    repeat (grant_edge - 2) @(posedge clk);
+    @(negedge clk);
+    pwr.unreserve(pwr.reserved);
+    wait_clk(14 - grant_edge);
+    #(2.0);
+    rst_n = 1'b1;
+  end else begin
+    wait_clk(12);
+    #(2.0);
+    rst_n = 1'b1;
+    rst_rec_start();
+    repeat (grant_edge - 2) @(posedge clk);
+    @(negedge clk);
+    pwr.unreserve(pwr.reserved);
+  end
+  wait_clk(24);
+  rst_rec_on = 1'b0;
+  samples = rst_rec;
+
+  grants   = 0;
+  rels     = 0;
+  last_req = 0;
+  for (int k = 1; k < samples.size(); k++) begin
+    if (samples[k].pwr_grant) begin
+      grants++;
+      tb_check(k == grant_edge, $sformatf("%s: the pool granted at edge %0d", what, k));
+    end
+    if (samples[k].pwr_rel) begin
+      rels++;
+      tb_check(k == grant_edge + 1 && samples[k].pwr_rel_count == 8'd3,
+               $sformatf("%s: release of %0d tokens at edge %0d, expected 3 at %0d", what,
+                         samples[k].pwr_rel_count, k, grant_edge + 1));
+    end
+    if (samples[k].pwr_req) last_req = k;
+  end
+  tb_check(grants == 1 && rels == 1, $sformatf("%s: %0d grants and %0d releases", what, grants,
+                                               rels));
+  tb_check(last_req == grant_edge, $sformatf("%s: request last seen at edge %0d", what,
+                                             last_req));
+  tb_check(pwr.held[0] == 0, $sformatf("%s: %0d tokens held", what, pwr.held[0]));
+  check_reset_values({"after ", what});
+
+  short_run(16'h1000);
+  tb_check(run_pass === 1'b1, {what, ": run after the reset did not pass"});
+endtask
+
+task automatic rst_token_grant();
+  int after[4] = '{2, 4, 5, 6};
+  rst_grant_case(7, 1'b1);
+  foreach (after[i]) rst_grant_case(after[i], 1'b0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Shortest core reset in a session, test mode asked in the first cycle after
+// ----------------------------------------------------------------------------
+// The quiesce requests fall late in the reset sequence, so the owner's
+// acknowledgement can still be high when TESTMODE asks for slot 13 again.
+task automatic rst_core_short();
+  real phases[4] = '{0.5, 5.0, 9.5, 15.0};
+  for (int i = 0; i < 4; i++) begin
+    rst_sample_t samples[$];
+    bit [31:0]   status;
+    int          rise;
+    string       what = $sformatf("rst_n for %0d edge at %0.1f ns", 1 + i % 2, phases[i]);
+
+    tb_note(what);
+    set_slots(16'h2202);
+    set_window(0, 99);
+    reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_MARCHC, 1'b0));
+    start_run();
+    reset_wait_session($urandom_range(100, 10));
+    tb_check(quiesce_ack === quiesce_req && quiesce_req === 16'h2202,
+             {what, ": session members not acknowledged"});
+
+    @(posedge clk);
+    #(phases[i]);
+    rst_n = 1'b0;
+    rst_rec_start();
+    wait_clk(1 + i % 2);
+    #(15.6 - phases[i]);
+    rst_n = 1'b1;
+
+    // TESTMODE set up in the cycle after the core flops leave reset
+    wait_clk(2 - i % 2);
+    reg_write(SM_REG_TESTMODE, 32'h100 | 32'd13);
+    wait_status_bit(8, 1'b1, 200, {what, ": test mode of slot 13"});
+    rst_rec_on = 1'b0;
+    samples = rst_rec;
+
+    // slot 13 falls in the reset and rises again only for test mode
+    rise = -1;
+    for (int k = 1; k < samples.size(); k++) begin
+      if (k >= 6 && rise < 0 && samples[k].quiesce[13] && !samples[k - 1].quiesce[13]) rise = k;
+      if (k >= 6 && (samples[k].quiesce & ~16'h2000) != 0)
+        tb_error($sformatf("%s: quiesce %04h at edge %0d", what, samples[k].quiesce, k));
+    end
+    tb_check(rise > 6 && !samples[6].quiesce[13],
+             $sformatf("%s: quiesce of slot 13 at edge 6 %b, raised again at edge %0d", what,
+                       samples[6].quiesce[13], rise));
+    tb_check(func_ready[13] === 1'b0, {what, ": slot 13 ready in test mode"});
+    reg_check(SM_REG_QTIMED, 32'h0, {what, ": QTIMED"});
+    read_status(status);
+    tb_check(!status[SM_ST_BUSY] && !status[SM_ST_DONE],
+             $sformatf("%s: STATUS 0x%03h after the reset", what, status));
+
+    reg_write(SM_REG_TESTMODE, 32'd0);
+    wait_status_bit(8, 1'b0, 200, {what, ": test mode off"});
+    wait_clk(8);
+    tb_check(func_ready === 16'hFFFF, $sformatf("%s: ready %04h after test mode", what,
+                                                func_ready));
+    short_run(16'h2202);
+    tb_check(run_pass === 1'b1, {what, ": run after the reset did not pass"});
+    reg_write(SM_REG_INT_STATUS, 32'hFF);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// TAP scans across each reset, first scan in the first tck cycle after
+// ----------------------------------------------------------------------------
+bit rst_tap_hold;
+
+// Shift-DR held with random data until the reset comes
+task automatic rst_tap_shift_until_reset();
+  while (!rst_tap_hold) begin
+    @(negedge tck);
+    if (!rst_tap_hold) begin
+      jtag_bus.tms <= 1'b0;
+      jtag_bus.tdi <= 1'($urandom);
+    end
+  end
+  @(negedge tck);
+  jtag_bus.tms <= 1'b1;
+endtask
+
+task automatic rst_tap_case(reset_kind_e kind);
+  string     what = kind == RK_POR ? "por_n" : kind == RK_CORE ? "rst_n" : "trst_n";
+  bit [63:0] captured;
+  bit [31:0] id;
+  bit        core_reset;
+  bit        pending;
+  bit        ok;
+  int        tck_edges;
+
+  tb_note({"TAP across ", what});
+  tap_start();
+
+  // trst_n must keep a CORE_RESET flag that has not been captured yet
+  if (kind == RK_TAP) pulse_rst(3);
+
+  // session and APB traffic on the core while the TAP is reset
+  if (kind == RK_TAP) begin
+    reset_setup_run();
+    reset_wait_session($urandom_range(100, 10));
+    reset_apb_stop = 1'b0;
+    fork
+      reset_apb_traffic();
+    join_none
+  end
+
+  if (kind == RK_CORE) begin
+    // the TAP is not reset: an IDCODE scan across rst_n is whole
+    fork
+      jtag.read_idcode(id);
+      begin
+        repeat (12) @(posedge tck);
+        pulse_rst(4, real'($urandom_range(1400, 100)) / 100.0, 3.0);
+      end
+    join
+    tb_check(id === 32'h1534_D001, $sformatf("IDCODE across rst_n: %08h", id));
+  end else begin
+    jtag.select(sm_tb_jtag_pkg::IR_BYPASS);
+    jtag.move(1'b1);
+    jtag.move(1'b0);
+    jtag.move(1'b0);
+    rst_tap_hold = 1'b0;
+    fork
+      rst_tap_shift_until_reset();
+      begin
+        repeat ($urandom_range(20, 5)) @(posedge tck);
+        if (kind == RK_TAP) begin
+          #(real'($urandom_range(2000, 200)) / 100.0);
+          trst_n = 1'b0;
+        end else begin
+          @(posedge clk);
+          #(real'($urandom_range(1400, 100)) / 100.0);
+          por_n = 1'b0;
+        end
+        rst_tap_hold = 1'b1;
+      end
+    join
+
+    // tdo_en low from the first falling edge in reset
+    repeat (3) begin
+      @(posedge tck);
+      tb_check(tdo_en === 1'b0, $sformatf("tdo_en %b in %s", tdo_en, what));
+    end
+    if (kind == RK_TAP) begin
+      @(posedge tck);
+      #(11.0);
+      trst_n = 1'b1;
+      tck_edges = 1;
+    end else begin
+      wait_clk(8);
+      #(5.0);
+      por_n = 1'b1;
+      tck_edges = 2;
+    end
+
+    // tms stays high to the edge where the TAP leaves reset, and the scan
+    // starts at the next one
+    repeat (tck_edges) @(posedge tck);
+    jtag.forget();
+    jtag.scan_dr(64'($urandom), 32, captured);
+    tb_check(captured[31:0] === 32'h1534_D001,
+             $sformatf("first scan after %s: %08h, expected IDCODE", what, captured[31:0]));
+  end
+
+  // CORE_RESET after por_n and rst_n, and kept by trst_n
+  jtag.read_status(core_reset, pending);
+  tb_check(core_reset && !pending, $sformatf("after %s: CORE_RESET %b PENDING %b", what,
+                                             core_reset, pending));
+  jtag.clear_core_reset();
+  if (kind == RK_POR) wait_fuse_quiet();
+  tap_write_ok(SM_REG_BD_ADDR, 32'h0005_0007, {"first TAP post after ", what});
+  tap_check(SM_REG_BD_ADDR, 32'h0005_0007, {"TAP read after ", what});
+
+  if (kind == RK_TAP) begin
+    reset_apb_stop = 1'b1;
+    wait (reset_apb_idle);
+    tb_check(reset_apb_reads > 0, "no APB read across trst_n");
+    wait_done(100000, ok);
+    tb_check(run_pass === 1'b1, "run disturbed by trst_n");
+    owners_traffic('1, 1'b0);
+    owners_drain();
+    for (int s = 0; s < S; s++) check_shadow(s);
+    reg_write(SM_REG_INT_STATUS, 32'hFF);
+    reg_write(SM_REG_INT_EN, 32'h0);
+  end
+  reg_write(SM_REG_BD_ADDR, 32'h0);
+  reg_write(SM_REG_LOOPS, 32'd1);
+endtask
+
+task automatic rst_tap_first_scan();
+  rst_tap_case(RK_TAP);
+  rst_tap_case(RK_CORE);
+  rst_tap_case(RK_POR);
+  rst_tap_case(RK_TAP);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatcher
 // ----------------------------------------------------------------------------
 task automatic run_audit_test(input string name, output bit found);
@@ -327,6 +610,9 @@ task automatic run_audit_test(input string name, output bit found);
   case (name)
     "rst_core_first_access": rst_first_access(RK_CORE);
     "rst_por_first_access":  rst_first_access(RK_POR);
+    "rst_token_grant":       rst_token_grant();
+    "rst_core_short":        rst_core_short();
+    "rst_tap_first_scan":    rst_tap_first_scan();
     default:                 found = 1'b0;
   endcase
 endtask
