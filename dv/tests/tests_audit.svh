@@ -595,11 +595,53 @@ task automatic rst_tap_case(reset_kind_e kind);
   reg_write(SM_REG_LOOPS, 32'd1);
 endtask
 
+// trst_n in the fuse load after a power-on reset: the load reads every
+// record once, in order, and a TAP scan starts in the first cycle after
+task automatic rst_tap_fuse_load();
+  bit [63:0] captured;
+  int        last;
+  int        reads_before;
+
+  tb_note("trst_n in the fuse load");
+  rp_por(4);
+  rp_wait_reads($urandom_range(60, 10));
+  @(posedge tck);
+  #(7.0);
+  trst_n       = 1'b0;
+  reads_before = fuse.reads;
+  repeat (3) @(posedge tck);
+  tb_check(fuse.reads > reads_before, "fuse load stopped by trst_n");
+  #(11.0);
+  trst_n = 1'b1;
+  @(posedge tck);
+  jtag.forget();
+  jtag.scan_dr(64'($urandom), 32, captured);
+  tb_check(captured[31:0] === 32'h1534_D001,
+           $sformatf("first scan after trst_n in the fuse load: %08h", captured[31:0]));
+
+  rp_wait_reads(SM_FUSE_RECORDS);
+  wait_fuse_quiet();
+  tb_check(fuse.reads == SM_FUSE_RECORDS,
+           $sformatf("%0d fuse reads with trst_n in the load", fuse.reads));
+  last = -1;
+  foreach (fuse.read_addrs[n]) begin
+    if (fuse.read_addrs[n] != last + 1) begin
+      tb_error($sformatf("fuse read %0d of record %0d after record %0d", n, fuse.read_addrs[n],
+                         last));
+      break;
+    end
+    last = fuse.read_addrs[n];
+  end
+  reg_check(SM_REG_REPAIR_STATUS, 32'h2, "REPAIR_STATUS after the load", 32'h3);
+  jtag.clear_core_reset();
+endtask
+
 task automatic rst_tap_first_scan();
   rst_tap_case(RK_TAP);
   rst_tap_case(RK_CORE);
   rst_tap_case(RK_POR);
   rst_tap_case(RK_TAP);
+  rst_tap_fuse_load();
 endtask
 
 // ----------------------------------------------------------------------------
