@@ -13,6 +13,7 @@
 `include "tests_repair.svh"
 `include "tests_rand.svh"
 `include "tests_cov.svh"
+`include "tests_audit.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -27,4 +28,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_infield_test(name, found);
   if (!found) run_repair_test(name, found);
   if (!found) run_cov_test(name, found);
+  if (!found) run_audit_test(name, found);
 endtask
