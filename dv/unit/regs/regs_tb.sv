@@ -12,19 +12,21 @@ module tb;
   // ==========================================================================
   // Clock, reset and bench state
   // ==========================================================================
-  logic clk = 1'b0;
-  logic rst_n = 1'b1;
-  always #5 clk = ~clk;
+  logic   clk;
+  longint cycle;
+  logic   rst_n = 1'b1;
+
+  sm_tb_clock #(.MAX_CYCLES(500_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   reg_model  model;
   fifo_stub  fifo;
   dir_stub   mem;
   int        n_pass = 0;
   int        n_fail = 0;
-  int        cycle = 0;
   bit        stall_en = 0;
-
-  always @(posedge clk) cycle <= cycle + 1;
 
   // ==========================================================================
   // Unit ports
@@ -703,7 +705,7 @@ module tb;
       bit [31:0] mask;
       bit [31:0] rst;
       reg_info(all_addrs[i], kind, mask, rst);
-      if (kind == K_RW || kind == K_RWL || kind == K_BD) begin
+      if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD) begin
         wr(all_addrs[i], 32'hFFFF_FFFF);
         rd_check(all_addrs[i]);
         wr(all_addrs[i], 32'h0);
@@ -848,7 +850,7 @@ module tb;
       bit [31:0] mask;
       bit [31:0] rst;
       reg_info(all_addrs[i], kind, mask, rst);
-      if (kind == K_RWL) wr(all_addrs[i], $urandom);
+      if (kind == K_RWL || kind == K_RWLT) wr(all_addrs[i], $urandom);
     end
     wr(A_INT_EN, 32'hFF);
     wr(A_CTRL, 32'h2);
@@ -875,6 +877,29 @@ module tb;
     wr(A_CTRL, 2);
     wr(A_MODE, 32'h1);
     rd(A_MODE, value);
+    check_outputs();
+
+    // an in-field run locks the budget, the hold limit and the slot settings
+    model.te_busy = 1;
+    drive_status();
+    foreach (all_addrs[i]) begin
+      kind_e     kind;
+      bit [31:0] mask;
+      bit [31:0] rst;
+      reg_info(all_addrs[i], kind, mask, rst);
+      if (kind == K_RWL || kind == K_RWLT) begin
+        wr(all_addrs[i], $urandom);
+        rd_check(all_addrs[i]);
+      end
+    end
+    check_outputs();
+    model.te_busy = 0;
+    drive_status();
+    wr(A_BUDGET, 32'h12);
+    wr(A_HOLD_LIMIT, 32'h345);
+    wr(A_SLOT_CFG + 4 * 7, 32'h1A3);
+    rd_check(A_BUDGET);
+    rd_check(A_SLOT_CFG + 4 * 7);
     check_outputs();
   endtask
 
@@ -1425,16 +1450,6 @@ module tb;
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "regs unit testbench failed");
     $finish;
-  end
-
-  // cycle watchdog, +MAX_CYCLES=N overrides the limit
-  initial begin
-    int max_cycles;
-    if (!$value$plusargs("MAX_CYCLES=%d", max_cycles)) max_cycles = 500_000;
-    wait (cycle >= max_cycles);
-    $display("FAIL cycle watchdog: still running after %0d cycles", max_cycles);
-    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
-    $fatal(1, "regs unit testbench cycle watchdog expired");
   end
 
 endmodule
