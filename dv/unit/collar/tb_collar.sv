@@ -193,6 +193,28 @@ module tb;
     core_block = 1'b0;
   endtask
 
+  // Transparent mode on words 0 to 23 under traffic, hot_pct of it aimed at
+  // the word in flight
+  task automatic transparent_start(int hot_pct);
+    transparent = 1'b1;
+    func_bank   = 24;
+    func_hot    = hot_pct;
+    foreach (func_rate[i]) func_rate[i] = 60;
+    repeat (4) @(negedge clk);
+    eng_on = 1'b1;
+  endtask
+
+  task automatic transparent_stop();
+    eng_on = 1'b0;
+    repeat (80) @(negedge clk);
+    foreach (func_rate[i]) func_rate[i] = 0;
+    repeat (6) @(negedge clk);
+    transparent = 1'b0;
+    func_bank   = 0;
+    func_hot    = 0;
+    repeat (4) @(negedge clk);
+  endtask
+
   task automatic wait_dir_idle();
     foreach (dir_rate[i]) dir_rate[i] = 0;
     while (dir_busy != '0) @(negedge clk);
@@ -340,43 +362,21 @@ module tb;
     // both ports keep reading and writing the same words.
     $display("phase: transparent");
     foreach (dir_rate[i]) dir_rate[i] = 0;
-    test_mode   = '0;
-    transparent = 1'b1;
-    func_bank   = 24;
-    foreach (func_rate[i]) func_rate[i] = 60;
-    repeat (4) @(negedge clk);
-    eng_on = 1'b1;
+    test_mode = '0;
+    transparent_start(0);
     repeat (2000) @(negedge clk);
-    eng_on = 1'b0;
-    repeat (80) @(negedge clk);
-    foreach (func_rate[i]) func_rate[i] = 0;
-    repeat (6) @(negedge clk);
-    transparent = 1'b0;
-    func_bank   = 0;
-    repeat (4) @(negedge clk);
+    transparent_stop();
 
     // Transparent mode again, with core resets at random points of the
     // words. Every word must still end with its mission value.
     $display("phase: transparent with core resets");
-    transparent = 1'b1;
-    func_bank   = 24;
-    func_hot    = 40;
-    foreach (func_rate[i]) func_rate[i] = 60;
-    repeat (4) @(negedge clk);
-    eng_on = 1'b1;
+    transparent_start(40);
     for (int r = 0; r < 60; r++) begin
       repeat ($urandom_range(40, 2)) @(negedge clk);
       core_reset($urandom_range(3, 1));
     end
     repeat (200) @(negedge clk);
-    eng_on = 1'b0;
-    repeat (80) @(negedge clk);
-    foreach (func_rate[i]) func_rate[i] = 0;
-    repeat (6) @(negedge clk);
-    transparent = 1'b0;
-    func_bank   = 0;
-    func_hot    = 0;
-    repeat (4) @(negedge clk);
+    transparent_stop();
     test_mode = '1;
 
     // March-like sessions over complete and windowed ranges.
