@@ -234,10 +234,16 @@ restore        the engine's RESTORE writes the saved value with a
 
 The engine's data for a RESTORE is not used. A core reset is seen through
 the macro block, which covers it, so the record's registers take no data from
-the core reset. During the block a record whose complement has not reached
-the array is dropped, and one whose complement has is kept and marked due.
-Both ports then stay not ready, and in the first unblocked cycle the collar
-writes the saved value on port A, steered like a functional write.
+the core reset. During the block a record whose v has not arrived is dropped,
+because every write of its window reached the array. Once v has arrived the
+record may hold merged writes that the array never saw, so it is kept and
+marked due. Both ports then stay not ready, and in the first unblocked cycle
+the collar writes the saved value on port A, steered like a functional write.
+
+The read-valid stages of both functional ports and the flags of reads served
+from the record are cleared by por_n only. The ports stay ready until the
+macro block begins, and a read taken in that last cycle returns its valid and
+data inside the core reset.
 
 6. Failure capture
 ==================
