@@ -242,7 +242,7 @@ Offset Name           Access Reset       Fields
 0x200  REPAIR_CTRL    WO     0           see 13.1
 0x204  REPAIR_MODE    RW, L  0           [0] RAW [1] BIRA_EN
 0x208  REPAIR_STATUS  RO     0           see 13.1
-0x20C  LOAD_ERR       RO     0           [15:0] fuse load error per memory
+0x20C  LOAD_ERR       RO     0           [15:0] fuse load or merge error per memory
 0x210  REPAIRABLE     RO     0           [15:0] analyzer verdict, see 14
 0x214  UNREPAIRABLE   RO     0           [15:0] analyzer verdict, see 14
 0x218  FUSE_USED      RO     0           [7:0] records used [8] FULL
@@ -954,6 +954,15 @@ command and ends within 8 cycles with MERGED set and the REPAIR interrupt, and i
 MERGE adds nothing. The spare registers of new entries keep their contents
 until written.
 
+New word p of a memory goes to its free spare-word entry of rank p, counted
+from entry 0. An allocation with a new word at or above the number of free
+entries, or with a new column while the column entry is valid, does not fit.
+The merge then adds none of that memory's allocation, sets its LOAD_ERR bit
+as for a fuse record beyond the spares, and sets its UNREPAIRABLE bit. That
+bit is cleared with the verdicts, and LOAD_ERR only by por_n. The analyzer
+counts the valid entries as used, so such an allocation points to a fault in
+the block rather than in the memory.
+
 13.5 Fuse program
 -----------------
 
@@ -1029,7 +1038,8 @@ word 0 in no defined order, and an unused word reads 0.
 REPAIRABLE[m] is set when memory m was tested (SLOT_DONE) in the last run
 with BIRA_EN and a candidate is feasible. A memory without fails is repairable
 with an empty allocation. UNREPAIRABLE[m] is set when it was tested and no
-candidate is feasible. Both are 0 otherwise. ALLOC_COL and ALLOC_WORD show the
+candidate is feasible, or when the last merge found that its allocation did
+not fit (section 13.4). Both are 0 otherwise. ALLOC_COL and ALLOC_WORD show the
 chosen candidate's new column and new words while REPAIRABLE[m] is set, and 0
 otherwise. The verdicts and allocations are cleared by START with BIRA_EN, by
 CLEAR, by MERGE and by the core reset. A run started without BIRA_EN keeps the
