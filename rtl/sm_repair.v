@@ -213,6 +213,12 @@ module sm_repair (
   reg       rep_pgm_timeout_q;
   reg [S-1:0] rep_tested_q;
   reg       rep_bira_run_q;
+  reg [S-1:0] rep_unfit_q;
+
+  // allocations that do not fit the free entries, found by the merge
+  wire [S-1:0] rep_merge_unfit;
+  reg  [S-1:0] rep_merge_err_q;
+  wire [S-1:0] rep_table_err = rep_load_err | rep_merge_err_q;
 
   wire rep_busy = rep_merge_busy_q || rep_pgm_busy;
 
@@ -220,7 +226,7 @@ module sm_repair (
   // Verdicts
   // ==========================================================================
   wire [S-1:0] rep_repairable = rep_tested_q & bira_feasible;
-  wire [S-1:0] rep_unrepairable = rep_tested_q & ~bira_feasible;
+  wire [S-1:0] rep_unrepairable = (rep_tested_q & ~bira_feasible) | rep_unfit_q;
 
   // ==========================================================================
   // REPAIR_CTRL commands
@@ -267,7 +273,7 @@ module sm_repair (
       SM_REG_REPAIR_STATUS: begin
         rep_rd_val = {
           24'd0,
-          |rep_load_err,
+          |rep_table_err,
           rep_pgm_timeout_q,
           rep_pgm_full_q,
           rep_pgm_done_q,
@@ -277,7 +283,7 @@ module sm_repair (
           rep_loading
         };
       end
-      SM_REG_LOAD_ERR: rep_rd_val = {{(32 - S) {1'b0}}, rep_load_err};
+      SM_REG_LOAD_ERR: rep_rd_val = {{(32 - S) {1'b0}}, rep_table_err};
       SM_REG_REPAIRABLE: rep_rd_val = {{(32 - S) {1'b0}}, rep_repairable};
       SM_REG_UNREPAIRABLE: rep_rd_val = {{(32 - S) {1'b0}}, rep_unrepairable};
       SM_REG_FUSE_USED: begin
@@ -335,6 +341,7 @@ module sm_repair (
       rep_pgm_timeout_q <= 1'b0;
       rep_tested_q      <= {S{1'b0}};
       rep_bira_run_q    <= 1'b0;
+      rep_unfit_q       <= {S{1'b0}};
       bira_clear        <= 1'b0;
       repair_event      <= 1'b0;
     end else begin
@@ -372,16 +379,29 @@ module sm_repair (
       // had them, as the analyzers took no fails in between.
       if (start) begin
         rep_bira_run_q <= rep_mode_q[SM_RMODE_BIRA_EN];
-        if (rep_mode_q[SM_RMODE_BIRA_EN]) rep_tested_q <= {S{1'b0}};
+        if (rep_mode_q[SM_RMODE_BIRA_EN]) begin
+          rep_tested_q <= {S{1'b0}};
+          rep_unfit_q  <= {S{1'b0}};
+        end
       end else if (clear_fire || merge_apply) begin
         rep_bira_run_q <= 1'b0;
         rep_tested_q   <= {S{1'b0}};
+        rep_unfit_q    <= rep_merge_unfit;
       end else if (rep_bira_run_q) begin
         rep_tested_q <= rep_tested_q | slot_done;
       end
 
       bira_clear   <= (start && rep_mode_q[SM_RMODE_BIRA_EN]) || clear_fire || merge_apply;
       repair_event <= merge_apply || rep_pgm_end || rep_load_event;
+    end
+  end
+
+  // The merge error is kept with LOAD_ERR on por_n.
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      rep_merge_err_q <= {S{1'b0}};
+    end else begin
+      rep_merge_err_q <= rep_merge_err_q | rep_merge_unfit;
     end
   end
 
@@ -397,22 +417,34 @@ module sm_repair (
       wire [      W-1:0] new_valid = bira_word_valid[m*W+:W];
       wire [    W*A-1:0] new_addr = bira_word_addr[m*W*A+:W*A];
       wire               load_here = rep_load_write && (rep_load_slot == SLOT);
-      wire               merge_here = merge_apply && rep_repairable[m];
+      wire               merge_take = merge_apply && rep_repairable[m];
       wire               mark_here = rep_pgm_mark && (rep_pgm_mark_slot == SLOT);
 
       // rank of each free entry among the free entries below it
       reg  [2*W-1:0] rank;
+      reg  [    2:0] free_count;
       integer e;
       integer j;
 
       always @(*) begin
-        rank = {(2 * W) {1'b0}};
+        rank       = {(2 * W) {1'b0}};
+        free_count = 3'd0;
         for (e = 0; e < W; e = e + 1) begin
           for (j = 0; j < e; j = j + 1) begin
             rank[e*2+:2] = rank[e*2+:2] + {1'b0, !valid[j]};
           end
+          free_count = free_count + {2'b00, !valid[e]};
         end
       end
+
+      // New word p lands in the free entry of rank p, so a word at or above
+      // the free count, or a new column over a valid one, would be lost. Such
+      // an allocation is refused whole.
+      wire fit_words = ((new_valid >> free_count) == {W{1'b0}});
+      wire fit_col   = !(bira_col_valid[m] && rep_cvalid_q[m]);
+      wire merge_here = merge_take && fit_words && fit_col;
+
+      assign rep_merge_unfit[m] = merge_take && !(fit_words && fit_col);
 
       genvar k;
       for (k = 0; k < W; k = k + 1) begin : g_word
@@ -512,6 +544,6 @@ module sm_repair (
   assign bira_en    = rep_mode_q[SM_RMODE_BIRA_EN];
   assign loading    = rep_loading;
   assign busy       = rep_busy;
-  assign load_alarm = |rep_load_err;
+  assign load_alarm = |rep_table_err;
 
 endmodule

@@ -460,6 +460,89 @@ module tb;
     rd_check(repair_reg(1, 3), entry(200, 0), "slot 1 word 3 after a core reset");
   endtask
 
+  // Allocations that do not fit the free entries
+  task automatic test_merge_unfit();
+    clear_fuses();
+    fuse[0] = record(1, 0, 5);
+    fuse[1] = record(1, 0, 6);
+    fuse[2] = record(3, 1, 10);
+    fuse[3] = record(6, 0, 1);
+    fuse[4] = record(6, 0, 2);
+    power_on();
+    wait_loaded();
+    rd_check(SM_REG_LOAD_ERR, 32'd0, "LOAD_ERR after the load");
+    check(!load_alarm, "load alarm after a clean load");
+
+    // slot 1: three words for two free entries
+    // slot 3: a new column over the fused one, with a word that would fit
+    // slot 4: one word, which fits
+    // slot 6: one word placed at word 2 with two free entries
+    bira_feasible  = '1;
+    bira_col_valid = '0;
+    bira_word_valid = '0;
+    bira_word_valid[1*W+:W] = 4'b0111;
+    bira_word_addr[(1*W+0)*A+:A] = 14'd100;
+    bira_word_addr[(1*W+1)*A+:A] = 14'd101;
+    bira_word_addr[(1*W+2)*A+:A] = 14'd102;
+    bira_col_valid[3] = 1'b1;
+    bira_col_bit[3*B+:B] = 7'd4;
+    bira_word_valid[3*W+:W] = 4'b0001;
+    bira_word_addr[(3*W+0)*A+:A] = 14'd300;
+    bira_word_valid[4*W+:W] = 4'b0001;
+    bira_word_addr[(4*W+0)*A+:A] = 14'd400;
+    bira_word_valid[6*W+:W] = 4'b0100;
+    bira_word_addr[(6*W+2)*A+:A] = 14'd600;
+
+    wr(SM_REG_REPAIR_MODE, 32'h2);
+    pulse_start(16'h005A);
+    rd_check(SM_REG_REPAIRABLE, 32'h005A, "REPAIRABLE before the merge");
+    rd_check(SM_REG_UNREPAIRABLE, 32'd0, "UNREPAIRABLE before the merge");
+
+    wr(SM_REG_REPAIR_CTRL, 32'h1);
+    repeat (6) @(posedge clk);
+    rd_check(SM_REG_REPAIR_STATUS, 32'h8A, "status after the merge");
+    rd_check(SM_REG_LOAD_ERR, 32'h0000_004A, "LOAD_ERR after the merge");
+    check(load_alarm, "load alarm low after a merge that does not fit");
+    rd_check(SM_REG_REPAIRABLE, 32'd0, "REPAIRABLE after the merge");
+    rd_check(SM_REG_UNREPAIRABLE, 32'h0000_004A, "UNREPAIRABLE after the merge");
+
+    // nothing of a refused allocation is added
+    rd_check(repair_reg(1, 0), entry(5, 1), "slot 1 word 0");
+    rd_check(repair_reg(1, 1), entry(6, 1), "slot 1 word 1");
+    rd_check(repair_reg(1, 2), 32'd0, "slot 1 word 2");
+    rd_check(repair_reg(1, 3), 32'd0, "slot 1 word 3");
+    rd_check(repair_reg(3, 0), 32'd0, "slot 3 word 0");
+    rd_check(repair_reg(3, 4), entry(10, 1), "slot 3 column");
+    rd_check(repair_reg(6, 2), 32'd0, "slot 6 word 2");
+    rd_check(repair_reg(6, 3), 32'd0, "slot 6 word 3");
+    rd_check(repair_reg(4, 0), entry(400, 0), "slot 4 word 0");
+    check(word_valid[1*W+:W] == 4'b0011 && word_valid[6*W+:W] == 4'b0011, "word outputs");
+    check(col_valid == 16'h0008 && col_bit[3*B+:B] == 7'd10, "column outputs");
+
+    // the mark goes with the verdicts, the error stays until por_n
+    wr(SM_REG_REPAIR_CTRL, 32'h4);
+    repeat (2) @(posedge clk);
+    rd_check(SM_REG_UNREPAIRABLE, 32'd0, "UNREPAIRABLE after CLEAR");
+    rd_check(SM_REG_LOAD_ERR, 32'h0000_004A, "LOAD_ERR after CLEAR");
+    pulse_start(16'h0002);
+    wr(SM_REG_REPAIR_CTRL, 32'h1);
+    repeat (6) @(posedge clk);
+    rd_check(SM_REG_UNREPAIRABLE, 32'h0000_0002, "UNREPAIRABLE after a second merge");
+    #3;
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+    rd_check(SM_REG_UNREPAIRABLE, 32'd0, "UNREPAIRABLE after a core reset");
+    rd_check(SM_REG_LOAD_ERR, 32'h0000_004A, "LOAD_ERR after a core reset");
+    rd_check(SM_REG_REPAIR_STATUS, 32'h82, "status after a core reset");
+    check(load_alarm, "load alarm low after a core reset");
+    power_on();
+    wait_loaded();
+    rd_check(SM_REG_LOAD_ERR, 32'd0, "LOAD_ERR after por_n");
+    check(!load_alarm, "load alarm after por_n");
+  endtask
+
   // Program after a merge, then load the programmed records back
   task automatic check_program(int first, int slot, bit kind, int index, int n);
     bit [31:0] rec = record(slot, kind, index);
@@ -626,6 +709,7 @@ module tb;
       "repair_load":            test_load();
       "repair_load_reset":      test_load_reset();
       "repair_merge":           test_merge();
+      "repair_merge_unfit":     test_merge_unfit();
       "repair_program":         test_program();
       "repair_program_timeout": test_program_timeout();
       "repair_program_full":    test_program_full();
