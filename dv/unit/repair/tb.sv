@@ -212,6 +212,15 @@ module tb;
     rst_n = 1'b1;
   endtask
 
+  // rst_n low across a number of rising edges, changed away from the edges
+  task automatic core_reset(int edges);
+    #3;
+    rst_n = 1'b0;
+    repeat (edges) @(posedge clk);
+    #2;
+    rst_n = 1'b1;
+  endtask
+
   task automatic wait_loaded(int limit = 2000);
     longint start_cycle = cycle;
     while (loading && cycle - start_cycle < limit) @(posedge clk);
@@ -323,11 +332,7 @@ module tb;
     // rst_n alone after 60 more
     wait (reads.size() == 60);
     @(posedge clk);
-    #3;
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #2;
-    rst_n = 1'b1;
+    core_reset(3);
 
     // rst_n held across the end of the load
     wait (reads.size() == 126);
@@ -345,11 +350,7 @@ module tb;
     foreach (reads[i]) check(reads[i] == 7'(i), $sformatf("read %0d of record %0d", i, reads[i]));
 
     // a core reset after the load reads nothing and keeps the repair
-    #3;
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    #2;
-    rst_n = 1'b1;
+    core_reset(3);
     repeat (300) @(posedge clk);
     check(reads.size() == 128, "fuse read after a core reset");
     check(events == 1, "repair event after a core reset");
@@ -450,11 +451,7 @@ module tb;
 
     // core reset: verdicts and mode cleared, repair kept
     pulse_start(16'h0002);
-    #3;
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    #2;
-    rst_n = 1'b1;
+    core_reset(2);
     rd_check(SM_REG_REPAIRABLE, 32'd0, "REPAIRABLE after a core reset");
     rd_check(SM_REG_REPAIR_MODE, 32'd0, "REPAIR_MODE after a core reset");
     rd_check(repair_reg(1, 3), entry(200, 0), "slot 1 word 3 after a core reset");
@@ -528,11 +525,7 @@ module tb;
     wr(SM_REG_REPAIR_CTRL, 32'h1);
     repeat (6) @(posedge clk);
     rd_check(SM_REG_UNREPAIRABLE, 32'h0000_0002, "UNREPAIRABLE after a second merge");
-    #3;
-    rst_n = 1'b0;
-    repeat (2) @(posedge clk);
-    #2;
-    rst_n = 1'b1;
+    core_reset(2);
     rd_check(SM_REG_UNREPAIRABLE, 32'd0, "UNREPAIRABLE after a core reset");
     rd_check(SM_REG_LOAD_ERR, 32'h0000_004A, "LOAD_ERR after a core reset");
     rd_check(SM_REG_REPAIR_STATUS, 32'h82, "status after a core reset");
