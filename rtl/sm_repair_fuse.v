@@ -318,6 +318,10 @@ module sm_repair_fuse (
   wire [31:0] pg_record = {1'b1, zero_count(pg_info), pg_info};
 
   wire pg_last = (rep_pg_slot_q == LAST_SLOT) && pg_is_col;
+
+  // next entry: spare words 0 to 3, the column, then the next memory
+  wire [SM_SLOT_W-1:0] pg_next_slot  = rep_pg_slot_q + {{(SM_SLOT_W - 1) {1'b0}}, pg_is_col};
+  wire [  ENTRY_W-1:0] pg_next_entry = pg_is_col ? {ENTRY_W{1'b0}} : rep_pg_entry_q + 1'b1;
   wire pg_in_req = (rep_pg_state_q == PG_BODY) || (rep_pg_state_q == PG_COMMIT);
   wire pg_timed_out = pg_in_req && !fuse_pgm_done && (rep_pg_timer_q == LAST_TICK);
   wire pg_scan = (rep_pg_state_q == PG_SCAN);
@@ -352,11 +356,9 @@ module sm_repair_fuse (
             rep_pg_state_q <= PG_USE;
           end else if (pg_last) begin
             rep_pg_state_q <= PG_IDLE;
-          end else if (pg_is_col) begin
-            rep_pg_slot_q  <= rep_pg_slot_q + 1'b1;
-            rep_pg_entry_q <= {ENTRY_W{1'b0}};
           end else begin
-            rep_pg_entry_q <= rep_pg_entry_q + 1'b1;
+            rep_pg_slot_q  <= pg_next_slot;
+            rep_pg_entry_q <= pg_next_entry;
           end
         end
 
@@ -384,12 +386,8 @@ module sm_repair_fuse (
           if (pg_last) begin
             rep_pg_state_q <= PG_IDLE;
           end else begin
-            if (pg_is_col) begin
-              rep_pg_slot_q  <= rep_pg_slot_q + 1'b1;
-              rep_pg_entry_q <= {ENTRY_W{1'b0}};
-            end else begin
-              rep_pg_entry_q <= rep_pg_entry_q + 1'b1;
-            end
+            rep_pg_slot_q  <= pg_next_slot;
+            rep_pg_entry_q <= pg_next_entry;
             rep_pg_state_q <= PG_SCAN;
           end
         end
