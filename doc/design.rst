@@ -61,7 +61,8 @@ Memory collar                        ``sm_collar``, ``sm_collar_test``,
                                      ``sm_fail_queue``
 Failure capture                      ``sm_fail_cap``
 Redundancy analyzer (per slot)       ``sm_bira``
-Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``
+Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``,
+                                     ``sm_repair_entry``
 Transparent in-field engine          ``sm_tengine``, ``sm_te_share``
 Reset sequencing                     ``sm_reset_ctrl``
 TAP and its crossing                 ``sm_tap``, ``sm_tap_cdc``
@@ -389,9 +390,11 @@ spare registers of its slot and serves both macro ports, and
 repaired column and gathers it back.
 
 ``sm_repair`` holds the entries of all 16 memories on por_n and reads them out
-as static configuration. ``sm_repair_fuse`` runs the fuse load on por_n and
-the program sequence on the core reset, and keeps FUSE_USED, which both of
-them advance. The merge is a single write of every repairable memory's
+as static configuration. Each entry, spare word or column, is an
+``sm_repair_entry``, which a fuse load fills as fused, a merge as not fused,
+and a program marks as fused. ``sm_repair_fuse`` runs the fuse load on por_n
+and the program sequence on the core reset, and keeps FUSE_USED, which both
+of them advance. The merge is a single write of every repairable memory's
 entries. ``sm_repair`` and ``sm_tengine`` take STATUS.BUSY from the register
 file's ``run_busy`` output, the same bit that STATUS reads.
 

@@ -455,33 +455,25 @@ module sm_repair (
         wire       load_word = load_here && !rep_load_kind && (rep_load_entry == ENTRY);
         wire       merge_word = merge_here && !valid[k] && new_valid[pick];
 
-        reg         valid_q;
-        reg         fused_q;
-        reg [A-1:0] addr_q;
+        wire       mark_word = mark_here && (rep_pgm_mark_entry == MARK_ENTRY);
 
-        always @(posedge clk or negedge por_n) begin
-          if (!por_n) begin
-            valid_q <= 1'b0;
-            fused_q <= 1'b0;
-            addr_q  <= {A{1'b0}};
-          end else if (load_word) begin
-            valid_q <= 1'b1;
-            fused_q <= 1'b1;
-            addr_q  <= rep_load_index;
-          end else if (merge_word) begin
-            valid_q <= 1'b1;
-            fused_q <= 1'b0;
-            addr_q  <= new_addr[pick*A+:A];
-          end else if (mark_here && (rep_pgm_mark_entry == MARK_ENTRY)) begin
-            fused_q <= 1'b1;
-          end
-        end
+        sm_repair_entry #(
+            .INDEX_W(A)
+        ) u_word (
+            .clk        (clk),
+            .por_n      (por_n),
+            .load       (load_word),
+            .load_index (rep_load_index),
+            .merge      (merge_word),
+            .merge_index(new_addr[pick*A+:A]),
+            .mark       (mark_word),
+            .valid      (rep_wvalid_q[m*W+k]),
+            .fused      (rep_wfused_q[m*W+k]),
+            .index      (rep_waddr_q[(m*W+k)*A+:A])
+        );
 
-        assign rep_wvalid_q[m*W+k]       = valid_q;
-        assign rep_wfused_q[m*W+k]       = fused_q;
-        assign rep_waddr_q[(m*W+k)*A+:A] = addr_q;
         assign rep_slot_table[(m*8+k)*32+:32] =
-            {14'd0, fused_q, valid_q, {(16 - A) {1'b0}}, addr_q};
+            {14'd0, rep_wfused_q[m*W+k], rep_wvalid_q[m*W+k], {(16 - A) {1'b0}}, rep_waddr_q[(m*W+k)*A+:A]};
       end
 
       localparam [ENTRY_W-1:0] COL_ENTRY = W;
@@ -489,31 +481,22 @@ module sm_repair (
       wire load_col = load_here && rep_load_kind;
       wire merge_col = merge_here && !rep_cvalid_q[m] && bira_col_valid[m];
 
-      reg                col_valid_q;
-      reg                col_fused_q;
-      reg [SM_BIT_W-1:0] col_bit_q;
+      wire mark_col = mark_here && (rep_pgm_mark_entry == COL_ENTRY);
 
-      always @(posedge clk or negedge por_n) begin
-        if (!por_n) begin
-          col_valid_q <= 1'b0;
-          col_fused_q <= 1'b0;
-          col_bit_q   <= {SM_BIT_W{1'b0}};
-        end else if (load_col) begin
-          col_valid_q <= 1'b1;
-          col_fused_q <= 1'b1;
-          col_bit_q   <= rep_load_index[SM_BIT_W-1:0];
-        end else if (merge_col) begin
-          col_valid_q <= 1'b1;
-          col_fused_q <= 1'b0;
-          col_bit_q   <= bira_col_bit[m*SM_BIT_W+:SM_BIT_W];
-        end else if (mark_here && (rep_pgm_mark_entry == COL_ENTRY)) begin
-          col_fused_q <= 1'b1;
-        end
-      end
-
-      assign rep_cvalid_q[m]                  = col_valid_q;
-      assign rep_cfused_q[m]                  = col_fused_q;
-      assign rep_cbit_q[m*SM_BIT_W+:SM_BIT_W] = col_bit_q;
+      sm_repair_entry #(
+          .INDEX_W(SM_BIT_W)
+      ) u_col (
+          .clk        (clk),
+          .por_n      (por_n),
+          .load       (load_col),
+          .load_index (rep_load_index[SM_BIT_W-1:0]),
+          .merge      (merge_col),
+          .merge_index(bira_col_bit[m*SM_BIT_W+:SM_BIT_W]),
+          .mark       (mark_col),
+          .valid      (rep_cvalid_q[m]),
+          .fused      (rep_cfused_q[m]),
+          .index      (rep_cbit_q[m*SM_BIT_W+:SM_BIT_W])
+      );
 
       // REPAIR[m][4..7]; the analyzer's allocation shows only while repairable
       wire               alloc = rep_repairable[m];
@@ -523,7 +506,7 @@ module sm_repair (
       wire [W*A-1:0]     alloc_addr = new_addr & {(W * A) {alloc}};
 
       assign rep_slot_table[(m*8+4)*32+:32] =
-          {14'd0, col_fused_q, col_valid_q, {(16 - SM_BIT_W) {1'b0}}, col_bit_q};
+          {14'd0, rep_cfused_q[m], rep_cvalid_q[m], {(16 - SM_BIT_W) {1'b0}}, rep_cbit_q[m*SM_BIT_W+:SM_BIT_W]};
       assign rep_slot_table[(m*8+5)*32+:32] =
           {15'd0, alloc_col_valid, {(16 - SM_BIT_W) {1'b0}}, alloc_col_bit};
       assign rep_slot_table[(m*8+6)*32+:32] =

@@ -32,6 +32,7 @@ rtl/sm_fail_cap.v
 rtl/sm_te_share.v
 rtl/sm_tengine.v
 rtl/sm_bira.v
+rtl/sm_repair_entry.v
 rtl/sm_repair_fuse.v
 rtl/sm_repair.v
 rtl/sm_top.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/sm_reg_target.v
+rtl/sm_repair_entry.v
 rtl/sm_repair_fuse.v
 rtl/sm_repair.v
 dv/checkers/sm_repair_chk.sv
