@@ -352,7 +352,9 @@ SESS_COUNT and the fail FIFO, and sets BUSY.
 ABORT while BUSY stops issue at once. Operations already issued complete and
 their fails are counted and recorded. The session ends, tokens and quiesce
 requests are released, and the run ends with DONE and ABORTED set and PASS
-clear. ABORT while idle has no effect and no error.
+clear. BUSY is read in the cycle the write is taken, so an ABORT that meets
+the last cycles of a run, after its last operation, still ends it with
+ABORTED set. ABORT while idle has no effect and no error.
 
 RESUME while STOPPED clears STOPPED and the count of fails since the last
 resume, and issue continues exactly where it stopped. RESUME at any other time
