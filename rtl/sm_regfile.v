@@ -228,6 +228,7 @@ module sm_regfile (
   reg rf_run_busy_q;
   reg rf_done_q;
   reg rf_aborted_q;
+  reg rf_abort_seen_q;
   reg rf_wait_over_q;
 
   // event edges
@@ -325,6 +326,7 @@ module sm_regfile (
   wire rf_cmd_refused = rf_ctrl_wr & (rf_cmd_multi | (rf_go_start & ~rf_start_ok));
   wire rf_cmd_taken = rf_ctrl_wr & ~rf_cmd_refused;
   wire rf_start_fire = rf_cmd_taken & rf_go_start;
+  wire rf_abort_take = rf_cmd_taken & rf_go_abort & rf_busy;
 
   // ==========================================================================
   // Read mux and access type
@@ -631,7 +633,7 @@ module sm_regfile (
       cmd_fifo_clr <= 1'b0;
     end else begin
       cmd_start    <= rf_start_fire;
-      cmd_abort    <= rf_cmd_taken & rf_go_abort & rf_busy;
+      cmd_abort    <= rf_abort_take;
       cmd_resume   <= rf_cmd_taken & rf_go_resume & fc_stopped;
       cmd_fifo_clr <= rf_cmd_taken & rf_go_clear;
     end
@@ -662,6 +664,7 @@ module sm_regfile (
       rf_run_busy_q       <= 1'b0;
       rf_done_q           <= 1'b0;
       rf_aborted_q        <= 1'b0;
+      rf_abort_seen_q     <= 1'b0;
       rf_wait_over_q      <= 1'b0;
       rf_stopped_last_q   <= 1'b0;
       rf_full_last_q      <= 1'b0;
@@ -670,16 +673,21 @@ module sm_regfile (
       rf_int_st_q         <= {INT_W{1'b0}};
     end else begin
       if (rf_start_fire) begin
-        rf_run_busy_q  <= 1'b1;
-        rf_done_q      <= 1'b0;
-        rf_aborted_q   <= 1'b0;
-        rf_wait_over_q <= 1'b0;
+        rf_run_busy_q   <= 1'b1;
+        rf_done_q       <= 1'b0;
+        rf_aborted_q    <= 1'b0;
+        rf_abort_seen_q <= 1'b0;
+        rf_wait_over_q  <= 1'b0;
       end else begin
+        // An ABORT taken while BUSY ends the run as aborted even when it
+        // meets the last cycles, where the sequencer has already settled
+        // on a normal end.
         if (seq_run_end) begin
           rf_run_busy_q <= 1'b0;
           rf_done_q     <= 1'b1;
-          rf_aborted_q  <= seq_aborted;
+          rf_aborted_q  <= seq_aborted | rf_abort_seen_q | rf_abort_take;
         end
+        if (rf_abort_take) rf_abort_seen_q <= 1'b1;
         if (rf_wait_over_rise) rf_wait_over_q <= 1'b1;
       end
       rf_stopped_last_q   <= fc_stopped;

@@ -858,6 +858,12 @@ module tb;
     finish_run(1);
     rd_check(A_STATUS);
 
+    // an ABORT taken while BUSY counts even when the run ends normally
+    wr(A_CTRL, 1);
+    wr(A_CTRL, 32'h2);
+    finish_run(0);
+    rd_check(A_STATUS);
+
     // ops past the count may hold anything
     wr(A_UCODE + 4, 32'h01FF_FF1A);
     wr(A_CTRL, 1);

@@ -271,6 +271,7 @@ package regs_tb_pkg;
     bit        run_busy;
     bit        done;
     bit        aborted;
+    bit        abort_taken;        // ABORT accepted while BUSY in this run
     bit        wait_over;
     bit [7:0]  int_st;
     bit        full_seen;
@@ -312,6 +313,7 @@ package regs_tb_pkg;
       run_busy  = 0;
       done      = 0;
       aborted   = 0;
+      abort_taken = 0;
       wait_over = 0;
       int_st    = 0;
       dir_expect.delete();
@@ -482,7 +484,7 @@ package regs_tb_pkg;
     // ------------------------------------------------------------------------
     function void run_end(bit was_aborted);
       done      = 1;
-      aborted   = was_aborted;
+      aborted   = was_aborted || abort_taken;
       run_busy  = 0;
       int_st[0] = 1;
     endfunction
@@ -598,7 +600,10 @@ package regs_tb_pkg;
           if (picks > 1) r.err = 1;
           else if (bits[0] && !start_ok()) r.err = 1;
           else begin
-            if (bits[1] && busy()) n_abort++;
+            if (bits[1] && busy()) begin
+              n_abort++;
+              abort_taken = 1;
+            end
             if (bits[2] && stopped) n_resume++;
             if (bits[3]) begin
               n_clear++;
@@ -611,6 +616,7 @@ package regs_tb_pkg;
               run_busy  = 1;
               done      = 0;
               aborted   = 0;
+              abort_taken = 0;
               wait_over = 0;
               fifo.delete();
               fifo_changed();
