@@ -38,7 +38,8 @@ endfunction
 // words of their own so that no two faults interact. A retention victim
 // loses the value that March C- does not leave behind, because the macro
 // model would go on decaying it after the run, where the image is compared.
-function automatic void cov_draw_faults(bit [15:0] slots, ref fault_t faults[$], ref int classes[$]);
+function automatic void cov_draw_faults(bit [15:0] slots, ref fault_t faults[$], ref int classes[$],
+                                        input int last_class = sm_ref_pkg::FC_DRF);
   march_model_t scratch;
   scratch = new();
   faults.delete();
@@ -51,7 +52,7 @@ function automatic void cov_draw_faults(bit [15:0] slots, ref fault_t faults[$],
     for (int n = 0; n < count; n++) begin
       fault_t f;
       int     cls;
-      cls = $urandom_range(sm_ref_pkg::FC_DRF, sm_ref_pkg::FC_TF);
+      cls = $urandom_range(last_class, sm_ref_pkg::FC_TF);
       if (sm_ref_pkg::draw_fault(cls, s, 0, slot_words(s) - 1, 1, 4 * slot_words(s), used, f)) begin
         if (f.kind == FK_DRF) begin
           march_word_t last;
@@ -106,14 +107,16 @@ endfunction
 // ============================================================================
 // A run through the repair, which march_execute cannot check: its macro
 // access order assumes that every read reaches the macro.
-task automatic cov_run(march_cfg_t c, march_model_t m, string what);
+task automatic cov_run(march_cfg_t c, march_model_t m, string what, bit [15:0] dropped = '0);
   bit [31:0] st;
   longint    t0;
   longint    limit;
   longint    model_cycles;
   sm_tb_sb_pkg::slot_status_t seen_status;
 
+  // memories whose owners never acknowledge are enabled here, not in the model
   march_program(c);
+  for (int s = 0; s < S; s++) if (dropped[s]) set_slot(s, 1'b1, 1, 0);
   m.run(c);
   if (m.uncertain_retention() != 0)
     tb_error($sformatf("%s: model cannot decide %0d retention outcomes", what,
@@ -135,8 +138,9 @@ task automatic cov_run(march_cfg_t c, march_model_t m, string what);
     return;
   end
 
-  tb_check(st[SM_ST_PASS] == m.pass, $sformatf("%s: STATUS %08h, PASS expected %0d", what, st,
-                                               m.pass));
+  tb_check(st[SM_ST_PASS] == (m.pass && dropped == '0),
+           $sformatf("%s: STATUS %08h, PASS expected %0d", what, st, m.pass && dropped == '0));
+  reg_check(SM_REG_QTIMED, 32'(dropped), {what, ": QTIMED"});
   tb_check(run_pass === st[SM_ST_PASS], {what, ": run_pass differs from STATUS.PASS"});
   status_mon.read_status(seen_status);
   march_sb.compare_status(seen_status, march_sb.predicted_status(), {" in the ", what});
@@ -918,6 +922,109 @@ task automatic cov_te_share_runs();
 endtask
 
 // ============================================================================
+// When the verdicts are kept, replaced and cleared
+// ============================================================================
+task automatic cov_read_verdicts(output bit [31:0] words[$]);
+  bit [31:0] data;
+  words.delete();
+  reg_read(SM_REG_REPAIRABLE, data);
+  words.push_back(data);
+  reg_read(SM_REG_UNREPAIRABLE, data);
+  words.push_back(data);
+  for (int s = 0; s < S; s++)
+    for (int k = 5; k < 8; k++) begin
+      reg_read(rp_reg(s, k), data);
+      words.push_back(data);
+    end
+endtask
+
+task automatic cov_verdict_rules();
+  bit [15:0]    slots = 16'h5200;   // slots 9, 12 and 14
+  bit [15:0]    repairable;
+  bit [15:0]    ignored;
+  rr_alloc      alloc[S];
+  int           order[S][$];
+  fault_t       faults[$];
+  int           classes[$];
+  bit [31:0]    kept[$];
+  bit [31:0]    now[$];
+  march_cfg_t   c;
+  march_model_t m;
+
+  rp_setup("verdict rules");
+  c          = new();
+  c.parallel = 1'b1;
+  c.algo     = SM_ALGO_MARCHC;
+  for (int s = 0; s < S; s++) c.enable[s] = slots[s];
+  m             = new();
+  m.fail_vec_en = 1'b1;
+  march_load(m, 1'b1);
+  cov_draw_faults(slots, faults, classes, sm_ref_pkg::FC_CFID_WORD);
+  foreach (faults[i]) begin
+    march_fault(m, faults[i]);
+    tb_note($sformatf("fault %s", fault_name(faults[i])));
+  end
+
+  // raw test with the analyzers; slot 5 is dropped on its quiesce timeout
+  // and gets no verdict
+  owner[5].never_ack = 1'b1;
+  reg_write(SM_REG_QTIMEOUT, 32'd64);
+  c.raw = 1'b1;
+  reg_write(SM_REG_REPAIR_MODE, COV_REPAIR_RAW | COV_REPAIR_BIRA);
+  cov_run(c, m, "raw test", 16'h0020);
+  cov_check_verdicts(m, slots, 1'b1, "raw test", alloc, order, repairable);
+  owner[5].never_ack = 1'b0;
+  reg_write(SM_REG_QTIMEOUT, 32'd1024);
+  cov_read_verdicts(kept);
+
+  // a run without the analyzers keeps them, even with six new words failing
+  // at six bits of slot 12, which no repair covers
+  for (int n = 0; n < 6; n++) begin
+    fault_t f;
+    f.kind      = FK_SAF;
+    f.slot      = 12;
+    f.addr      = 4 + 9 * n;
+    f.bit_idx   = n;
+    f.aggr_addr = 0;
+    f.aggr_bit  = 0;
+    f.value     = 1'b1;
+    f.value2    = 1'b0;
+    f.delay     = 0;
+    march_fault(m, f);
+  end
+  reg_write(SM_REG_REPAIR_MODE, COV_REPAIR_RAW);
+  cov_run(c, m, "raw test without the analyzers");
+  cov_read_verdicts(now);
+  tb_check(now == kept, "verdicts changed by a run without BIRA_EN");
+  $display("verdict rules: repairable %04h of %04h, kept through a run without the analyzers",
+           repairable, slots);
+
+  // merge, then a raw test over the repair: fails at replaced words and at
+  // the repaired column are ignored
+  rp_merge(repairable, alloc, order, "verdict rules");
+  reg_write(SM_REG_REPAIR_MODE, COV_REPAIR_RAW | COV_REPAIR_BIRA);
+  cov_run(c, m, "raw test over the repair");
+  cov_check_verdicts(m, slots, 1'b1, "raw test over the repair", alloc, order, ignored);
+  $display("verdict rules: repairable %04h over the merged repair", ignored);
+
+  // START with BIRA_EN clears every verdict first
+  c.enable[9]  = 1'b0;
+  c.enable[12] = 1'b0;
+  c.enable[14] = 1'b0;
+  c.enable[7]  = 1'b1;
+  cov_run(c, m, "raw test of slot 7 alone");
+  cov_check_verdicts(m, 16'h0080, 1'b1, "raw test of slot 7 alone", alloc, order, ignored);
+  reg_check(SM_REG_REPAIRABLE, 32'h0080, "REPAIRABLE of slot 7 alone, without faults");
+  reg_check(SM_REG_UNREPAIRABLE, 32'h0, "UNREPAIRABLE of slot 7 alone");
+
+  // CLEAR
+  rp_command(RP_CLEAR, "CLEAR", 40);
+  cov_read_verdicts(now);
+  foreach (now[i]) tb_check(now[i] == '0, $sformatf("verdict word %0d is %08h after CLEAR", i, now[i]));
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -932,6 +1039,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_backdoor_repair":   cov_backdoor_repair();
     "cov_hold_limit":        cov_hold_limit_test();
     "cov_te_share_runs":     cov_te_share_runs();
+    "cov_verdict_rules":     cov_verdict_rules();
     default:                 found = 1'b0;
   endcase
 endtask
