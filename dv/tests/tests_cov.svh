@@ -1025,6 +1025,163 @@ task automatic cov_verdict_rules();
 endtask
 
 // ============================================================================
+// Functional traffic through a repaired column and a spare word
+// ============================================================================
+// Physical word back to the logical bits around a repaired column
+function automatic bit [SM_DATA_W-1:0] cov_unsteer(int slot, bit [SM_PHYS_W-1:0] phys, int col);
+  bit [SM_DATA_W-1:0] logical;
+  logical = '0;
+  for (int i = 0; i < slot_width(slot); i++) logical[i] = phys[(col >= 0 && i >= col) ? i + 1 : i];
+  return logical;
+endfunction
+
+// Two-port slots at both latencies and a single-port slot, with the column
+// at the lowest, a middle and the highest data bit. Every repaired column
+// cell of the owners' window is stuck, as are three bits of each spare
+// word's macro word, so only the steering gives the right data.
+task automatic cov_func_column_repair();
+  int slots[4]  = '{2, 3, 11, 4};
+  int cols[4]   = '{17, 71, 0, 15};
+  int spares[4] = '{7, 40, 5, 63};
+  int record;
+
+  fuse.clear();
+  record = 0;
+  foreach (slots[i]) begin
+    fuse.preload(record, fuse_record(slots[i], 1'b1, cols[i]));
+    fuse.preload(record + 1, fuse_record(slots[i], 1'b0, spares[i]));
+    record += 2;
+  end
+  rp_por_reload("column repair");
+
+  foreach (slots[i]) begin
+    int     m = slots[i];
+    fault_t f;
+    f.kind      = FK_SAF;
+    f.slot      = m;
+    f.aggr_addr = 0;
+    f.aggr_bit  = 0;
+    f.value2    = 1'b0;
+    f.delay     = 0;
+    for (int a = 0; a < 64; a++) begin
+      f.addr    = a;
+      f.bit_idx = cols[i];
+      f.value   = 1'($urandom);
+      mem[m].add_fault(f);
+    end
+    for (int k = 0; k < 3; k++) begin
+      f.addr    = spares[i];
+      f.bit_idx = (cols[i] + 1 + 5 * k) % (slot_width(m) + 1);
+      f.value   = 1'($urandom);
+      if (f.bit_idx != cols[i]) mem[m].add_fault(f);
+    end
+    owner[m].forget();
+    owner[m].reset_counters();
+    owner[m].addr_lo   = 0;
+    owner[m].addr_hi   = 63;
+    owner[m].rate_pct  = 70;
+    owner[m].write_pct = 50;
+  end
+
+  foreach (slots[i]) owner[slots[i]].traffic_en = 1'b1;
+  wait_clk(4000);
+  foreach (slots[i]) owner[slots[i]].traffic_en = 1'b0;
+  owners_drain();
+  wait_clk(4);
+
+  foreach (slots[i]) begin
+    int m   = slots[i];
+    int bad = 0;
+    $display("column repair: slot %0d column %0d spare word %0d, %0d writes, %0d reads checked, %0d wrong",
+             m, cols[i], spares[i], owner[m].writes, owner[m].reads_checked, owner[m].mismatches);
+    tb_check(owner[m].mismatches == 0,
+             $sformatf("slot %0d: %0d functional reads wrong", m, owner[m].mismatches));
+    tb_check(owner[m].reads_checked >= 200,
+             $sformatf("slot %0d: only %0d reads checked", m, owner[m].reads_checked));
+
+    // the macro holds each written bit one place up from the column, the
+    // spare word's stuck bits aside
+    foreach (owner[m].shadow[a]) begin
+      bit [SM_DATA_W-1:0] known;
+      bit [SM_DATA_W-1:0] stored;
+      known  = owner[m].known[a] & slot_data_mask(m);
+      stored = cov_unsteer(m, mem[m].peek(a), cols[i]);
+      if (a == spares[i]) continue;
+      if (((stored ^ owner[m].shadow[a]) & known) != '0) begin
+        bad++;
+        if (bad <= 4)
+          tb_error($sformatf("mem%0d word %0d holds %h, logical %h, owner wrote %h under %h", m,
+                             a, mem[m].peek(a), stored, owner[m].shadow[a], known));
+      end
+    end
+  end
+endtask
+
+// ============================================================================
+// Merge and empty program timing
+// ============================================================================
+// Cycles from the edge that completes a REPAIR_CTRL write to irq, with only
+// the REPAIR interrupt enabled. The end of the command raises the interrupt,
+// which irq shows one edge later.
+task automatic cov_repair_cmd_cycles(bit [31:0] command, string what, output int cycles);
+  longint t0;
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+  reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_REPAIR);
+  tb_check(irq === 1'b0, {what, ": irq before the command"});
+  reg_write_expect(SM_REG_REPAIR_CTRL, command, 1'b0, what);
+  t0 = longint'(cycle);
+  while (irq !== 1'b1 && longint'(cycle) - t0 < 1000) @(posedge clk);
+  cycles = int'(longint'(cycle) - t0);
+  if (irq !== 1'b1) tb_error($sformatf("%s: no REPAIR interrupt in 1000 cycles", what));
+  reg_write(SM_REG_INT_EN, 32'h0);
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+endtask
+
+task automatic cov_repair_timing();
+  bit [15:0] slots = 16'h1220;   // slots 5, 9 and 12
+  bit [15:0] repairable;
+  rr_alloc   alloc[S];
+  int        order[S][$];
+  int        cycles;
+
+  rp_setup("repair timing");
+
+  // a program with nothing to write
+  cov_repair_cmd_cycles(RP_PROGRAM, "PROGRAM with nothing to write", cycles);
+  $display("repair timing: empty PROGRAM %0d cycles", cycles);
+  tb_check(cycles <= 90 + 1, $sformatf("empty PROGRAM took %0d cycles, limit 90", cycles));
+  rp_expect_status(8'h12, 8'h7C, "empty PROGRAM");
+  tb_check(fuse.programs.size() == 0, $sformatf("%0d program requests", fuse.programs.size()));
+
+  // a merge of three memories
+  rp_maps[5]  = rp_cells(5, '{3, 300, 301}, '{2, 8, 1});
+  rp_maps[9]  = rp_cells(9, '{0, 99}, '{23, 24});
+  rp_maps[12] = rp_cells(12, '{10, 20, 30, 40, 50}, '{7, 7, 7, 7, 7});
+  rp_march(slots, 1'b1, 1'b1, "raw test");
+  rp_check_run(slots, 1'b1, 1'b1, "raw test", alloc, order, repairable);
+  tb_check(repairable == slots, $sformatf("repairable %04h", repairable));
+  cov_repair_cmd_cycles(RP_MERGE, "MERGE", cycles);
+  $display("repair timing: MERGE %0d cycles", cycles);
+  tb_check(cycles <= 8 + 1, $sformatf("MERGE took %0d cycles, limit 8", cycles));
+  rp_expect_status(8'h0A, 8'h7C, "MERGED");
+  for (int m = 0; m < S; m++) if (repairable[m]) rp_block.merge(m, alloc[m], order[m]);
+  rp_check_block("after MERGE");
+
+  // a second merge adds nothing
+  cov_repair_cmd_cycles(RP_MERGE, "second MERGE", cycles);
+  tb_check(cycles <= 8 + 1, $sformatf("second MERGE took %0d cycles, limit 8", cycles));
+  rp_check_block("after the second MERGE");
+
+  // all fused: a second program has nothing to write
+  rp_program("repair timing");
+  cov_repair_cmd_cycles(RP_PROGRAM, "PROGRAM with every entry fused", cycles);
+  $display("repair timing: PROGRAM with every entry fused %0d cycles", cycles);
+  tb_check(cycles <= 90 + 1, $sformatf("PROGRAM with every entry fused took %0d cycles, limit 90",
+                                       cycles));
+  rp_check_block("after the second PROGRAM");
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -1040,6 +1197,8 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_hold_limit":        cov_hold_limit_test();
     "cov_te_share_runs":     cov_te_share_runs();
     "cov_verdict_rules":     cov_verdict_rules();
+    "cov_func_column_repair": cov_func_column_repair();
+    "cov_repair_timing":     cov_repair_timing();
     default:                 found = 1'b0;
   endcase
 endtask
