@@ -57,6 +57,7 @@ package sm_tb_owner_pkg;
 
     // quiesce settings
     int         ack_delay    = 3;
+    int         ack_hold     = 0;       // cycles ack stays high after the request falls
     bit         never_ack;
     bit         expect_mode;       // 0 destructive, 1 transparent
     bit         check_ready  = 1'b1;
@@ -260,6 +261,7 @@ module sm_tb_owner
   longint      ack_edge;
   longint      qfall_edge;
   int          delay_count;
+  int          hold_count;
   bit          qreq_prev;
   bit          req_mode;
 
@@ -289,6 +291,7 @@ module sm_tb_owner
     wdata_b     = '0;
     be_b        = '0;
     ack         = 1'b0;
+    hold_count  = 0;
     edge_index  = 0;
     qfall_edge  = -100;
   end
@@ -432,8 +435,12 @@ module sm_tb_owner
     if (quiesce_req !== 1'b1 && qreq_prev) begin
       h.qstate   = Q_IDLE;
       h.in_test  = 1'b0;
-      ack       <= 1'b0;
       qfall_edge = edge_index;
+      if (h.ack_hold > 0 && ack === 1'b1) hold_count = h.ack_hold;
+      else ack <= 1'b0;
+    end else if (hold_count > 0) begin
+      hold_count--;
+      if (hold_count == 0) ack <= 1'b0;
     end
     qreq_prev = (quiesce_req === 1'b1);
 

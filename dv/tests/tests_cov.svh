@@ -1182,6 +1182,90 @@ task automatic cov_repair_timing();
 endtask
 
 // ============================================================================
+// An owner that keeps its acknowledgement high after the request falls
+// ============================================================================
+// The owner model reports a request raised while its acknowledgement is
+// still high. Its ready check is off, because the specification does not say
+// whether a slot whose request has fallen is in test mode while the
+// acknowledgement stays high.
+task automatic cov_te_run_quiet(bit [15:0] slots, string what, output bit [31:0] status);
+  te_model_t m;
+  te_cfg_t   c;
+  m = new();
+  c = new();
+  c.slots  = slots;
+  c.port   = 0;
+  c.log_en = 1'b0;
+  te_load(m, slots, $urandom);
+  m.run(c);
+  te_mon_clear();
+  te_take_snapshot(slots);
+  te_program(slots, 0, 16, 16, 1'b0);
+  te_mon_en = 1'b1;
+  te_run(m, slots, 0, 16, 16, 1'b0, status);
+  te_mon_en = 1'b0;
+  te_check_contents(slots, what);
+endtask
+
+task automatic cov_ack_hold();
+  bit        ok;
+  bit [31:0] status;
+  bit [31:0] data;
+  int        reqs;
+
+  owner[12].ack_hold    = 60;
+  owner[12].check_ready = 1'b0;
+
+  // four sequential March sessions of slot 12
+  set_slots(16'h1000);
+  set_window(0, 63);
+  reg_write(SM_REG_LOOPS, 32'd4);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+  reqs = owner[12].quiesce_reqs;
+  start_run();
+  wait_done(100000, ok);
+  tb_check(run_pass === 1'b1, "March run with a late acknowledgement fall did not pass");
+  reg_check(SM_REG_SESS_COUNT, 32'd4, "SESS_COUNT");
+  tb_check(owner[12].quiesce_reqs - reqs == 4,
+           $sformatf("%0d quiesce requests for four sessions", owner[12].quiesce_reqs - reqs));
+  reg_write(SM_REG_LOOPS, 32'd1);
+
+  // an in-field run at once after the March run, then a March run at once
+  // after the in-field run
+  cov_te_run_quiet(16'h1000, "in-field run after a March run", status);
+  tb_check(status[sm_ref_te_pkg::TE_ST_DONE] && !status[sm_ref_te_pkg::TE_ST_ABORTED],
+           $sformatf("TE_STATUS %08h", status));
+  reg_check(SM_REG_TE_QTIMED, 32'h0, "TE_QTIMED");
+  owner[12].expect_mode = 1'b0;
+  start_run();
+  wait_done(100000, ok);
+  tb_check(run_pass === 1'b1, "March run after an in-field run did not pass");
+
+  // a hold longer than QTIMEOUT drops the memory from the in-field run
+  owner[12].ack_hold = 300;
+  reg_write(SM_REG_QTIMEOUT, 32'd100);
+  cov_te_run_quiet(16'h1000, "warm-up in-field run", status);
+  owner[12].expect_mode = 1'b1;
+  reqs = owner[12].quiesce_reqs;
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
+  te_wait_done(5000, ok, status);
+  reg_read(SM_REG_TE_QTIMED, data);
+  $display("ack hold: in-field run %08h while the acknowledgement stays high, TE_QTIMED %04h",
+           status, data[15:0]);
+  tb_check_eq(data, 32'h1000, "TE_QTIMED after waiting on the acknowledgement");
+  tb_check(owner[12].quiesce_reqs == reqs, "quiesce request raised for the dropped memory");
+  tb_check(status[sm_ref_te_pkg::TE_ST_DONE], $sformatf("TE_STATUS %08h", status));
+
+  wait_clk(400);
+  owner[12].ack_hold    = 0;
+  owner[12].check_ready = 1'b1;
+  owner[12].expect_mode = 1'b0;
+  reg_write(SM_REG_QTIMEOUT, 32'd1024);
+  reg_write(SM_REG_TE_SLOTS, 32'h0);
+  set_slots(16'hFFFF);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -1199,6 +1283,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_verdict_rules":     cov_verdict_rules();
     "cov_func_column_repair": cov_func_column_repair();
     "cov_repair_timing":     cov_repair_timing();
+    "cov_ack_hold":          cov_ack_hold();
     default:                 found = 1'b0;
   endcase
 endtask
