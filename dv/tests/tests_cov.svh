@@ -1266,6 +1266,124 @@ task automatic cov_ack_hold();
 endtask
 
 // ============================================================================
+// RUN_CYC, WAIT_CYC and a session of weight 0
+// ============================================================================
+// Edges of the quiesce and token handshakes of one slot's session, as seen at
+// the ports
+bit     cov_wait_mon;
+int     cov_wait_slot;
+longint cov_qreq_t;
+longint cov_qack_t;
+longint cov_preq_t;
+longint cov_grant_t;
+int     cov_preq_edges;
+
+always @(posedge clk) begin
+  if (cov_wait_mon) begin
+    if (quiesce_req[cov_wait_slot] === 1'b1 && cov_qreq_t < 0) cov_qreq_t = longint'(cycle);
+    if (quiesce_ack[cov_wait_slot] === 1'b1 && cov_qack_t < 0) cov_qack_t = longint'(cycle);
+    if (pwr_req === 1'b1 && cov_preq_t < 0) cov_preq_t = longint'(cycle);
+    if (pwr_req === 1'b1) cov_preq_edges++;
+    if (pwr_grant === 1'b1 && cov_grant_t < 0) cov_grant_t = longint'(cycle);
+  end
+end
+
+task automatic cov_wait_start(int slot);
+  cov_wait_slot  = slot;
+  cov_qreq_t     = -1;
+  cov_qack_t     = -1;
+  cov_preq_t     = -1;
+  cov_grant_t    = -1;
+  cov_preq_edges = 0;
+  cov_wait_mon   = 1'b1;
+endtask
+
+// One session of slot 12; the counters against the edges seen. RUN_CYC
+// spans START to DONE. WAIT_CYC holds at least the waits seen at the ports,
+// and the session and its waits fit in the run.
+task automatic cov_counted_run(int weight, string what, output bit [31:0] run_cyc,
+                               output bit [31:0] wait_cyc, output bit [31:0] sess_cyc);
+  longint t_start;
+  longint t_done;
+  set_slot(12, 1'b1, weight, 0);
+  cov_wait_start(12);
+  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, {what, ": START"});
+  t_start = longint'(cycle);
+  while (run_done !== 1'b1 && longint'(cycle) - t_start < 100000) @(posedge clk);
+  t_done       = longint'(cycle);
+  cov_wait_mon = 1'b0;
+  tb_check(run_pass === 1'b1, {what, ": run did not pass"});
+  reg_read(SM_REG_RUN_CYC, run_cyc);
+  reg_read(SM_REG_WAIT_CYC, wait_cyc);
+  reg_read(SM_REG_SESS_CYC, sess_cyc);
+  $display("cycle counters, %s: RUN_CYC %0d (START to run_done %0d), WAIT_CYC %0d, SESS_CYC %0d, quiesce wait %0d, token wait %0d",
+           what, run_cyc, t_done - t_start, wait_cyc, sess_cyc, cov_qack_t - cov_qreq_t,
+           cov_grant_t < 0 ? 0 : cov_grant_t - cov_preq_t);
+  tb_check(run_cyc >= t_done - t_start - 2 && run_cyc <= t_done - t_start,
+           $sformatf("%s: RUN_CYC %0d, %0d cycles from START to run_done", what, run_cyc,
+                     t_done - t_start));
+  tb_check(run_cyc >= sess_cyc + wait_cyc,
+           $sformatf("%s: RUN_CYC %0d below SESS_CYC %0d plus WAIT_CYC %0d", what, run_cyc,
+                     sess_cyc, wait_cyc));
+endtask
+
+task automatic cov_cycle_counters();
+  bit [31:0] run_cyc;
+  bit [31:0] wait_cyc;
+  bit [31:0] sess_cyc;
+  bit [31:0] kept[4];
+  bit [31:0] data;
+  longint    waits;
+  bit [31:0] status;
+
+  set_slots(16'h1000);
+  set_window(0, 63);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+
+  // slow owner and slow power manager
+  owner[12].ack_delay = 30;
+  pwr.latency_min     = 50;
+  pwr.latency_max     = 50;
+  pwr.reset_stats();
+  cov_counted_run(2, "weight 2", run_cyc, wait_cyc, sess_cyc);
+  tb_check(cov_qack_t > cov_qreq_t && cov_grant_t > cov_preq_t && cov_preq_t >= cov_qack_t,
+           "quiesce, then token request and grant, seen in order");
+  waits = (cov_qack_t - cov_qreq_t) + (cov_grant_t - cov_preq_t);
+  tb_check(wait_cyc >= waits && wait_cyc <= run_cyc - sess_cyc,
+           $sformatf("WAIT_CYC %0d, quiesce and token waits seen %0d, RUN_CYC %0d, SESS_CYC %0d",
+                     wait_cyc, waits, run_cyc, sess_cyc));
+  tb_check(pwr.requests[0] == 1, $sformatf("%0d token requests", pwr.requests[0]));
+
+  // weight 0: no token request at all, only the quiesce wait counts
+  pwr.reset_stats();
+  cov_counted_run(0, "weight 0", run_cyc, wait_cyc, sess_cyc);
+  tb_check(cov_preq_edges == 0 && pwr.requests[0] == 0,
+           $sformatf("session of weight 0 requested tokens (%0d edges)", cov_preq_edges));
+  waits = cov_qack_t - cov_qreq_t;
+  tb_check(wait_cyc >= waits && wait_cyc <= run_cyc - sess_cyc,
+           $sformatf("WAIT_CYC %0d, quiesce wait seen %0d, RUN_CYC %0d, SESS_CYC %0d", wait_cyc,
+                     waits, run_cyc, sess_cyc));
+
+  // an in-field run changes none of the March counters
+  owner[12].ack_delay = 3;
+  pwr.latency_min     = 1;
+  pwr.latency_max     = 1;
+  set_slot(12, 1'b1, 1, 0);
+  reg_read(SM_REG_RUN_CYC, kept[0]);
+  reg_read(SM_REG_WAIT_CYC, kept[1]);
+  reg_read(SM_REG_SESS_CYC, kept[2]);
+  reg_read(SM_REG_SESS_COUNT, kept[3]);
+  cov_te_run_quiet(16'h1000, "in-field run after the March runs", status);
+  owner[12].expect_mode = 1'b0;
+  reg_check(SM_REG_RUN_CYC, kept[0], "RUN_CYC after an in-field run");
+  reg_check(SM_REG_WAIT_CYC, kept[1], "WAIT_CYC after an in-field run");
+  reg_check(SM_REG_SESS_CYC, kept[2], "SESS_CYC after an in-field run");
+  reg_check(SM_REG_SESS_COUNT, kept[3], "SESS_COUNT after an in-field run");
+  reg_write(SM_REG_TE_SLOTS, 32'h0);
+  set_slots(16'hFFFF);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -1284,6 +1402,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_func_column_repair": cov_func_column_repair();
     "cov_repair_timing":     cov_repair_timing();
     "cov_ack_hold":          cov_ack_hold();
+    "cov_cycle_counters":    cov_cycle_counters();
     default:                 found = 1'b0;
   endcase
 endtask
