@@ -1384,6 +1384,86 @@ task automatic cov_cycle_counters();
 endtask
 
 // ============================================================================
+// In-field fail records with the fail FIFO full
+// ============================================================================
+// Port-B read faults on slots 9 and 14 fail about half of the checks, well
+// over the 64 records of the FIFO. Nothing is read until the FIFO is full;
+// the engine must then stop at its next failing word, lose no record, and
+// go on once the records are read.
+task automatic cov_te_fifo_full();
+  bit [15:0] slots = 16'h4200;
+  te_model_t m;
+  te_cfg_t   c;
+  fault_t    f;
+  bit [31:0] fs;
+  bit [31:0] status;
+  longint    t0;
+  int        ops_then;
+  bit        full_seen;
+
+  m = new();
+  c = new();
+  c.slots  = slots;
+  c.port   = 1;
+  c.log_en = 1'b1;
+  te_load(m, slots, $urandom);
+  f = make_fault(FK_B_RD, 9, 0, 3, .value(1'($urandom)));
+  mem[9].add_fault(f);
+  m.mem[9].add_fault(f);
+  f = make_fault(FK_B_RD, 14, 0, 11, .value(1'($urandom)));
+  mem[14].add_fault(f);
+  m.mem[14].add_fault(f);
+  m.run(c);
+  tb_check(m.recs.size() > 80, $sformatf("model gives %0d records, over 80 needed", m.recs.size()));
+
+  te_owners_default('1);
+  te_mon_clear();
+  reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+  te_program(slots, 1, 8, 64, 1'b1);
+  te_mon_en    = 1'b1;
+  te_win       = new(8, 64);
+  te_recs_seen = 0;
+  te_start(1, 1'b0, "in-field START");
+  t0        = longint'(cycle);
+  full_seen = 1'b0;
+  do begin
+    wait_clk(16);
+    reg_read(SM_REG_FIFO_STAT, fs);
+    if (fs[10]) tb_error("fail FIFO OVERFLOW set");
+    if (fs[9] && !full_seen) begin
+      full_seen = 1'b1;
+      wait_clk(2000);
+      ops_then = te_win.total;
+      wait_clk(500);
+      tb_check(te_win.total == ops_then,
+               $sformatf("%0d engine operations with the fail FIFO full", te_win.total - ops_then));
+      reg_read(SM_REG_TE_STATUS, status);
+      tb_check(status[sm_ref_te_pkg::TE_ST_BUSY] && !status[sm_ref_te_pkg::TE_ST_DONE],
+               $sformatf("TE_STATUS %08h while the FIFO is full", status));
+      reg_check(SM_REG_FIFO_STAT, 32'h240, "FIFO_STAT full, 64 records", 32'h77F);
+      reg_check(SM_REG_INT_STATUS, 32'h1 << SM_INT_FIFO, "FIFO_FULL interrupt",
+                32'h1 << SM_INT_FIFO);
+    end
+    if (full_seen) te_drain(m);
+    reg_read(SM_REG_TE_STATUS, status);
+  end while (!(status[sm_ref_te_pkg::TE_ST_DONE] && !status[sm_ref_te_pkg::TE_ST_BUSY]) &&
+             longint'(cycle) - t0 < 200000);
+  wait_clk(64);
+  te_drain(m);
+  te_mon_en = 1'b0;
+  $display("in-field FIFO full: %0d records, %0d drained, FIFO full seen %0d", m.recs.size(),
+           te_recs_seen, full_seen);
+  tb_check(full_seen, "fail FIFO never full");
+  tb_check(te_recs_seen == m.recs.size(),
+           $sformatf("%0d in-field fail records, model has %0d", te_recs_seen, m.recs.size()));
+  te_check_ops(m, slots);
+  te_check_end(m, status);
+  mem[9].clear_faults();
+  mem[14].clear_faults();
+  te_owners_default('1);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -1403,6 +1483,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_repair_timing":     cov_repair_timing();
     "cov_ack_hold":          cov_ack_hold();
     "cov_cycle_counters":    cov_cycle_counters();
+    "cov_te_fifo_full":      cov_te_fifo_full();
     default:                 found = 1'b0;
   endcase
 endtask
