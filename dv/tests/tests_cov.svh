@@ -1464,6 +1464,69 @@ task automatic cov_te_fifo_full();
 endtask
 
 // ============================================================================
+// START of either engine refused while the other or the repair unit is busy
+// ============================================================================
+task automatic cov_busy_refusals();
+  bit [15:0] repairable;
+  rr_alloc   alloc[S];
+  int        order[S][$];
+  bit [31:0] data;
+  int        count;
+
+  // in-field START during the fuse load
+  set_slots(16'hFFFF);
+  reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
+  fuse.rd_lat_min = 4;
+  fuse.rd_lat_max = 4;
+  rp_por(3);
+  reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b1, "in-field START while LOADING");
+  reg_check(SM_REG_REPAIR_STATUS, 32'h1, "fuse load still running", 32'h1);
+  reg_check(SM_REG_TE_STATUS, 32'h0, "no in-field run from a refused START");
+  rp_setup("busy refusals");
+
+  // in-field START during a fuse program
+  rp_maps[12] = rp_cells(12, '{30}, '{4});
+  rp_march(16'h1000, 1'b1, 1'b1, "raw test");
+  rp_check_run(16'h1000, 1'b1, 1'b1, "raw test", alloc, order, repairable);
+  rp_merge(repairable, alloc, order, "busy refusals");
+  fuse.pgm_min = 100;
+  fuse.pgm_max = 100;
+  reg_write_expect(SM_REG_REPAIR_CTRL, RP_PROGRAM, 1'b0, "PROGRAM");
+  wait_clk(10);
+  reg_check(SM_REG_REPAIR_STATUS, 32'h4, "program running", 32'h4);
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b1,
+                   "in-field START while REPAIR_STATUS.BUSY");
+  reg_check(SM_REG_TE_STATUS, 32'h0, "no in-field run from a refused START");
+  rp_program_finish("busy refusals");
+  fuse.pgm_min = 6;
+  fuse.pgm_max = 20;
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+
+  // March START while an in-field run is busy
+  owner[12].expect_mode = 1'b1;
+  set_window(0, 63);
+  reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_MATS, 1'b0));
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
+  reg_check(SM_REG_TE_STATUS, 32'h1, "in-field run busy", 32'h1);
+  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "March START while TE_STATUS.BUSY");
+  reg_check(SM_REG_STATUS, 32'h2, "DONE of the raw test kept, no March run from a refused START",
+            32'h3);
+  reg_check(SM_REG_TE_STATUS, 32'h1, "in-field run still busy", 32'h1);
+  reg_write(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_ABORT);
+  count = 0;
+  do begin
+    reg_read(SM_REG_TE_STATUS, data);
+    count++;
+  end while (data[0] && count < 5000);
+  tb_check(!data[0], "in-field run ended on ABORT");
+  wait (quiesce_req[12] === 1'b0);
+  owner[12].expect_mode = 1'b0;
+  reg_write(SM_REG_TE_SLOTS, 32'h0);
+  set_window(0, 16'h3FFF);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -1484,6 +1547,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_ack_hold":          cov_ack_hold();
     "cov_cycle_counters":    cov_cycle_counters();
     "cov_te_fifo_full":      cov_te_fifo_full();
+    "cov_busy_refusals":     cov_busy_refusals();
     default:                 found = 1'b0;
   endcase
 endtask
