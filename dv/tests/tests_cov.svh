@@ -1527,6 +1527,119 @@ task automatic cov_busy_refusals();
 endtask
 
 // ============================================================================
+// FIFO_CLR in the middle of a logged run
+// ============================================================================
+// The records read after the clear must be an unbroken run of the model's
+// records that starts at or after the first one not yet read: the clear may
+// drop records, but none is lost later, duplicated or replayed.
+task automatic cov_fifo_clr_midrun();
+  march_cfg_t   c;
+  march_model_t m;
+  bit [31:0]    st;
+  bit [31:0]    fs;
+  bit [31:0]    w0;
+  bit [31:0]    w1;
+  bit           valid;
+  int           read_first;
+  int           first_after;
+  int           after;
+  bit           cleared;
+  longint       t0;
+  sm_tb_sb_pkg::slot_status_t seen_status;
+
+  c          = new();
+  m          = new();
+  c.parallel = 1'b1;
+  c.algo     = SM_ALGO_MARCHC;
+  c.log_en   = 1'b1;
+  foreach (c.enable[s]) c.enable[s] = (s == 5 || s == 12);
+  march_load(m, 1'b1);
+  foreach (c.enable[s]) begin
+    bit used[int];
+    if (!c.enable[s]) continue;
+    for (int n = 0; n < 15; n++) begin
+      fault_t f;
+      if (sm_ref_pkg::draw_fault(sm_ref_pkg::FC_SAF, s, 0, slot_words(s) - 1, 0, 0, used, f))
+        march_fault(m, f);
+    end
+  end
+  march_program(c);
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+  m.run(c);
+  march_sb.start(m);
+  tb_check(m.recs.size() > 40, $sformatf("model gives %0d records, over 40 needed", m.recs.size()));
+
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, "START");
+  t0          = longint'(cycle);
+  read_first      = 0;
+  after       = 0;
+  first_after = -1;
+  cleared     = 1'b0;
+  forever begin
+    status_mon.pop_record(valid, w0, w1);
+    if (valid) begin
+      if (!cleared) begin
+        void'(march_sb.check_record(w0, w1));
+        read_first++;
+        if (read_first == 10) begin
+          // let records gather, so that the clear has some to drop
+          wait_clk(600);
+          reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+          cleared = 1'b1;
+        end
+      end else begin
+        // the first record after the clear fixes where the model resumes
+        if (first_after < 0) begin
+          for (int n = read_first; n < m.recs.size(); n++)
+            if (w0 == sm_ref_pkg::rec_word0(m.recs[n]) &&
+                w1[13:0] == sm_ref_pkg::rec_word1(m.recs[n])[13:0]) begin
+              first_after = n;
+              break;
+            end
+          if (first_after < 0) begin
+            tb_error($sformatf("record after FIFO_CLR is none of the model's from %0d on: %s",
+                               read_first, sm_ref_pkg::rec_fields(w0, w1)));
+            first_after = m.recs.size();
+          end
+          march_sb.recs_seen = first_after;
+        end
+        void'(march_sb.check_record(w0, w1));
+        after++;
+      end
+      continue;
+    end
+    reg_read(SM_REG_STATUS, st);
+    if (st[SM_ST_DONE] && !st[SM_ST_BUSY]) break;
+    if (longint'(cycle) - t0 > 400000) begin
+      tb_error($sformatf("run not done after 400000 cycles (status %08h)", st));
+      return;
+    end
+    wait_clk(20);
+  end
+  wait_clk(64);
+  forever begin
+    status_mon.pop_record(valid, w0, w1);
+    if (!valid) break;
+    void'(march_sb.check_record(w0, w1));
+    after++;
+  end
+
+  $display("fifo clear mid-run: %0d records, %0d read before the clear, %0d dropped, %0d after",
+           m.recs.size(), read_first, first_after < 0 ? m.recs.size() - read_first : first_after - read_first,
+           after);
+  tb_check(cleared, "fewer than 10 records, FIFO_CLR never written");
+  tb_check(after > 0, "no record after FIFO_CLR");
+  tb_check(first_after < 0 || first_after + after == m.recs.size(),
+           $sformatf("records after the clear end at %0d of %0d", first_after + after,
+                     m.recs.size()));
+  reg_read(SM_REG_FIFO_STAT, fs);
+  tb_check(fs[8] && !fs[10], $sformatf("FIFO_STAT %08h at the end", fs));
+  status_mon.read_status(seen_status);
+  march_sb.compare_status(seen_status, march_sb.predicted_status(), " after FIFO_CLR mid-run");
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -1548,6 +1661,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_cycle_counters":    cov_cycle_counters();
     "cov_te_fifo_full":      cov_te_fifo_full();
     "cov_busy_refusals":     cov_busy_refusals();
+    "cov_fifo_clr_midrun":   cov_fifo_clr_midrun();
     default:                 found = 1'b0;
   endcase
 endtask
