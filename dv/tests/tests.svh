@@ -12,6 +12,8 @@
 `include "tests_infield.svh"
 `include "tests_repair.svh"
 `include "tests_rand.svh"
+`include "tests_cov_repair.svh"
+`include "tests_cov_infield.svh"
 `include "tests_cov.svh"
 `include "tests_audit.svh"
 
