@@ -156,7 +156,7 @@ endtask
 // ============================================================================
 // A command acts only from an enabled byte lane 0, and a write with every
 // strobe low changes nothing and is never refused. The same writes with lane
-// 0 enabled show each command acting.
+// 0 enabled show each command acting, and unprivileged ones are refused.
 task automatic cov_cmd_strobes();
   bit [31:0]   data;
   bit          ok;
@@ -188,6 +188,8 @@ task automatic cov_cmd_strobes();
   reg_write_expect(SM_REG_INT_STATUS, 32'hFF, 1'b0, "INT_STATUS, no strobe", 4'h0);
   reg_write_expect(SM_REG_INT_STATUS, 32'hFFFF_FFFF, 1'b0, "INT_STATUS, lane 0 off", 4'hE);
   reg_check(SM_REG_INT_STATUS, 32'h1, "DONE kept without lane 0", 32'h1);
+  reg_write_expect(SM_REG_INT_STATUS, 32'h1, 1'b1, "INT_STATUS, unprivileged", 4'hF, 3'b010);
+  reg_check(SM_REG_INT_STATUS, 32'h1, "DONE kept after an unprivileged clear", 32'h1);
   reg_write_expect(SM_REG_INT_STATUS, 32'h1, 1'b0, "INT_STATUS, lane 0", 4'h1);
   reg_check(SM_REG_INT_STATUS, 32'h0, "DONE cleared from lane 0", 32'h1);
 
@@ -195,6 +197,7 @@ task automatic cov_cmd_strobes();
   reg_write_expect(SM_REG_REPAIR_CTRL, 32'h3, 1'b0, "MERGE and PROGRAM, no strobe", 4'h0);
   reg_write_expect(SM_REG_REPAIR_CTRL, 32'h3, 1'b0, "MERGE and PROGRAM, lane 0 off", 4'hE);
   reg_write_expect(SM_REG_REPAIR_CTRL, 32'h3, 1'b1, "MERGE and PROGRAM, lane 0", 4'h1);
+  reg_write_expect(SM_REG_REPAIR_CTRL, 32'h2, 1'b1, "PROGRAM, unprivileged", 4'hF, 3'b000);
   wait_clk(20);
   reg_check(SM_REG_REPAIR_STATUS, 32'h02, "no merge or program", 32'h7F);
 
@@ -205,6 +208,8 @@ task automatic cov_cmd_strobes();
   reg_write_expect(SM_REG_BD_CMD, 32'h1FF3, 1'b0, "BD_CMD GO, no strobe", 4'h0);
   reg_write_expect(SM_REG_BD_CMD, 32'h1FF3, 1'b0, "BD_CMD GO, lane 0 off", 4'hE);
   reg_write_expect(SM_REG_BD_CMD, 32'h1FF3, 1'b1, "BD_CMD GO in mission mode", 4'hF);
+  tb_check(apb.last_waits == 1,
+           $sformatf("refused backdoor command ended after %0d wait states", apb.last_waits));
   wait_clk(10);
   tb_check(mem[12].reads == reads && mem[12].writes == writes,
            $sformatf("backdoor reached mem12: %0d reads, %0d writes", mem[12].reads - reads,
@@ -219,6 +224,10 @@ task automatic cov_cmd_strobes();
   reg_check(SM_REG_TE_CTRL, 32'h0, "PORT kept without lane 0");
   tb_check(quiesce_req === '0, $sformatf("quiesce request %04h without an in-field run",
                                          quiesce_req));
+  reg_write_expect(SM_REG_TE_CTRL, 32'h21, 1'b1, "TE START, unprivileged", 4'hF, 3'b000);
+  wait_clk(10);
+  reg_check(SM_REG_TE_STATUS, 32'h0, "no in-field run from an unprivileged START");
+  reg_check(SM_REG_TE_CTRL, 32'h0, "PORT kept after an unprivileged write");
   reg_write_expect(SM_REG_TE_CTRL, 32'h20, 1'b0, "TE PORT, lane 0", 4'h1);
   reg_check(SM_REG_TE_CTRL, 32'h20, "PORT written from lane 0");
   reg_write(SM_REG_TE_CTRL, 32'h0);
