@@ -671,6 +671,102 @@ task automatic cov_fifo_clr_midrun();
 endtask
 
 // ============================================================================
+// An interrupt event in the cycle of its W1C clear
+// ============================================================================
+// The end of a MERGE sets INT_STATUS.REPAIR a fixed number of edges after the
+// command. A W1C write of that bit is swept across the event edge. The
+// monitor counts its own edges, so the edge a write takes effect and the
+// edge the event shows on irq are compared without a race on the cycle
+// counter. A clear before or in the edge irq shows leaves the bit set, and a
+// clear two or more edges later clears it. A clear one edge later may do
+// either, because the ports do not show whether irq follows the register or
+// the event that sets it.
+bit     cov_ic_mon;
+longint cov_ic_edge;
+longint cov_ic_merge_edge;
+longint cov_ic_clear_edge;
+longint cov_ic_irq_edge;
+
+always @(posedge clk) begin
+  if (cov_ic_mon) begin
+    cov_ic_edge++;
+    if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready === 1'b1 &&
+        apb_bus.pwrite === 1'b1) begin
+      if (apb_bus.paddr == SM_REG_REPAIR_CTRL && cov_ic_merge_edge < 0)
+        cov_ic_merge_edge = cov_ic_edge;
+      if (apb_bus.paddr == SM_REG_INT_STATUS && cov_ic_clear_edge < 0)
+        cov_ic_clear_edge = cov_ic_edge;
+    end
+    if (irq === 1'b1 && cov_ic_irq_edge < 0) cov_ic_irq_edge = cov_ic_edge - 1;
+  end
+end
+
+// One MERGE with the clear d cycles after it, -1 for no clear. Returns the
+// event and clear edges relative to the MERGE write, and the bit at the end.
+task automatic cov_ic_try(int d, output longint event_at, output longint clear_at,
+                          output bit kept);
+  bit [31:0] data;
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+  wait_clk(4);
+  tb_check(irq === 1'b0, "irq high before the MERGE");
+  cov_ic_edge       = 0;
+  cov_ic_merge_edge = -1;
+  cov_ic_clear_edge = -1;
+  cov_ic_irq_edge   = -1;
+  cov_ic_mon        = 1'b1;
+  reg_write_expect(SM_REG_REPAIR_CTRL, RP_MERGE, 1'b0, "MERGE");
+  // the driver's own edges, so that no idle cycle is added before the write
+  if (d >= 0) begin
+    repeat (d) apb.next_edge();
+    reg_write(SM_REG_INT_STATUS, 32'h1 << SM_INT_REPAIR, 4'h1);
+  end
+  wait_clk(24);
+  cov_ic_mon = 1'b0;
+  reg_read(SM_REG_INT_STATUS, data);
+  kept     = data[SM_INT_REPAIR];
+  event_at = (cov_ic_irq_edge < 0) ? -1 : cov_ic_irq_edge - cov_ic_merge_edge;
+  clear_at = (cov_ic_clear_edge < 0) ? -1 : cov_ic_clear_edge - cov_ic_merge_edge;
+endtask
+
+task automatic cov_int_same_cycle();
+  longint event_at;
+  longint clear_at;
+  longint event_cal;
+  bit     kept;
+  bit     same_seen;
+
+  rp_setup("interrupt in the clear cycle");
+  reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_REPAIR);
+
+  // the event edge, with no clear
+  cov_ic_try(-1, event_cal, clear_at, kept);
+  tb_check(kept && event_cal > 0, $sformatf("MERGE gave no REPAIR interrupt (edge %0d)", event_cal));
+  cov_ic_try(-1, event_at, clear_at, kept);
+  tb_check(event_at == event_cal, $sformatf("MERGE event at edge %0d, then %0d", event_cal, event_at));
+
+  same_seen = 1'b0;
+  for (int d = 0; d < 8; d++) begin
+    bit expected;
+    cov_ic_try(d, event_at, clear_at, kept);
+    if (event_at >= 0 && event_at != event_cal)
+      tb_error($sformatf("clear %0d cycles on: event at edge %0d, calibrated %0d", d, event_at,
+                         event_cal));
+    expected = (clear_at <= event_cal);
+    if (clear_at == event_cal) same_seen = 1'b1;
+    $display("interrupt in the clear cycle: clear at edge %0d, event at edge %0d, bit %0d",
+             clear_at, event_cal, kept);
+    tb_check(clear_at > 0, "clear write not seen");
+    if (clear_at != event_cal + 1)
+      tb_check(kept == expected,
+               $sformatf("clear at edge %0d, event at edge %0d: INT_STATUS.REPAIR %0d, expected %0d",
+                         clear_at, event_cal, kept, expected));
+  end
+  tb_check(same_seen, "no clear fell in the event's edge");
+  reg_write(SM_REG_INT_EN, 32'h0);
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -693,6 +789,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_te_fifo_full":      cov_te_fifo_full();
     "cov_busy_refusals":     cov_busy_refusals();
     "cov_fifo_clr_midrun":   cov_fifo_clr_midrun();
+    "cov_int_same_cycle":    cov_int_same_cycle();
     default:                 found = 1'b0;
   endcase
 endtask
