@@ -695,6 +695,200 @@ module tb;
              last_release_edge[A] - reset_edge, waits[B].size() > 0 ? waits[B][0] : -1);
   endtask
 
+  // ==========================================================================
+  // Random runs on a shared pool, budget and aging bound every cycle
+  // ==========================================================================
+  // The pool grants at most PM_LATENCY cycles after a request can be served,
+  // seen at the pins one cycle later
+  localparam int RAND_GRANT = PM_LATENCY + 1;
+
+  int     rand_aging;
+  int     rand_hold_limit[NODES];
+  bit     rand_on;
+  int     rand_wait_over[NODES];
+  int     rand_hold_over[NODES];
+  int     rand_runs[NODES];
+  int     rand_aborts[NODES];
+  int     rand_stops[NODES];
+  longint rand_longest_hold[NODES];
+  longint rand_done_cycle[NODES];
+  bit     rand_done_prev[NODES];
+
+  always @(posedge clk)
+    for (int n = 0; n < NODES; n++) begin
+      if (run_done[n] === 1'b1 && !rand_done_prev[n]) rand_done_cycle[n] = longint'(cycle);
+      rand_done_prev[n] = (run_done[n] === 1'b1);
+    end
+
+  // Each wait and hold is checked while it lasts, once per request or grant
+  always @(posedge clk) begin
+    if (rand_on && por_n === 1'b1) begin
+      for (int n = 0; n < NODES; n++) begin
+        if (pending[n] && edge_count - request_edge[n] == longint'(rand_aging) + 1) begin
+          rand_wait_over[n]++;
+          tb_error($sformatf("node %0d has waited %0d cycles for a grant, aging bound %0d", n,
+                             edge_count - request_edge[n], rand_aging));
+        end
+        if (held[n] > 0 && edge_count - last_grant_edge[n] == longint'(rand_hold_limit[n]) + 17)
+        begin
+          rand_hold_over[n]++;
+          tb_error($sformatf("node %0d holds its grant %0d cycles, HOLD_LIMIT %0d plus 16", n,
+                             edge_count - last_grant_edge[n], rand_hold_limit[n]));
+        end
+        if (held[n] > 0 && edge_count - last_grant_edge[n] > rand_longest_hold[n])
+          rand_longest_hold[n] = edge_count - last_grant_edge[n];
+      end
+    end
+  end
+
+  // One node: random set-ups started at random times, some aborted, some
+  // stopped on a stuck-at cell and resumed
+  task automatic rand_node(int n, longint end_cycle, int pool);
+    while (cycle < end_cycle) begin
+      bit [15:0]   enable;
+      int          weight[S];
+      int          budget;
+      int          fault_slot;
+      int          stop_n;
+      int          abort_after;
+      bit          aborted;
+      longint      abort_cycle;
+      bit [15:0]   unsched;
+      bit [31:0]   status;
+      bit [31:0]   data;
+      longint      start;
+      sm_mem_store store;
+
+      wait_clk($urandom_range(1500, 0));
+
+      // set-up
+      budget = $urandom_range(pool, 1);
+      enable = '0;
+      while (enable == '0) enable = 16'($urandom) & 16'($urandom);
+      unsched = '0;
+      for (int s = 0; s < S; s++) begin
+        weight[s] = $urandom_range(99) < 10 ? 0 : $urandom_range(budget < 15 ? budget + 1 : 15, 0);
+        if (enable[s] && weight[s] > budget) unsched[s] = 1'b1;
+        reg_write(n, slot_reg(SM_REG_SLOT_CFG, s), {23'd0, enable[s], 4'($urandom_range(3, 0)),
+                                                    4'(weight[s])});
+      end
+      rand_hold_limit[n] = rand_aging / (INSTANCES - 1) - 16 - RAND_GRANT;
+      if ($urandom_range(99) < 60) rand_hold_limit[n] = $urandom_range(rand_hold_limit[n], 16);
+      reg_write(n, SM_REG_MODE, {28'd0, 1'b0, $urandom_range(1) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
+                                 1'($urandom_range(1))});
+      reg_write(n, SM_REG_BUDGET, 32'(budget));
+      reg_write(n, SM_REG_ADDR_LO, 32'd0);
+      reg_write(n, SM_REG_ADDR_HI, 32'($urandom_range(127, 15)));
+      reg_write(n, SM_REG_LOOPS, 32'($urandom_range(2, 1)));
+      reg_write(n, SM_REG_HOLD_LIMIT, 32'(rand_hold_limit[n]));
+      pwr.budget[n] = budget;
+
+      // a stuck-at-1 cell in one schedulable memory, stopping on every fail
+      fault_slot = -1;
+      stop_n     = 0;
+      if ($urandom_range(99) < 25) begin
+        for (int s = 0; s < S; s++) if (enable[s] && !unsched[s]) fault_slot = s;
+        if (fault_slot >= 0) begin
+          store = node_store(n, fault_slot);
+          store.clear_faults();
+          store.add_fault(stuck_at(fault_slot, $urandom_range(14, 0), 0, 1'b1));
+          stop_n = $urandom_range(2, 1);
+        end
+      end
+      reg_write(n, SM_REG_STOP_N, 32'(stop_n));
+
+      // run, abort at a random time or run to the end
+      abort_after = $urandom_range(99) < 30 ? $urandom_range(4000, 1) : 0;
+      aborted     = 1'b0;
+      start_run(n);
+      rand_runs[n]++;
+      start              = longint'(cycle);
+      rand_done_cycle[n] = -1;
+      while (run_done[n] !== 1'b1 && longint'(cycle) - start < 150000) begin
+        wait_clk($urandom_range(40, 8));
+        if (abort_after > 0 && !aborted && longint'(cycle) - start >= abort_after &&
+            run_done[n] !== 1'b1) begin
+          reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+          abort_cycle = longint'(cycle);
+          aborted     = 1'b1;
+          rand_aborts[n]++;
+        end
+        if (stop_n != 0 && !aborted) begin
+          reg_read(n, SM_REG_STATUS, status);
+          if (status[SM_ST_STOPPED]) begin
+            wait_clk($urandom_range(300, 0));
+            reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_RESUME);
+            rand_stops[n]++;
+          end
+        end
+      end
+
+      // end of run against the set-up
+      wait_clk(2);
+      reg_read(n, SM_REG_STATUS, status);
+      if (!(run_done[n] === 1'b1 && status[SM_ST_DONE] && !status[SM_ST_BUSY])) begin
+        tb_error($sformatf("node %0d run not done after 150000 cycles, STATUS 0x%03h", n,
+                           status));
+        return;
+      end
+      tb_check(!status[SM_ST_TOKENS] && held[n] == 0,
+               $sformatf("node %0d holds tokens after its run", n));
+
+      // an ABORT written after the run had ended has no effect
+      if (aborted && !status[SM_ST_ABORTED] && rand_done_cycle[n] >= 0 &&
+          rand_done_cycle[n] <= abort_cycle) begin
+        aborted = 1'b0;
+        rand_aborts[n]--;
+      end
+      tb_check(status[SM_ST_ABORTED] == aborted && !(aborted && status[SM_ST_PASS]),
+               $sformatf("node %0d STATUS 0x%03h, aborted %0d", n, status, aborted));
+      reg_check(n, SM_REG_UNSCHED, 32'(unsched), "UNSCHED");
+      reg_check(n, SM_REG_QTIMED, 32'd0, "QTIMED");
+      if (!aborted) begin
+        bit [15:0] tested = enable & ~unsched;
+        bit [15:0] failed = fault_slot >= 0 ? 16'h1 << fault_slot : '0;
+        reg_check(n, SM_REG_SLOT_DONE, 32'(tested), "SLOT_DONE");
+        reg_check(n, SM_REG_SLOT_FAIL, 32'(failed), "SLOT_FAIL");
+        tb_check(status[SM_ST_PASS] == (unsched == 0 && failed == 0),
+                 $sformatf("node %0d STATUS 0x%03h, UNSCHED %04h, failed %04h", n, status, unsched,
+                           failed));
+      end
+      if (fault_slot >= 0) store.clear_faults();
+    end
+  endtask
+
+  task automatic test_dual_rand_pool();
+    int pool;
+    pool       = $urandom_range(24, 4);
+    rand_aging = $urandom_range(2000, 300);
+    setup_pool(pool, 1, PM_LATENCY);
+    foreach (rand_runs[n]) begin
+      rand_runs[n]         = 0;
+      rand_aborts[n]       = 0;
+      rand_stops[n]        = 0;
+      rand_wait_over[n]    = 0;
+      rand_hold_over[n]    = 0;
+      rand_longest_hold[n] = 0;
+    end
+    rand_on = 1'b1;
+    fork
+      rand_node(A, cycle + 40000, pool);
+      rand_node(B, cycle + 40000, pool);
+    join
+    rand_on = 1'b0;
+    check_pool_end();
+    for (int n = 0; n < NODES; n++) begin
+      longint longest = 0;
+      foreach (waits[n][i]) if (waits[n][i] > longest) longest = waits[n][i];
+      $display("dual_rand_pool: node %0d runs %0d aborts %0d resumes %0d grants %0d longest wait %0d longest hold %0d HOLD_LIMIT last %0d",
+               n, rand_runs[n], rand_aborts[n], rand_stops[n], grants[n], longest,
+               rand_longest_hold[n], rand_hold_limit[n]);
+    end
+    $display("dual_rand_pool: pool %0d, aging bound %0d, most tokens in use %0d, both held %0d",
+             pool, rand_aging, max_in_use, both_held);
+    tb_check(grants[A] > 0 && grants[B] > 0, "a node was never granted");
+  endtask
+
   task automatic run_named_test(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -703,6 +897,7 @@ module tb;
       "dual_hold_none":    test_dual_hold(1'b0);
       "dual_stop_release": test_dual_stop_release();
       "dual_core_reset":   test_dual_core_reset();
+      "dual_rand_pool":    test_dual_rand_pool();
       default:             found = 1'b0;
     endcase
   endtask
