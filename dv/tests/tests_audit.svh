@@ -69,7 +69,7 @@ function automatic rst_sample_t rst_take_sample();
 endfunction
 
 // Samples of every edge while recording, index 0 unused
-bit          rst_rec_on;
+bit          rst_rec_on = 1'b0;
 rst_sample_t rst_rec[$];
 
 always @(posedge clk) if (rst_rec_on) rst_rec.push_back(rst_take_sample());
@@ -645,6 +645,58 @@ task automatic rst_tap_first_scan();
 endtask
 
 // ----------------------------------------------------------------------------
+// ABORT in the last cycles of a run
+// ----------------------------------------------------------------------------
+// An ABORT taken while BUSY is still set ends the run with DONE and ABORTED.
+// One taken after DONE has no effect.
+longint audit_done_cycle;
+bit     audit_done_prev;
+
+always @(posedge clk) begin
+  if (run_done === 1'b1 && !audit_done_prev) audit_done_cycle = longint'(cycle);
+  audit_done_prev = (run_done === 1'b1);
+end
+
+task automatic audit_abort_at_end();
+  longint    start;
+  longint    length;
+  longint    abort_cycle;
+  bit [31:0] status;
+  bit        ok;
+  int        lost;
+
+  set_slots(16'h1000);
+  set_window(0, 15);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+  start_run();
+  start = longint'(cycle);
+  wait_done(20000, ok);
+  wait_clk(1);
+  length = audit_done_cycle - start;
+  tb_note($sformatf("run of %0d cycles from the START write to run_done", length));
+
+  lost = 0;
+  for (longint offset = length - 16; offset <= length + 2; offset++) begin
+    start_run();
+    start = longint'(cycle);
+    while (longint'(cycle) < start + offset - 2) @(posedge clk);
+    reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+    abort_cycle = longint'(cycle);
+    wait_done(20000, ok);
+    wait_clk(2);
+    read_status(status);
+    if (!status[SM_ST_ABORTED] && audit_done_cycle > abort_cycle) begin
+      lost++;
+      tb_error($sformatf("ABORT written %0d cycles after START, before run_done rose %0d cycles later: STATUS 0x%03h",
+                         abort_cycle - start, audit_done_cycle - abort_cycle, status));
+    end
+    if (status[SM_ST_ABORTED] && status[SM_ST_PASS])
+      tb_error($sformatf("STATUS 0x%03h: PASS with ABORTED", status));
+  end
+  tb_note($sformatf("%0d ABORT writes lost at the end of a run", lost));
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatcher
 // ----------------------------------------------------------------------------
 task automatic run_audit_test(input string name, output bit found);
@@ -655,6 +707,7 @@ task automatic run_audit_test(input string name, output bit found);
     "rst_token_grant":       rst_token_grant();
     "rst_core_short":        rst_core_short();
     "rst_tap_first_scan":    rst_tap_first_scan();
+    "audit_abort_at_end":    audit_abort_at_end();
     default:                 found = 1'b0;
   endcase
 endtask
