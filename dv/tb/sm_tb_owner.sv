@@ -74,6 +74,7 @@ package sm_tb_owner_pkg;
     int unsigned writes;
     int unsigned reads;
     int unsigned reads_checked;
+    int unsigned reads_compared;      // reads with at least one known bit
     int unsigned mismatches;
     int unsigned quiesce_reqs;
     int unsigned acks;
@@ -102,6 +103,7 @@ package sm_tb_owner_pkg;
       writes           = 0;
       reads            = 0;
       reads_checked    = 0;
+      reads_compared   = 0;
       mismatches       = 0;
       quiesce_reqs     = 0;
       acks             = 0;
@@ -162,6 +164,7 @@ package sm_tb_owner_pkg;
     function void check_read(owner_read_t r, logic [SM_DATA_W-1:0] rdata);
       data_word_t above = ~slot_data_mask(slot);
       reads_checked++;
+      if ((r.known & slot_data_mask(slot)) != '0) reads_compared++;
       if ($isunknown(rdata & slot_data_mask(slot) & r.known)) begin
         mismatches++;
         tb_error($sformatf("owner%0d read of %0d returned unknown bits: %h", slot, r.addr, rdata));

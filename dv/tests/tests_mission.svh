@@ -17,12 +17,14 @@ function automatic bit [SM_DATA_W-1:0] random_data();
   return data;
 endfunction
 
-// Every owner saw at least one checked read
+// Every owner compared the data of at least min_reads reads against words
+// it had written
 task automatic check_owner_activity(bit [15:0] slots, int min_reads);
   for (int s = 0; s < S; s++)
     if (slots[s]) begin
-      if (owner[s].reads_checked < min_reads)
-        tb_error($sformatf("owner%0d checked only %0d reads", s, owner[s].reads_checked));
+      if (owner[s].reads_compared < min_reads)
+        tb_error($sformatf("owner%0d compared only %0d reads of %0d", s,
+                           owner[s].reads_compared, owner[s].reads_checked));
       if (owner[s].writes == 0) tb_error($sformatf("owner%0d wrote nothing", s));
     end
 endtask
@@ -86,7 +88,9 @@ task automatic test_mission_byte_enables();
       int addr = (base + p) % slot_words(s);
       old_word = mem[s].peek(addr);
       data   = random_data();
+      // the read follows the write, as port B would otherwise read the old word
       owner[s].push_write(addr, data, 9'(p));
+      owners_drain();
       owner[s].push_read(addr);
       owners_drain();
       expected = (old_word & ~be_to_mask(s, 9'(p))) |
@@ -96,8 +100,8 @@ task automatic test_mission_byte_enables();
                            s, addr, p, mem[s].peek(addr), expected));
     end
     check_shadow(s);
+    check_owner_activity(16'h1 << s, patterns - 1);
   end
-  check_owner_activity('1, 2);
 endtask
 
 // ----------------------------------------------------------------------------

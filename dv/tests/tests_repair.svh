@@ -575,9 +575,10 @@ task automatic test_repair_spare_read_write();
   end
   owners_drain();
   foreach (slots[i])
-    tb_check(owner[slots[i]].mismatches == 0 && owner[slots[i]].reads_checked >= 2,
-             $sformatf("slot %0d: %0d of %0d spare-word reads wrong", slots[i],
-                       owner[slots[i]].mismatches, owner[slots[i]].reads_checked));
+    tb_check(owner[slots[i]].mismatches == 0 && owner[slots[i]].reads_compared >= 2,
+             $sformatf("slot %0d: %0d of %0d spare-word reads wrong, %0d compared", slots[i],
+                       owner[slots[i]].mismatches, owner[slots[i]].reads_checked,
+                       owner[slots[i]].reads_compared));
 endtask
 
 task automatic owner_drain_one(int m, int max_cycles = 2000);
