@@ -15,7 +15,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults clean
 
 all: lint test elab
 
@@ -116,6 +116,18 @@ mutants-ci:
 
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv.py --build $(BUILD)/mutants-equiv
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+FORMAL_JOBS ?= 2
+FORMAL      := $(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS)
+
+formal:
+	$(FORMAL) --build $(BUILD)/formal
+
+formal-faults:
+	$(FORMAL) --build $(BUILD)/formal --faults
 
 clean:
 	rm -rf $(BUILD)
