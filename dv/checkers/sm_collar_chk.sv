@@ -343,6 +343,55 @@ module sm_collar_chk (
     end
   end
 
+  // Once v has returned, functional writes of the word are merged into the
+  // record and kept off the array. After such a write the array no longer
+  // holds the mission value, so a core reset must keep the record for the
+  // collar's own restore.
+  logic ck_merged;
+
+  wire  ck_serving = ck_armed && (ck_have || ck_age == RD_LAT);
+  wire  ck_hit     = (take_a && func_we && func_addr == ck_addr) ||
+                     (take_b && func_b_we && func_b_addr == ck_addr);
+
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      ck_merged <= 1'b0;
+    end else if (core_block) begin
+      ck_merged <= ck_merged && rec_pending;
+    end else if (((eng_a || eng_b) && eng_op == SM_DOP_ARM) || !ck_armed) begin
+      ck_merged <= 1'b0;
+    end else if (ck_serving && ck_hit) begin
+      ck_merged <= 1'b1;
+    end
+  end
+
+  a_flight_kept_over_reset :
+  assert property (@(posedge clk) disable iff (!por_n)
+    ck_armed && ck_merged && core_block |=> rec_pending && rec_fix)
+  else $error("collar %0d dropped the word in flight at %0d across a core reset", SLOT, ck_addr);
+
+  // ==========================================================================
+  // Mission writes as steered
+  // ==========================================================================
+  // Every macro write in mission mode is the functional write of the cycle on
+  // that port, with its data and mask placed by the column steering.
+  wire mission = !test_mode && !transparent && !rec_fix;
+
+  a_mission_write_a :
+  assert property (@(posedge clk)
+    !(mission && mem_en && mem_we) ||
+    (take_a && func_we && (mem_addr == func_addr) && (mem_wdata == place(func_wdata)) &&
+     (mem_wmask == place(byte_bits(func_be)))))
+  else $error("collar %0d wrote %h under %h at %0d in mission mode", SLOT, mem_wdata, mem_wmask, mem_addr);
+
+  a_mission_write_b :
+  assert property (@(posedge clk)
+    !(mission && mem_b_en && mem_b_we) ||
+    (take_b && func_b_we && (mem_b_addr == func_b_addr) && (mem_b_wdata == place(func_b_wdata)) &&
+     (mem_b_wmask == place(byte_bits(func_b_be)))))
+  else $error("collar %0d wrote %h under %h at %0d on port B in mission mode", SLOT, mem_b_wdata,
+              mem_b_wmask, mem_b_addr);
+
   // ==========================================================================
   // Spare words
   // ==========================================================================

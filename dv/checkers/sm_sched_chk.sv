@@ -96,6 +96,43 @@ module sm_sched_chk (
   a_power_within_grant: assert property (p_power_within_grant)
     else $error("running weight %0d, grant %0d, budget %0d", running_weight, tok_held_count, budget);
 
+  // Tokens lent to this instance, as the power manager counts them, must
+  // equal what the keeper holds or is returning, and stay within BUDGET. A
+  // transparent session runs one memory, the one in transparent mode.
+  logic [SM_TOK_W+1:0] lent_q;
+  logic [SM_TOK_W-1:0] te_weight;
+
+  always @(posedge clk or negedge por_n) begin
+    if (!por_n) begin
+      lent_q <= '0;
+    end else begin
+      lent_q <= lent_q + ((pwr_req && pwr_grant) ? (SM_TOK_W + 2)'(pwr_req_count) : '0) -
+                (pwr_rel ? (SM_TOK_W + 2)'(pwr_rel_count) : '0);
+    end
+  end
+
+  always_comb begin
+    te_weight = '0;
+    for (int m = 0; m < S; m++) begin
+      if (slot_transparent[m]) begin
+        te_weight = te_weight + SM_TOK_W'(slot_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]);
+      end
+    end
+  end
+
+  a_lent_within_budget: assert property (@(posedge clk) disable iff (!por_n)
+      lent_q <= (SM_TOK_W + 2)'(budget))
+    else $error("tokens lent %0d, budget %0d", lent_q, budget);
+
+  a_lent_matches_held: assert property (@(posedge clk) disable iff (!por_n)
+      lent_q == (tok_granted ? (SM_TOK_W + 2)'(tok_held_count) : '0) +
+                (pwr_rel ? (SM_TOK_W + 2)'(pwr_rel_count) : '0))
+    else $error("tokens lent %0d, held %0d, released %0d", lent_q, tok_held_count, pwr_rel_count);
+
+  a_te_power_within_grant: assert property (@(posedge clk) disable iff (!rst_n)
+      !te_grant || (tok_granted && (te_weight <= tok_held_count)))
+    else $error("transparent weight %0d, grant %0d", te_weight, tok_held_count);
+
   // ==========================================================================
   // Token handshake
   // ==========================================================================
