@@ -48,7 +48,8 @@ Unit                                 Modules
 ==================================== ==================================================
 APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
                                      ``sm_rom``
-Access manager and backdoor          ``sm_access``, ``sm_reg_decode``
+Access manager and backdoor          ``sm_access``, ``sm_reg_decode``,
+                                     ``sm_reg_target``
 Nested test-control sequencer        ``sm_seq``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
@@ -233,10 +234,16 @@ restore        the engine's RESTORE writes the saved value with a
 
 The engine's data for a RESTORE is not used. A core reset is seen through
 the macro block, which covers it, so the record's registers take no data from
-the core reset. During the block a record whose complement has not reached
-the array is dropped, and one whose complement has is kept and marked due.
-Both ports then stay not ready, and in the first unblocked cycle the collar
-writes the saved value on port A, steered like a functional write.
+the core reset. During the block a record whose v has not arrived is dropped,
+because every write of its window reached the array. Once v has arrived the
+record may hold merged writes that the array never saw, so it is kept and
+marked due. Both ports then stay not ready, and in the first unblocked cycle
+the collar writes the saved value on port A, steered like a functional write.
+
+The read-valid stages of both functional ports and the flags of reads served
+from the record are cleared by por_n only. The ports stay ready until the
+macro block begins, and a read taken in that last cycle returns its valid and
+data inside the core reset.
 
 6. Failure capture
 ==================
@@ -337,6 +344,15 @@ protocol of the register file. It takes an access in the cycle ``valid`` is
 high (it is always ready) and answers in the next cycle with ``rvalid``,
 ``rdata`` (0 unless a read hits) and ``err``.
 
+Each target instantiates ``sm_reg_target`` for this protocol. It aligns the
+address to the word, forms the write strobe and the byte-lane mask, and
+registers the answer. The target decodes the word and returns whether it
+hits, whether it is read-only or locked, the lock condition, a refused
+command and the read value. An access is refused with ``err`` when it hits
+no register (unless it is a write without byte lanes), or when it writes a
+read-only register, a locked register while the lock is set, or a refused
+command.
+
 The answers of the targets are merged with an OR, since each answers only the
 access it took. Until the in-field engine is built, ``sm_reg_decode`` is
 instantiated with ``TE_PRESENT`` at 0 and sends the engine's window to the
@@ -382,8 +398,8 @@ repaired column and gathers it back.
 as static configuration. ``sm_repair_fuse`` runs the fuse load on por_n and
 the program sequence on the core reset, and keeps FUSE_USED, which both of
 them advance. The merge is a single write of every repairable memory's
-entries. STATUS.BUSY reaches ``sm_repair`` as ``seq_busy`` OR the START pulse,
-which rises and falls with it.
+entries. ``sm_repair`` and ``sm_tengine`` take STATUS.BUSY from the register
+file's ``run_busy`` output, the same bit that STATUS reads.
 
 ``sm_col_steer`` is combinational. It has the ports below, where c is
 ``col_bit`` when ``col_valid`` is set and ``D_m`` otherwise.

@@ -242,7 +242,7 @@ module sm_collar_chk (
   a_flight_no_func_write_b :
   assert property (p_flight_no_func_write_b);
 
-  // After a core reset that caught the complement in the array both ports
+  // After a core reset that caught a returned value in the record both ports
   // stay not ready until the collar has written the saved value.
   a_fix_holds_ports :
   assert property (@(posedge clk) rec_fix |-> !func_ready && !func_b_ready);
@@ -285,6 +285,12 @@ module sm_collar_chk (
       ck_armed <= 1'b0;
       ck_have  <= 1'b0;
     end else if (core_block) begin
+      // A record whose value has returned holds merged writes that never
+      // reached the array, so the macro block must keep it.
+      a_keep_returned :
+      assert (!(ck_armed && ck_have) || rec_pending)
+      else $error("collar %0d dropped the record of %0d across a core reset after its value returned",
+                  SLOT, ck_addr);
       ck_armed <= ck_armed && rec_pending;
     end else if (rec_fix && ck_armed) begin
       // the collar's own restore, in the first unblocked cycle
@@ -420,13 +426,15 @@ module sm_collar_chk (
   // ==========================================================================
   // Functional read latency
   // ==========================================================================
+  // Only por_n drops a taken read. A read taken just before a core reset
+  // returns its valid on time, also inside the reset.
   a_func_rvalid_latency :
   assert property (
-    @(posedge clk) disable iff (!rst_n)
+    @(posedge clk) disable iff (!por_n)
     func_req && func_ready && !func_we |-> ##RD_LAT func_rvalid);
 
   a_func_rvalid_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) func_rvalid |-> $past(
+  assert property (@(posedge clk) disable iff (!por_n) func_rvalid |-> $past(
       func_req && func_ready && !func_we, RD_LAT
   ));
 
@@ -434,18 +442,31 @@ module sm_collar_chk (
     if (TWO_PORT != 0) begin : g_two_port
       a_func_b_rvalid_latency :
       assert property (
-        @(posedge clk) disable iff (!rst_n)
+        @(posedge clk) disable iff (!por_n)
         func_b_req && func_b_ready && !func_b_we |-> ##RD_LAT func_b_rvalid);
       a_func_b_rvalid_cause :
-      assert property (@(posedge clk) disable iff (!rst_n) func_b_rvalid |-> $past(
+      assert property (@(posedge clk) disable iff (!por_n) func_b_rvalid |-> $past(
           func_b_req && func_b_ready && !func_b_we, RD_LAT
       ));
+      c_flight_write_b :
+      cover property (@(posedge clk) rec_pending && take_b && func_b_we && func_b_addr == rec_addr);
     end else begin : g_single_port
       a_no_port_b :
       assert property (
         @(posedge clk) !func_b_ready && !func_b_rvalid && !mem_b_en && !mem_b_we);
     end
   endgenerate
+
+  // ==========================================================================
+  // Corner cases
+  // ==========================================================================
+  // functional write to the word in flight while its record is live
+  c_flight_write_a :
+  cover property (@(posedge clk) rec_pending && take_a && func_we && func_addr == rec_addr);
+
+  // read valid given inside a core reset
+  c_func_rvalid_in_reset :
+  cover property (@(posedge clk) !rst_n && (func_rvalid || func_b_rvalid));
 
   // ==========================================================================
   // Compare latency

@@ -12,13 +12,14 @@ module tb;
   // XOR twists and odd or non-power-of-two word counts.
   localparam int NS = 7;
   localparam int SLOT_LIST[NS] = '{0, 1, 2, 3, 5, 10, 11};
-  localparam int MAX_CYCLES = 2_000_000;
 
-  logic clk = 1'b0;
-  int   cycle = 0;
+  logic   clk;
+  longint cycle;
 
-  always #5 clk = ~clk;
-  always @(posedge clk) cycle <= cycle + 1;
+  sm_tb_clock #(.MAX_CYCLES(2_000_000)) u_clock (
+      .clk  (clk),
+      .cycle(cycle)
+  );
 
   logic          por_n;
   logic          rst_n;
@@ -41,6 +42,7 @@ module tb;
   logic [   5:0] bus_tag;
   int            func_rate      [NS];
   int            func_bank;
+  int            func_hot;
   int            dir_rate       [NS];
   int            pop_rate;
   logic [NS-1:0] hiwater;
@@ -80,6 +82,7 @@ module tb;
           .fq_flush      (fq_flush),
           .func_rate     (func_rate[s]),
           .func_bank     (func_bank),
+          .func_hot      (func_hot),
           .dir_rate      (dir_rate[s]),
           .pop_rate      (pop_rate),
           .repair_on     (repair_on),
@@ -185,11 +188,31 @@ module tb;
   task automatic core_reset(int hold);
     core_block = 1'b1;
     @(negedge clk);
-    rst_n = 1'b0;
-    repeat (hold) @(negedge clk);
-    rst_n = 1'b1;
+    u_clock.pulse_low(rst_n, hold);
     @(negedge clk);
     core_block = 1'b0;
+  endtask
+
+  // Transparent mode on words 0 to 23 under traffic, hot_pct of it aimed at
+  // the word in flight
+  task automatic transparent_start(int hot_pct);
+    transparent = 1'b1;
+    func_bank   = 24;
+    func_hot    = hot_pct;
+    foreach (func_rate[i]) func_rate[i] = 60;
+    repeat (4) @(negedge clk);
+    eng_on = 1'b1;
+  endtask
+
+  task automatic transparent_stop();
+    eng_on = 1'b0;
+    repeat (80) @(negedge clk);
+    foreach (func_rate[i]) func_rate[i] = 0;
+    repeat (6) @(negedge clk);
+    transparent = 1'b0;
+    func_bank   = 0;
+    func_hot    = 0;
+    repeat (4) @(negedge clk);
   endtask
 
   task automatic wait_dir_idle();
@@ -288,6 +311,7 @@ module tb;
     bus_tag        = 0;
     next_tag       = 0;
     func_bank      = 0;
+    func_hot       = 0;
     pop_rate       = 60;
     bubble_rate    = 5;
     foreach (func_rate[i]) func_rate[i] = 0;
@@ -338,20 +362,21 @@ module tb;
     // both ports keep reading and writing the same words.
     $display("phase: transparent");
     foreach (dir_rate[i]) dir_rate[i] = 0;
-    test_mode   = '0;
-    transparent = 1'b1;
-    func_bank   = 24;
-    foreach (func_rate[i]) func_rate[i] = 60;
-    repeat (4) @(negedge clk);
-    eng_on = 1'b1;
+    test_mode = '0;
+    transparent_start(0);
     repeat (2000) @(negedge clk);
-    eng_on = 1'b0;
-    repeat (80) @(negedge clk);
-    foreach (func_rate[i]) func_rate[i] = 0;
-    repeat (6) @(negedge clk);
-    transparent = 1'b0;
-    func_bank   = 0;
-    repeat (4) @(negedge clk);
+    transparent_stop();
+
+    // Transparent mode again, with core resets at random points of the
+    // words. Every word must still end with its mission value.
+    $display("phase: transparent with core resets");
+    transparent_start(40);
+    for (int r = 0; r < 60; r++) begin
+      repeat ($urandom_range(40, 2)) @(negedge clk);
+      core_reset($urandom_range(3, 1));
+    end
+    repeat (200) @(negedge clk);
+    transparent_stop();
     test_mode = '1;
 
     // March-like sessions over complete and windowed ranges.
@@ -473,13 +498,6 @@ module tb;
     $display("%0d passed, %0d failed", n_pass, n_fail);
     if (n_fail != 0) $fatal(1, "collar unit test failed");
     $finish;
-  end
-
-  initial begin
-    wait (cycle >= MAX_CYCLES);
-    $display("cycle watchdog expired");
-    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
-    $fatal(1, "collar unit test timed out");
   end
 
 endmodule
