@@ -13,6 +13,7 @@ dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
 dv/tb/sm_tb_fuse.sv
 dv/tb/sm_tb_cfg.sv
+dv/tb/sm_sys_node.sv
 dv/tb/sm_tb_cov.sv
 dv/tb/sm_tb_sb.sv
 dv/tb/tb_top.sv

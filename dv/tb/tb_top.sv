@@ -44,143 +44,92 @@ module tb;
   always @(posedge clk) cycle++;
 
   // ==========================================================================
-  // DUT
+  // Design under test, macros, owners and fuses
   // ==========================================================================
   sm_apb_if apb_bus (.clk(clk));
-
   sm_jtag_if jtag_bus (.tck(tck));
-  wire                      tdo;
-  wire                      tdo_en;
-
-  assign jtag_bus.tdo    = tdo;
-  assign jtag_bus.tdo_en = tdo_en;
-
-  wire  [S-1:0]             func_req;
-  wire  [S-1:0]             func_we;
-  wire  [S*SM_ADDR_W-1:0]   func_addr;
-  wire  [S*SM_DATA_W-1:0]   func_wdata;
-  wire  [S*SM_BE_W-1:0]     func_be;
-  wire  [S-1:0]             func_ready;
-  wire  [S-1:0]             func_rvalid;
-  wire  [S*SM_DATA_W-1:0]   func_rdata;
-  wire  [S-1:0]             func_b_req;
-  wire  [S-1:0]             func_b_we;
-  wire  [S*SM_ADDR_W-1:0]   func_b_addr;
-  wire  [S*SM_DATA_W-1:0]   func_b_wdata;
-  wire  [S*SM_BE_W-1:0]     func_b_be;
-  wire  [S-1:0]             func_b_ready;
-  wire  [S-1:0]             func_b_rvalid;
-  wire  [S*SM_DATA_W-1:0]   func_b_rdata;
-
-  wire  [S-1:0]             mem_en;
-  wire  [S-1:0]             mem_we;
-  wire  [S*SM_ADDR_W-1:0]   mem_addr;
-  wire  [S*SM_PHYS_W-1:0]   mem_wdata;
-  wire  [S*SM_PHYS_W-1:0]   mem_wmask;
-  wire  [S*SM_PHYS_W-1:0]   mem_rdata;
-  wire  [S-1:0]             mem_b_en;
-  wire  [S-1:0]             mem_b_we;
-  wire  [S*SM_ADDR_W-1:0]   mem_b_addr;
-  wire  [S*SM_PHYS_W-1:0]   mem_b_wdata;
-  wire  [S*SM_PHYS_W-1:0]   mem_b_wmask;
-  wire  [S*SM_PHYS_W-1:0]   mem_b_rdata;
-
-  wire  [S-1:0]             quiesce_req;
-  wire  [S-1:0]             quiesce_mode;
-  wire  [S-1:0]             quiesce_ack;
 
   wire                      pwr_req;
   wire  [SM_TOK_W-1:0]      pwr_req_count;
   wire                      pwr_grant;
   wire                      pwr_rel;
   wire  [SM_TOK_W-1:0]      pwr_rel_count;
-
-  wire                      fuse_rd_req;
-  wire  [6:0]               fuse_rd_addr;
-  wire  [31:0]              fuse_rd_data;
-  wire                      fuse_rd_valid;
-  wire                      fuse_pgm_req;
-  wire  [6:0]               fuse_pgm_addr;
-  wire  [31:0]              fuse_pgm_data;
-  wire                      fuse_pgm_done;
-
   wire                      irq;
   wire                      run_done;
   wire                      run_pass;
-  wire                      infield_alarm;
+  wire  [S-1:0]             quiesce_req;
 
-  sm_top dut (
-      .clk           (clk),
-      .por_n         (por_n),
-      .rst_n         (rst_n),
-      .tck           (tck),
-      .trst_n        (trst_n),
-      .psel          (apb_bus.psel),
-      .penable       (apb_bus.penable),
-      .pwrite        (apb_bus.pwrite),
-      .paddr         (apb_bus.paddr),
-      .pwdata        (apb_bus.pwdata),
-      .pstrb         (apb_bus.pstrb),
-      .pprot         (apb_bus.pprot),
-      .prdata        (apb_bus.prdata),
-      .pready        (apb_bus.pready),
-      .pslverr       (apb_bus.pslverr),
-      .tms           (jtag_bus.tms),
-      .tdi           (jtag_bus.tdi),
-      .tdo           (tdo),
-      .tdo_en        (tdo_en),
-      .func_req      (func_req),
-      .func_we       (func_we),
-      .func_addr     (func_addr),
-      .func_wdata    (func_wdata),
-      .func_be       (func_be),
-      .func_ready    (func_ready),
-      .func_rvalid   (func_rvalid),
-      .func_rdata    (func_rdata),
-      .func_b_req    (func_b_req),
-      .func_b_we     (func_b_we),
-      .func_b_addr   (func_b_addr),
-      .func_b_wdata  (func_b_wdata),
-      .func_b_be     (func_b_be),
-      .func_b_ready  (func_b_ready),
-      .func_b_rvalid (func_b_rvalid),
-      .func_b_rdata  (func_b_rdata),
-      .mem_en        (mem_en),
-      .mem_we        (mem_we),
-      .mem_addr      (mem_addr),
-      .mem_wdata     (mem_wdata),
-      .mem_wmask     (mem_wmask),
-      .mem_rdata     (mem_rdata),
-      .mem_b_en      (mem_b_en),
-      .mem_b_we      (mem_b_we),
-      .mem_b_addr    (mem_b_addr),
-      .mem_b_wdata   (mem_b_wdata),
-      .mem_b_wmask   (mem_b_wmask),
-      .mem_b_rdata   (mem_b_rdata),
-      .quiesce_req   (quiesce_req),
-      .quiesce_mode  (quiesce_mode),
-      .quiesce_ack   (quiesce_ack),
-      .pwr_req       (pwr_req),
-      .pwr_req_count (pwr_req_count),
-      .pwr_grant     (pwr_grant),
-      .pwr_rel       (pwr_rel),
-      .pwr_rel_count (pwr_rel_count),
-      .fuse_rd_req   (fuse_rd_req),
-      .fuse_rd_addr  (fuse_rd_addr),
-      .fuse_rd_data  (fuse_rd_data),
-      .fuse_rd_valid (fuse_rd_valid),
-      .fuse_pgm_req  (fuse_pgm_req),
-      .fuse_pgm_addr (fuse_pgm_addr),
-      .fuse_pgm_data (fuse_pgm_data),
-      .fuse_pgm_done (fuse_pgm_done),
-      .irq           (irq),
-      .run_done      (run_done),
-      .run_pass      (run_pass),
-      .infield_alarm (infield_alarm)
+  sm_sys_node node (
+      .clk          (clk),
+      .tck          (tck),
+      .por_n        (por_n),
+      .rst_n        (rst_n),
+      .trst_n       (trst_n),
+      .apb          (apb_bus),
+      .tms          (jtag_bus.tms),
+      .tdi          (jtag_bus.tdi),
+      .tdo          (jtag_bus.tdo),
+      .tdo_en       (jtag_bus.tdo_en),
+      .pwr_req      (pwr_req),
+      .pwr_req_count(pwr_req_count),
+      .pwr_grant    (pwr_grant),
+      .pwr_rel      (pwr_rel),
+      .pwr_rel_count(pwr_rel_count),
+      .irq          (irq),
+      .run_done     (run_done),
+      .run_pass     (run_pass),
+      .quiesce_req  (quiesce_req)
   );
 
+  // Node nets under the names the tests use
+  wire                      tdo           = node.tdo;
+  wire                      tdo_en        = node.tdo_en;
+  wire                      infield_alarm = node.infield_alarm;
+
+  wire  [S-1:0]             func_req      = node.func_req;
+  wire  [S-1:0]             func_we       = node.func_we;
+  wire  [S*SM_ADDR_W-1:0]   func_addr     = node.func_addr;
+  wire  [S*SM_DATA_W-1:0]   func_wdata    = node.func_wdata;
+  wire  [S*SM_BE_W-1:0]     func_be       = node.func_be;
+  wire  [S-1:0]             func_ready    = node.func_ready;
+  wire  [S-1:0]             func_rvalid   = node.func_rvalid;
+  wire  [S*SM_DATA_W-1:0]   func_rdata    = node.func_rdata;
+  wire  [S-1:0]             func_b_req    = node.func_b_req;
+  wire  [S-1:0]             func_b_we     = node.func_b_we;
+  wire  [S*SM_ADDR_W-1:0]   func_b_addr   = node.func_b_addr;
+  wire  [S*SM_DATA_W-1:0]   func_b_wdata  = node.func_b_wdata;
+  wire  [S*SM_BE_W-1:0]     func_b_be     = node.func_b_be;
+  wire  [S-1:0]             func_b_ready  = node.func_b_ready;
+  wire  [S-1:0]             func_b_rvalid = node.func_b_rvalid;
+  wire  [S*SM_DATA_W-1:0]   func_b_rdata  = node.func_b_rdata;
+
+  wire  [S-1:0]             mem_en        = node.mem_en;
+  wire  [S-1:0]             mem_we        = node.mem_we;
+  wire  [S*SM_ADDR_W-1:0]   mem_addr      = node.mem_addr;
+  wire  [S*SM_PHYS_W-1:0]   mem_wdata     = node.mem_wdata;
+  wire  [S*SM_PHYS_W-1:0]   mem_wmask     = node.mem_wmask;
+  wire  [S*SM_PHYS_W-1:0]   mem_rdata     = node.mem_rdata;
+  wire  [S-1:0]             mem_b_en      = node.mem_b_en;
+  wire  [S-1:0]             mem_b_we      = node.mem_b_we;
+  wire  [S*SM_ADDR_W-1:0]   mem_b_addr    = node.mem_b_addr;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_wdata   = node.mem_b_wdata;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_wmask   = node.mem_b_wmask;
+  wire  [S*SM_PHYS_W-1:0]   mem_b_rdata   = node.mem_b_rdata;
+
+  wire  [S-1:0]             quiesce_mode  = node.quiesce_mode;
+  wire  [S-1:0]             quiesce_ack   = node.quiesce_ack;
+
+  wire                      fuse_rd_req   = node.fuse_rd_req;
+  wire  [6:0]               fuse_rd_addr  = node.fuse_rd_addr;
+  wire  [31:0]              fuse_rd_data  = node.fuse_rd_data;
+  wire                      fuse_rd_valid = node.fuse_rd_valid;
+  wire                      fuse_pgm_req  = node.fuse_pgm_req;
+  wire  [6:0]               fuse_pgm_addr = node.fuse_pgm_addr;
+  wire  [31:0]              fuse_pgm_data = node.fuse_pgm_data;
+  wire                      fuse_pgm_done = node.fuse_pgm_done;
+
   // ==========================================================================
-  // Slot models
+  // Mission path checks
   // ==========================================================================
   // In mission mode every macro access of a port is the functional request
   // of the same port in the same cycle, with the byte enables expanded to
@@ -208,56 +157,6 @@ module tb;
   bit te_restore_due[S];
 
   for (genvar s = 0; s < S; s++) begin : g_slot
-    sm_tb_mem #(
-        .SLOT(s)
-    ) u_mem (
-        .clk        (clk),
-        .por_n      (por_n),
-        .mem_en     (mem_en[s]),
-        .mem_we     (mem_we[s]),
-        .mem_addr   (mem_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .mem_wdata  (mem_wdata[s*SM_PHYS_W +: SM_PHYS_W]),
-        .mem_wmask  (mem_wmask[s*SM_PHYS_W +: SM_PHYS_W]),
-        .mem_rdata  (mem_rdata[s*SM_PHYS_W +: SM_PHYS_W]),
-        .mem_b_en   (mem_b_en[s]),
-        .mem_b_we   (mem_b_we[s]),
-        .mem_b_addr (mem_b_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .mem_b_wdata(mem_b_wdata[s*SM_PHYS_W +: SM_PHYS_W]),
-        .mem_b_wmask(mem_b_wmask[s*SM_PHYS_W +: SM_PHYS_W]),
-        .mem_b_rdata(mem_b_rdata[s*SM_PHYS_W +: SM_PHYS_W])
-    );
-
-    sm_tb_owner #(
-        .SLOT(s)
-    ) u_owner (
-        .clk           (clk),
-        .por_n         (por_n),
-        .rst_n         (rst_n),
-        .func_req      (func_req[s]),
-        .func_we       (func_we[s]),
-        .func_addr     (func_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .func_wdata    (func_wdata[s*SM_DATA_W +: SM_DATA_W]),
-        .func_be       (func_be[s*SM_BE_W +: SM_BE_W]),
-        .func_ready    (func_ready[s]),
-        .func_rvalid   (func_rvalid[s]),
-        .func_rdata    (func_rdata[s*SM_DATA_W +: SM_DATA_W]),
-        .func_b_req    (func_b_req[s]),
-        .func_b_we     (func_b_we[s]),
-        .func_b_addr   (func_b_addr[s*SM_ADDR_W +: SM_ADDR_W]),
-        .func_b_wdata  (func_b_wdata[s*SM_DATA_W +: SM_DATA_W]),
-        .func_b_be     (func_b_be[s*SM_BE_W +: SM_BE_W]),
-        .func_b_ready  (func_b_ready[s]),
-        .func_b_rvalid (func_b_rvalid[s]),
-        .func_b_rdata  (func_b_rdata[s*SM_DATA_W +: SM_DATA_W]),
-        .quiesce_req   (quiesce_req[s]),
-        .quiesce_mode  (quiesce_mode[s]),
-        .quiesce_ack   (quiesce_ack[s])
-    );
-
-    // In mission mode every macro access is the functional request of the
-    // same cycle, with the byte enables expanded to the bit mask
-    localparam bit TWO_PORT = (sm_cfg_two_port(s) != 0);
-
     always @(posedge clk) begin
       if (armed && por_n === 1'b1 && quiesce_ack[s] !== 1'b1 && te_restore_due[s] &&
           func_ready[s] !== 1'b1 && func_b_ready[s] !== 1'b1 &&
@@ -311,34 +210,6 @@ module tb;
   );
 
   // ==========================================================================
-  // Fuse macro
-  // ==========================================================================
-  // The fuse load after por_n holds every functional port. It ends once
-  // the last record has been read and treated, which the owners are told.
-  longint fuse_last_read = -1;
-
-  always @(posedge clk) begin
-    if (por_n !== 1'b1) fuse_last_read = -1;
-    else if (fuse_rd_valid === 1'b1 && fuse_rd_addr === 7'd127) fuse_last_read = longint'(cycle);
-    for (int s = 0; s < S; s++)
-      if (owner[s] != null)
-        owner[s].fuse_loading = (fuse_last_read < 0) || (longint'(cycle) < fuse_last_read + 4);
-  end
-
-  sm_tb_fuse u_fuse (
-      .clk          (clk),
-      .por_n        (por_n),
-      .fuse_rd_req  (fuse_rd_req),
-      .fuse_rd_addr (fuse_rd_addr),
-      .fuse_rd_data (fuse_rd_data),
-      .fuse_rd_valid(fuse_rd_valid),
-      .fuse_pgm_req (fuse_pgm_req),
-      .fuse_pgm_addr(fuse_pgm_addr),
-      .fuse_pgm_data(fuse_pgm_data),
-      .fuse_pgm_done(fuse_pgm_done)
-  );
-
-  // ==========================================================================
   // Environment handles
   // ==========================================================================
   sm_apb_master apb;
@@ -348,21 +219,6 @@ module tb;
     apb  = new(apb_bus);
     jtag = new(jtag_bus);
     apb.idle_bus();
-  end
-
-  // ==========================================================================
-  // Status outputs
-  // ==========================================================================
-  always @(posedge clk) begin
-    if (armed) begin
-      if ($isunknown({irq, run_done, run_pass, infield_alarm}))
-        tb_error($sformatf("status output unknown: irq=%b done=%b pass=%b alarm=%b", irq,
-                           run_done, run_pass, infield_alarm));
-      if ($isunknown({pwr_req, pwr_rel}) || $isunknown(quiesce_req))
-        tb_error("power or quiesce request unknown");
-      if ($isunknown({fuse_rd_req, fuse_pgm_req}))
-        tb_error("fuse request unknown");
-    end
   end
 
   // ==========================================================================

@@ -7,5 +7,5 @@ dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
 dv/tb/sm_tb_fuse.sv
-dv/system/dual/sm_sys_node.sv
+dv/tb/sm_sys_node.sv
 dv/system/dual/tb.sv

@@ -1,5 +1,5 @@
 // ============================================================================
-// sm_sys_node.sv : one sm_top with its macros and owners
+// sm_sys_node.sv : one sm_top with its macros, owners and fuses
 // ============================================================================
 `timescale 1ns/1ps
 
@@ -14,6 +14,10 @@ module sm_sys_node
     input  logic                rst_n,
     input  logic                trst_n,
     sm_apb_if                   apb,
+    input  logic                tms,
+    input  logic                tdi,
+    output wire                 tdo,
+    output wire                 tdo_en,
     output wire                 pwr_req,
     output wire [SM_TOK_W-1:0]  pwr_req_count,
     input  logic                pwr_grant,
@@ -29,11 +33,6 @@ module sm_sys_node
   // ==========================================================================
   // Nets
   // ==========================================================================
-  logic                     tms;
-  logic                     tdi;
-  wire                      tdo;
-  wire                      tdo_en;
-
   wire  [S-1:0]             func_req;
   wire  [S-1:0]             func_we;
   wire  [S*SM_ADDR_W-1:0]   func_addr;
@@ -76,11 +75,6 @@ module sm_sys_node
   wire  [31:0]              fuse_pgm_data;
   wire                      fuse_pgm_done;
   wire                      infield_alarm;
-
-  initial begin
-    tms = 1'b1;
-    tdi = 1'b0;
-  end
 
   sm_tb_fuse u_fuse (
       .clk          (clk),
@@ -264,6 +258,8 @@ module sm_sys_node
                            run_done, run_pass, infield_alarm));
       if ($isunknown({pwr_req, pwr_rel}) || $isunknown(quiesce_req))
         tb_error($sformatf("%m power or quiesce request unknown"));
+      if ($isunknown({fuse_rd_req, fuse_pgm_req}))
+        tb_error($sformatf("%m fuse request unknown"));
     end
   end
 
