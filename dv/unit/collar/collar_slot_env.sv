@@ -505,6 +505,8 @@ module collar_slot_env #(
   dir_rsp_t        exp_dir          [int];
   logic     [71:0] exp_func_rd      [int];
   logic     [71:0] exp_port_b_rd    [int];
+  logic     [71:0] exp_func_care    [int];
+  logic     [71:0] exp_port_b_care  [int];
   logic     [13:0] fq_model         [$];
   bus_t            prev_op;
   logic            live;
@@ -626,12 +628,14 @@ module collar_slot_env #(
       // both reads see the word before the writes of the same cycle
       if (a_take && !func_we) begin
         r                     = phys_read(func_addr, 1'b1);
-        exp_func_rd[c+RD_LAT] = gather(g, cut(), r);
+        exp_func_rd[c+RD_LAT]   = gather(g, cut(), r);
+        exp_func_care[c+RD_LAT] = known_bits(exp_func_rd[c+RD_LAT]);
         n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
         r_b                     = phys_read(func_b_addr, 1'b1);
-        exp_port_b_rd[c+RD_LAT] = gather(g, cut(), r_b);
+        exp_port_b_rd[c+RD_LAT]   = gather(g, cut(), r_b);
+        exp_port_b_care[c+RD_LAT] = known_bits(exp_port_b_rd[c+RD_LAT]);
         n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
       if (a_take && func_we) phys_write(func_addr, 1'b1, place(g, cut(), func_wdata), lanes);
@@ -660,6 +664,25 @@ module collar_slot_env #(
     return v;
   endfunction
 
+  // Bits of an expected read that are compared. The unknown bits of the
+  // model are named here rather than left as X for a wildcard compare,
+  // because a two-state simulator has no X.
+  function automatic logic [71:0] known_bits(logic [71:0] v);
+    logic [71:0] known;
+    for (int i = 0; i < 72; i++) known[i] = !$isunknown(v[i]);
+    return known;
+  endfunction
+
+  function automatic logic [71:0] mission_care(int a);
+    logic [71:0] care;
+    logic [71:0] ok;
+    if (!mission.exists(a)) return '0;
+    care = known_bits(mission[a]);
+    ok   = fault_free(a);
+    for (int i = 0; i < WIDTH; i++) if (!ok[i]) care[i] = 1'b0;
+    return care;
+  endfunction
+
   task automatic transparent_cycle(int c);
     logic [72:0] lanes;
     bit          a_take;
@@ -675,11 +698,13 @@ module collar_slot_env #(
     a_take = func_req && func_ready;
     b_take = TWO_PORT && func_b_req && func_b_ready;
     if (a_take && !func_we) begin
-      exp_func_rd[c+RD_LAT] = mission_read(func_addr);
+      exp_func_rd[c+RD_LAT]   = mission_read(func_addr);
+      exp_func_care[c+RD_LAT] = mission_care(func_addr);
       n_func_read++;
     end
     if (b_take && !func_b_we) begin
-      exp_port_b_rd[c+RD_LAT] = mission_read(func_b_addr);
+      exp_port_b_rd[c+RD_LAT]   = mission_read(func_b_addr);
+      exp_port_b_care[c+RD_LAT] = mission_care(func_b_addr);
       n_func_read++;
     end
     if (a_take && func_we && mission.exists(func_addr)) begin
@@ -734,16 +759,18 @@ module collar_slot_env #(
 
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
     if (exp_func_rd.exists(c))
-      check(func_rdata ==? exp_func_rd[c], tagline(
+      check(((func_rdata ^ exp_func_rd[c]) & exp_func_care[c]) == '0, tagline(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
     exp_func_rd.delete(c);
+    exp_func_care.delete(c);
 
     check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
     if (exp_port_b_rd.exists(c))
-      check(func_b_rdata ==? exp_port_b_rd[c], tagline(
+      check(((func_b_rdata ^ exp_port_b_rd[c]) & exp_port_b_care[c]) == '0, tagline(
             $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
     if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
     exp_port_b_rd.delete(c);
+    exp_port_b_care.delete(c);
   endtask
 
   task automatic check_queue(bit failed, fail_t f);
@@ -784,6 +811,8 @@ module collar_slot_env #(
       exp_dir.delete();
       exp_func_rd.delete();
       exp_port_b_rd.delete();
+      exp_func_care.delete();
+      exp_port_b_care.delete();
       fq_model.delete();
       prev_op.valid = 1'b0;
       dir_taken <= 1'b0;
