@@ -226,10 +226,14 @@ module sm_sys_node
         .quiesce_ack   (quiesce_ack[s])
     );
 
+    // The models make their handles at time 0. Verilator never wakes a wait
+    // on another module's class handle, so they are taken at the first edge.
     initial begin
-      wait (u_mem.store != null && u_owner.h != null);
+      @(posedge clk);
       stores[s] = u_mem.store;
       owners[s] = u_owner.h;
+      if (stores[s] == null || owners[s] == null)
+        tb_error($sformatf("%m slot %0d models have no handle at the first clk edge", s));
     end
   end
 
