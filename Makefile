@@ -15,7 +15,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
 
 all: lint test elab
 
@@ -59,20 +59,37 @@ test:
 	$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv
 
 # ----------------------------------------------------------------------------
-# Testbench builds in Verilator
+# Regression in Verilator
 # ----------------------------------------------------------------------------
-# Several RTL files carry no timescale, so the default is given here rather
-# than in the sources.
-VERILATOR_TB := verilator --binary --timing --timescale 1ns/1ps -Irtl/include -j $(JOBS) \
-                dv/tb/tb_waivers.vlt --top-module tb
+# Each option set gets its own build folder, so that a build with extra
+# options (coverage, say) never replaces the plain one.
+VLT_OPTS          ?=
+VLT_JOBS          ?= 4
+VLT_BUILD_JOBS    ?= 2
+VLT_BUILD_TIMEOUT ?= 3600
+VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
+VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
+VLT_BENCHES       ?=
+VLT_KNOWN         := dv/tests/known_issues_verilator.list
+VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
+                     $(PYTHON) dv/regress.py --compile 'dv/verilator.sh compile' \
+                     --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                     --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) \
+                     --known $(VLT_KNOWN) --build $(VLT_DIR) \
+                     $(foreach bench,$(VLT_BENCHES),--bench $(bench))
 
-tb-verilator: tb-verilator-top tb-verilator-dual
+test-verilator:
+	@rm -rf $(VLT_DIR)/*/*.log $(VLT_DIR)/*/cache/coverage
+	$(VLT_REGRESS) --results $(VLT_DIR)/results.tsv
+
+tb-verilator:
+	$(VLT_REGRESS) --build-only
 
 tb-verilator-top:
-	$(VERILATOR_TB) -f dv/tb/tb.f --Mdir $(BUILD)/verilator/top
+	$(VLT_REGRESS) --build-only --bench top
 
 tb-verilator-dual:
-	$(VERILATOR_TB) -f dv/system/dual/tb.f --Mdir $(BUILD)/verilator/dual
+	$(VLT_REGRESS) --build-only --bench dual
 
 # ----------------------------------------------------------------------------
 # Fault detection figure

@@ -34,6 +34,7 @@ class Bench:
         self.tests = []
         self.error = None
         self.built = False
+        self.seconds = 0.0
 
 
 class Run:
@@ -156,7 +157,7 @@ def build(bench, args):
     os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
     command = shlex.split(args.compile) + [bench.flist, "tb", cache_dir(bench, args)]
-    code, _ = call(command, args.root, log, args.timeout)
+    code, bench.seconds = call(command, args.root, log, args.build_timeout)
     if code is None:
         bench.error = f"build timed out, log {log}"
     elif code != 0:
@@ -247,22 +248,41 @@ def main():
     parser.add_argument("--build", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds per run")
-    parser.add_argument("--known", default="dv/tests/known_issues.list")
+    parser.add_argument("--build-jobs", type=int, help="benches built at once, --jobs when absent")
+    parser.add_argument("--build-timeout", type=float, help="seconds per build, --timeout when absent")
+    parser.add_argument("--known", action="append", default=["dv/tests/known_issues.list"],
+                        help="further known-issues list, read beside the default one")
     parser.add_argument("--select", action="append", default=[],
                         help="bench/test to run, all when absent")
+    parser.add_argument("--bench", action="append", default=[],
+                        help="bench whose tests are run, all when absent")
+    parser.add_argument("--build-only", action="store_true", help="build the benches, run nothing")
     parser.add_argument("--results", help="tab-separated results file")
     args = parser.parse_args()
     args.root = os.path.abspath(args.root)
     args.build = os.path.abspath(args.build)
+    if args.build_jobs is None:
+        args.build_jobs = args.jobs
+    if args.build_timeout is None:
+        args.build_timeout = args.timeout
 
-    try:
-        known = read_known(os.path.join(args.root, args.known))
-    except ValueError as error:
-        print(f"FAIL   {args.known}: {error}")
-        print("0 passed, 1 failed")
-        return 1
+    known = {}
+    for path in args.known:
+        try:
+            known.update(read_known(os.path.join(args.root, path)))
+        except ValueError as error:
+            print(f"FAIL   {path}: {error}")
+            print("0 passed, 1 failed")
+            return 1
 
     benches = find_benches(args.root)
+    if args.bench:
+        unknown = sorted(set(args.bench) - {b.name for b in benches})
+        if unknown:
+            print(f"FAIL   {', '.join(unknown)}: no such bench")
+            print("0 passed, 1 failed")
+            return 1
+        benches = [b for b in benches if b.name in args.bench]
     if args.select:
         for bench in benches:
             bench.tests = [r for r in bench.tests if r.ident in args.select]
@@ -273,9 +293,21 @@ def main():
             print("0 passed, 1 failed")
             return 1
 
-    # Build every bench once, then run the tests from its cache
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        list(pool.map(lambda b: build(b, args), [b for b in benches if not b.error]))
+    # Build every bench once, the largest first, then run the tests from its
+    # cache
+    order = sorted((b for b in benches if not b.error),
+                   key=lambda b: (b.name != TOP_BENCH, b.name))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
+        for bench in pool.map(lambda b: build(b, args), order):
+            state = "built" if bench.built else "FAILED"
+            print(f"BUILD  {bench.name:44s} {bench.seconds:7.1f} s  {state}", flush=True)
+
+    if args.build_only:
+        failed = [b for b in benches if b.error]
+        for bench in failed:
+            print(f"FAIL   {bench.name}: {bench.error}")
+        print(f"{len(benches) - len(failed)} benches built, {len(failed)} failed")
+        return 1 if failed else 0
 
     runs = []
     for bench in benches:
@@ -302,7 +334,7 @@ def main():
     excused = sum(r.status == "known" for r in every)
     failed = len(every) - passed - excused
     if excused:
-        print(f"{excused} known issues ran and failed as listed in {args.known}; "
+        print(f"{excused} known issues ran and failed as listed in {' and '.join(args.known)}; "
               "they are not counted as failures")
     if not every:
         print("no test was found")

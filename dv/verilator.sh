@@ -1,0 +1,65 @@
+#!/usr/bin/env bash
+# ============================================================================
+# verilator.sh : build and run one testbench in Verilator
+# ============================================================================
+set -uo pipefail
+
+usage() {
+  echo "usage: verilator.sh compile FLIST TOP DIR" >&2
+  echo "       verilator.sh run FLIST TOP DIR SEED [PLUSARGS...]" >&2
+  exit 2
+}
+
+[ $# -ge 4 ] || usage
+verb=$1
+flist=$2
+top=$3
+dir=$4
+shift 4
+
+here=$(cd "$(dirname "$0")" && pwd)
+jobs=${VLT_JOBS:-4}
+
+case "$verb" in
+  compile)
+    # Verilator creates only the last level of --Mdir
+    mkdir -p "$dir"
+
+    # Optimization levels of the generated code, see dv/README.rst
+    # section 8 for the figures behind them
+    # shellcheck disable=SC2086
+    exec verilator --binary --timing --timescale 1ns/1ps -Irtl/include \
+      --x-initial unique \
+      -j "$jobs" -fno-inline-funcs --output-split "${VLT_SPLIT:-4000}" --output-split-cfuncs "${VLT_SPLIT:-4000}" \
+      -MAKEFLAGS "OPT_FAST=${VLT_OPT_FAST:--O1} OPT_SLOW=${VLT_OPT_SLOW:--O0} OPT_GLOBAL=${VLT_OPT_GLOBAL:--O1}" \
+      "$here/tb/tb_waivers.vlt" ${VLT_OPTS:-} \
+      --top-module "$top" -f "$flist" --Mdir "$dir" -o "V$top"
+    ;;
+
+  run)
+    [ $# -ge 1 ] || usage
+    seed=$1
+    shift
+
+    # Every run writes its own coverage file, which a build without
+    # coverage never opens
+    test=default
+    options=()
+    for word in "$@"; do
+      case "$word" in
+        +TEST=*) test=${word#+TEST=} ;;
+        # Verilator can randomize the start values of every variable but not
+        # of one module, so the whole model starts random
+        +random_init=*) options+=("+verilator+rand+reset+2") ;;
+      esac
+    done
+    mkdir -p "$dir/coverage"
+    rm -f "$dir/coverage/$test.$seed.dat"
+    exec "$dir/V$top" "+verilator+seed+$seed" "${options[@]}" \
+      "+verilator+coverage+file+$dir/coverage/$test.$seed.dat" "$@"
+    ;;
+
+  *)
+    usage
+    ;;
+esac
