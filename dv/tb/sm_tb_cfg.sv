@@ -27,6 +27,17 @@ package sm_tb_cfg_pkg;
   endfunction
 
   // ==========================================================================
+  // Weighted preferences
+  // ==========================================================================
+  // The weighted choices are drawn before the solver runs and given to it as
+  // soft constraints. A dist constraint would do the same, but Verilator
+  // draws one value from a dist and then fails whenever another constraint
+  // or an inline one rules that value out.
+  function automatic bit pick_one(int ones, int zeros);
+    return $urandom_range(ones + zeros - 1, 0) < ones;
+  endfunction
+
+  // ==========================================================================
   // Run set-up
   // ==========================================================================
   // The program, window and slot fields are drawn by the solver. The element
@@ -76,6 +87,31 @@ package sm_tb_cfg_pkg;
     bit [31:0]        program_words[$];
     sm_ref_cfg        ref_cfg;
 
+    // weighted preferences, drawn in pre_randomize
+    bit               want_rom;
+    bit               want_long;
+    bit               want_first_write;
+    bit               want_pause  [SM_ELEMS];
+    bit               want_many   [SM_ELEMS];
+    int unsigned      want_stop_n;
+    bit               want_walk;
+    bit               want_wide;
+    bit               want_enable [SM_SLOTS];
+    bit               want_heavy  [SM_SLOTS];
+
+    function void pre_randomize();
+      want_rom         = pick_one(1, 3);
+      want_long        = pick_one(1, 3);
+      want_first_write = pick_one(1, 1);
+      foreach (want_pause[n]) want_pause[n] = pick_one(1, 7);
+      foreach (want_many[n]) want_many[n] = pick_one(1, 3);
+      want_stop_n      = pick_one(1, 1) ? 0 : $urandom_range(64, 1);
+      want_walk        = pick_one(1, 3);
+      want_wide        = pick_one(1, 5);
+      foreach (want_enable[s]) want_enable[s] = pick_one(1, 2);
+      foreach (want_heavy[s]) want_heavy[s] = pick_one(1, 9);
+    endfunction
+
     // ------------------------------------------------------------------------
     // Program constraints
     // ------------------------------------------------------------------------
@@ -84,21 +120,21 @@ package sm_tb_cfg_pkg;
     }
 
     constraint c_rom {
-      use_rom dist {1'b1 := 1, 1'b0 := 3};
+      soft use_rom == want_rom;
       rom_algo inside {SM_ALGO_MATS, SM_ALGO_MARCHC};
     }
 
     constraint c_length {
-      long_program dist {1'b1 := 1, 1'b0 := 3};
+      soft long_program == want_long;
       long_program -> elem_count inside {[1:SM_ELEMS]};
       !long_program -> elem_count inside {[1:6]};
-      first_write dist {1'b1 := 1, 1'b0 := 1};
+      soft first_write == want_first_write;
     }
 
     constraint c_elements {
       pause_elem[0] == 1'b0;
-      foreach (pause_elem[n]) pause_elem[n] dist {1'b1 := 1, 1'b0 := 7};
-      foreach (many_ops[n]) many_ops[n] dist {1'b1 := 1, 1'b0 := 3};
+      foreach (pause_elem[n]) soft pause_elem[n] == want_pause[n];
+      foreach (many_ops[n]) soft many_ops[n] == want_many[n];
       foreach (op_count[n]) {
         many_ops[n] -> op_count[n] inside {[1:CFG_OPS]};
         !many_ops[n] -> op_count[n] inside {[1:3]};
@@ -130,19 +166,19 @@ package sm_tb_cfg_pkg;
     // The stop handling drains records to count fails, so a stop needs LOG_EN
     constraint c_stop_range {
       stop_n <= 64;
-      stop_n dist {0 := 1, [1:64] :/ 1};
+      soft stop_n == want_stop_n;
       stop_n != 0 -> log_en == 1'b1;
     }
 
     constraint c_background {
       bgsel != 5'd0;
-      walk_allowed dist {1'b1 := 1, 1'b0 := 3};
+      soft walk_allowed == want_walk;
       !walk_allowed -> bgsel[SM_BG_WALK] == 1'b0;
     }
 
     constraint c_window {
       addr_lo <= 64;
-      wide_window dist {1'b1 := 1, 1'b0 := 5};
+      soft wide_window == want_wide;
       window_span <= window_max;
     }
 
@@ -155,9 +191,9 @@ package sm_tb_cfg_pkg;
     constraint c_slots {
       foreach (enable[s]) {
         !allowed[s] -> enable[s] == 1'b0;
-        allowed[s] -> enable[s] dist {1'b1 := 1, 1'b0 := 2};
+        soft enable[s] == want_enable[s];
       }
-      foreach (heavy[s]) heavy[s] dist {1'b1 := 1, 1'b0 := 9};
+      foreach (heavy[s]) soft heavy[s] == want_heavy[s];
       foreach (weight[s]) {
         heavy[s] -> weight[s] <= 15;
         !heavy[s] -> weight[s] <= 3;
@@ -282,9 +318,18 @@ package sm_tb_cfg_pkg;
     rand int unsigned addr_lo;
     rand int unsigned addr_span;
 
+    // weighted preference, drawn in pre_randomize
+    int unsigned      want_write_pct;
+
     function new(int slot_in);
       slot  = slot_in;
       words = sm_cfg_words(slot_in);
+    endfunction
+
+    // No writes in one draw of ten, only writes in another, a mix otherwise
+    function void pre_randomize();
+      int unsigned draw = $urandom_range(9, 0);
+      want_write_pct = (draw == 0) ? 0 : (draw == 9) ? 100 : $urandom_range(99, 1);
     endfunction
 
     constraint c_rate {
@@ -293,7 +338,7 @@ package sm_tb_cfg_pkg;
 
     constraint c_mix {
       write_pct <= 100;
-      write_pct dist {0 := 1, [1:99] :/ 8, 100 := 1};
+      soft write_pct == want_write_pct;
     }
 
     constraint c_window {
@@ -324,16 +369,29 @@ package sm_tb_cfg_pkg;
     rand int unsigned weight     [SM_SLOTS];
     rand int unsigned group      [SM_SLOTS];
 
+    // weighted preferences, drawn in pre_randomize
+    bit               want_parallel;
+    bit               want_fast_row;
+    bit               want_never_ack;
+    bit               want_grouped [SM_SLOTS];
+
+    function void pre_randomize();
+      want_parallel  = pick_one(3, 1);
+      want_fast_row  = pick_one(1, 3);
+      want_never_ack = pick_one(1, 2);
+      foreach (want_grouped[m]) want_grouped[m] = pick_one(1, 2);
+    endfunction
+
     constraint c_sched {
       enable[0] == 1'b1;
-      parallel dist {1'b1 := 3, 1'b0 := 1};
+      soft parallel == want_parallel;
       budget inside {[4:40]};
       loops inside {[1:3]};
-      fast_row dist {1'b1 := 1, 1'b0 := 3};
-      has_never_ack dist {1'b1 := 1, 1'b0 := 2};
+      soft fast_row == want_fast_row;
+      soft has_never_ack == want_never_ack;
       never_ack_slot < SM_SLOTS;
       foreach (weight[m]) weight[m] <= 15;
-      foreach (grouped[m]) grouped[m] dist {1'b1 := 1, 1'b0 := 2};
+      foreach (grouped[m]) soft grouped[m] == want_grouped[m];
       foreach (group[m]) {
         grouped[m] -> group[m] <= 15;
         !grouped[m] -> group[m] == 0;
