@@ -58,7 +58,12 @@ missing() {
   fail=1
 }
 
-for section in results cells endpoints_clk path_clk endpoints_tck path_tck endpoints_all; do
+clocks=${SYN_CLOCKS:-clk tck}
+sections="results cells endpoints_all"
+for clock in $clocks; do
+  sections="$sections endpoints_$clock path_$clock"
+done
+for section in $sections; do
   [ -s "$out/reports/$section.rpt" ] || missing "report section $section is missing"
 done
 [ -s "$out/$top.v" ] || missing "no netlist was written"
@@ -84,7 +89,7 @@ endpoints() {
   sed -n 's/^Endpoint \([^,]*\), slack \([-0-9.e+]*\), from \(.*\)$/\2 \1 \3/p' "$1"
 }
 timing_met=1
-for clock in clk tck; do
+for clock in $clocks; do
   worst=$(endpoints "$out/reports/endpoints_$clock.rpt" | head -n 1)
   slack=${worst%% *}
   if ! [[ "$slack" =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then

@@ -2,7 +2,10 @@
 # synth.tcl : gatesyn run of the top at the slow corner
 # ============================================================================
 # Run from the repository root as: gatesyn tools/synth.tcl TOP FLIST SDC OUT
-# The libraries, cell lists and thread count come from the environment.
+# The libraries, cell lists and thread count come from the environment, and
+# so do the optional SYN_PARAMS (NAME=VALUE words for the top), SYN_CLOCKS
+# (the clocks to report, clk and tck unless set), SYN_REFERENCE (a file for
+# the equivalence reference) and SYN_STAGES (a folder for the stage hints).
 
 lassign $argv top flist sdc out
 
@@ -47,7 +50,18 @@ set read_args [list -top $top]
 foreach dir $include_dirs {
   lappend read_args -include $dir
 }
+if {[info exists ::env(SYN_PARAMS)]} {
+  foreach param $::env(SYN_PARAMS) {
+    lappend read_args -parameter $param
+  }
+}
 read_rtl {*}$read_args {*}$sources
+
+# The reference is the RTL as read, so it must be written before linking.
+if {[info exists ::env(SYN_REFERENCE)] && $::env(SYN_REFERENCE) ne ""} {
+  write_reference -findings $::env(SYN_REFERENCE).found $::env(SYN_REFERENCE)
+}
+
 link_design $top
 read_sdc $sdc
 
@@ -55,14 +69,22 @@ read_sdc $sdc
 # Build and reports
 # ----------------------------------------------------------------------------
 # Each report opens with a marker line, by which synth.sh cuts the log.
-synthesize
+set build_args {}
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
+  lappend build_args -stages $::env(SYN_STAGES)
+}
+synthesize {*}$build_args
 write_netlist $out/$top.v
 
 puts "@@ section results"
 report_results
 puts "@@ section cells"
 report_cell_usage
-foreach clock {clk tck} {
+set clocks {clk tck}
+if {[info exists ::env(SYN_CLOCKS)]} {
+  set clocks $::env(SYN_CLOCKS)
+}
+foreach clock $clocks {
   puts "@@ section endpoints $clock"
   report_checks -to [get_clocks $clock] -path_count 10 -format end
   puts "@@ section path $clock"

@@ -22,5 +22,7 @@ SYNTH        := $(TOOLS_DIR)/synth.sh
 # ----------------------------------------------------------------------------
 PNR_BIN      := laypnr
 EQUIV_BIN    := eqcheck
+PNR          := $(TOOLS_DIR)/pnr.sh
+PNR_SUMMARY  := $(TOOLS_DIR)/pnr_summary.sh
 
 HOUSE_TOOLS  := $(SIM_BIN) $(SYN_BIN) $(PNR_BIN) $(EQUIV_BIN)
