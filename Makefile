@@ -10,12 +10,13 @@ TEST_TIMEOUT ?= 600
 
 include tools/tools.mk
 include syn/sg13g2.mk
+include syn/pnr/units.mk
 
 PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
 
 all: lint test elab
 
@@ -50,6 +51,21 @@ elab:
 # ----------------------------------------------------------------------------
 synth:
 	$(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
+
+# ----------------------------------------------------------------------------
+# Unit layouts at both corners, equivalence of the routed netlists
+# ----------------------------------------------------------------------------
+# PNR_UNITS can name a subset. Every unit runs, and the target fails at the
+# end if any of them failed.
+PNR_CORES    ?= 4
+
+pnr:
+	@status=0; \
+	$(foreach unit,$(PNR_UNITS),NUM_CORES=$(PNR_CORES) $(PNR) $(unit) $(call pnr_top,$(unit)) \
+	  '$(call pnr_params,$(unit))' '$(call pnr_clocks,$(unit))' $(BUILD)/pnr/$(unit) \
+	  || status=1;) \
+	$(PNR_SUMMARY) $(BUILD)/pnr $(PNR_UNITS) || status=1; \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Regression

@@ -1,0 +1,35 @@
+# ============================================================================
+# units.mk : units laid out one at a time
+# ============================================================================
+# Each unit is one module of sm_top, synthesized and laid out as its own
+# top. A row holds the unit name, its top module, the parameters of a slot
+# geometry, its clocks and its core utilization in percent, separated by
+# colons. A dash stands for none, and a plus joins two words. A unit without
+# a utilization gets the fixed die of config.mk.
+
+PNR_TABLE := \
+  collar0:sm_collar:SLOT=0:clk:45 \
+  collar3:sm_collar:SLOT=3:clk:45 \
+  bira0:sm_bira:SLOT=0:clk:45 \
+  seq:sm_seq:-:clk:45 \
+  sched:sm_sched:-:clk:45 \
+  regfile:sm_regfile:-:clk:45 \
+  repair:sm_repair:-:clk:45 \
+  fail_cap:sm_fail_cap:-:clk:45 \
+  tengine:sm_tengine:-:clk:45 \
+  access:sm_access:-:clk:45 \
+  apb:sm_apb:-:clk:- \
+  tap:sm_tap:-:tck:- \
+  tap_cdc:sm_tap_cdc:-:clk+tck:- \
+  reset_ctrl:sm_reset_ctrl:-:clk:-
+
+PNR_UNITS  ?= $(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row))))
+
+# ----------------------------------------------------------------------------
+# Field lookup
+# ----------------------------------------------------------------------------
+pnr_field  = $(filter-out -,$(subst +, ,$(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_TABLE))))))
+pnr_top    = $(call pnr_field,$(1),2)
+pnr_params = $(call pnr_field,$(1),3)
+pnr_clocks = $(call pnr_field,$(1),4)
+pnr_util   = $(call pnr_field,$(1),5)
