@@ -142,7 +142,14 @@ if grep -q '^@@ untimed' "$check_log"; then
   grep '^@@ untimed' "$check_log" | head -n 10 >&2
   missing "ports without a timed path"
 fi
-grep '^@@ unused' "$check_log" | sed "s/^@@ /pnr $unit: /"
+# Unused inputs and tied outputs are counted, not listed one by one
+for kind in "unused input" "constant output"; do
+  count=$(grep -c "^@@ $kind " "$check_log")
+  echo "$kind $count" | tr ' ' '_' | sed 's/_\([0-9]*\)$/ \1/' >>"$figures"
+  if [ "$count" -gt 0 ]; then
+    echo "pnr $unit: $count ports are ${kind}s, such as $(grep "^@@ $kind " "$check_log" | head -n 1 | awk '{ print $4 }')"
+  fi
+done
 check_end=$(date +%s)
 
 # ----------------------------------------------------------------------------

@@ -56,10 +56,23 @@ foreach port [all_inputs -no_clocks] {
     }
   }
 }
+# An output driven by a tie cell is listed apart too.
 foreach port [all_outputs] {
   set paths [find_timing_paths -to $port -path_delay min_max -group_path_count 1]
   if {[llength $paths] == 0} {
-    puts "@@ untimed output [get_full_name $port]"
+    set tied 0
+    foreach pin [get_pins -quiet -of_objects [get_nets -quiet -of_objects $port]] {
+      set cell [get_cells -of_objects $pin]
+      if {[get_property $pin direction] eq "output"
+          && [string match "sg13g2_tie*" [get_property $cell ref_name]]} {
+        set tied 1
+      }
+    }
+    if {$tied} {
+      puts "@@ constant output [get_full_name $port]"
+    } else {
+      puts "@@ untimed output [get_full_name $port]"
+    }
   }
 }
 

@@ -9,6 +9,7 @@ TOOLS_DIR    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SIM_BIN      := poppy
 SIM_COMPILE  := $(TOOLS_DIR)/sim.sh compile
 SIM_RUN      := $(TOOLS_DIR)/sim.sh run
+GL_SIM       := $(TOOLS_DIR)/gl_sim.sh
 
 # ----------------------------------------------------------------------------
 # Synthesis
