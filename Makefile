@@ -16,7 +16,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
 
 all: lint test elab
 
@@ -66,6 +66,18 @@ pnr:
 	  || status=1;) \
 	$(PNR_SUMMARY) $(BUILD)/pnr $(PNR_UNITS) || status=1; \
 	exit $$status
+
+# ----------------------------------------------------------------------------
+# Synthesized netlist in the simulator, from X
+# ----------------------------------------------------------------------------
+# The full-size netlist of make synth runs one top-level test with the kit's
+# cell models and no delays, and must leave reset with every control output
+# known.
+GL_TEST      ?= regs_reset_values
+GL_SEED      ?= 1
+
+gl-sim: synth
+	$(GL_SIM) $(BUILD)/synth/$(TOP).v $(BUILD)/gl-sim $(GL_TEST) $(GL_SEED)
 
 # ----------------------------------------------------------------------------
 # Regression

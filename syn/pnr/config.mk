@@ -12,7 +12,7 @@ endif
 
 export PLATFORM        = ihp-sg13g2
 export PNR_UNIT
-export DESIGN_NAME     = $(call pnr_top,$(PNR_UNIT))
+export DESIGN_NAME    := $(call pnr_top,$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)units.sdc)
 
@@ -28,7 +28,7 @@ export HOLD_SLACK_MARGIN = 0.2
 # The power ring needs a core of about 100 um on a side, so units that are
 # smaller than that get a fixed die instead of a utilization.
 ifneq ($(call pnr_util,$(PNR_UNIT)),)
-  export CORE_UTILIZATION = $(call pnr_util,$(PNR_UNIT))
+  export CORE_UTILIZATION := $(call pnr_util,$(PNR_UNIT))
 else
   export DIE_AREA         = 0 0 180 180
   export CORE_AREA        = 20 20 160 160

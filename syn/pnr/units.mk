@@ -28,7 +28,9 @@ PNR_UNITS  ?= $(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row))))
 # ----------------------------------------------------------------------------
 # Field lookup
 # ----------------------------------------------------------------------------
-pnr_field  = $(filter-out -,$(subst +, ,$(word $(2),$(subst :, ,$(filter $(1):%,$(PNR_TABLE))))))
+# The flow expands every variable once without arguments, so an empty field
+# number must still be a valid word index.
+pnr_field  = $(filter-out -,$(subst +, ,$(word $(or $(2),1),$(subst :, ,$(filter $(1):%,$(PNR_TABLE))))))
 pnr_top    = $(call pnr_field,$(1),2)
 pnr_params = $(call pnr_field,$(1),3)
 pnr_clocks = $(call pnr_field,$(1),4)
