@@ -70,14 +70,17 @@ pnr:
 # ----------------------------------------------------------------------------
 # Synthesized netlist in the simulator, from X
 # ----------------------------------------------------------------------------
-# The full-size netlist of make synth runs one top-level test with the kit's
+# The full-size netlist of make synth runs top-level tests with the kit's
 # cell models and no delays, and must leave reset with every control output
 # known.
-GL_TEST      ?= regs_reset_values
+GL_TESTS     ?= regs_reset_values mission_traffic
 GL_SEED      ?= 1
 
 gl-sim: synth
-	$(GL_SIM) $(BUILD)/synth/$(TOP).v $(BUILD)/gl-sim $(GL_TEST) $(GL_SEED)
+	@status=0; \
+	$(foreach test,$(GL_TESTS),$(GL_SIM) $(BUILD)/synth/$(TOP).v $(BUILD)/gl-sim $(test) $(GL_SEED) \
+	  || status=1;) \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Regression
