@@ -73,7 +73,7 @@ pnr:
 # The full-size netlist of make synth runs top-level tests with the kit's
 # cell models and no delays, and must leave reset with every control output
 # known.
-GL_TESTS     ?= regs_reset_values mission_traffic
+GL_TESTS     ?= regs_reset_values mission_traffic march_corner_1000
 GL_SEED      ?= 1
 
 gl-sim: synth
