@@ -4,15 +4,16 @@
 # ============================================================================
 set -uo pipefail
 
-if [ $# -ne 5 ]; then
-  echo "usage: pnr.sh UNIT TOP 'PARAMS' 'CLOCKS' OUT" >&2
+if [ $# -ne 6 ]; then
+  echo "usage: pnr.sh UNIT TOP 'PARAMS' 'CLOCKS' 'ASYNC_PORTS' OUT" >&2
   exit 2
 fi
 unit=$1
 top=$2
 params=$3
 clocks=$4
-out=$(mkdir -p "$5" && cd "$5" && pwd)
+export PNR_ASYNC_PORTS=$5
+out=$(mkdir -p "$6" && cd "$6" && pwd)
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/.." && pwd)
 config=$root/syn/pnr/config.mk
@@ -142,8 +143,9 @@ if grep -q '^@@ untimed' "$check_log"; then
   grep '^@@ untimed' "$check_log" | head -n 10 >&2
   missing "ports without a timed path"
 fi
-# Unused inputs and tied outputs are counted, not listed one by one
-for kind in "unused input" "constant output"; do
+# Unused inputs, tied outputs and the asynchronous reset pins are counted,
+# not listed one by one
+for kind in "unused input" "constant output" "asynchronous input"; do
   count=$(grep -c "^@@ $kind " "$check_log")
   echo "$kind $count" | tr ' ' '_' | sed 's/_\([0-9]*\)$/ \1/' >>"$figures"
   if [ "$count" -gt 0 ]; then

@@ -45,9 +45,17 @@ foreach corner $corners {
 
 # A port with no timed path is listed. An input that drives no cell is
 # listed apart, as it has nothing to time.
+# The asynchronous reset pins of PNR_ASYNC_PORTS are false paths in the SDC
+# and are listed apart.
+set async_ports {}
+if {[info exists ::env(PNR_ASYNC_PORTS)]} {
+  set async_ports $::env(PNR_ASYNC_PORTS)
+}
 foreach port [all_inputs -no_clocks] {
   set paths [find_timing_paths -from $port -path_delay min_max -group_path_count 1]
-  if {[llength $paths] == 0} {
+  if {[lsearch -exact $async_ports [get_full_name $port]] >= 0} {
+    puts "@@ asynchronous input [get_full_name $port]"
+  } elseif {[llength $paths] == 0} {
     set loads [get_pins -quiet -of_objects [get_nets -quiet -of_objects $port]]
     if {[llength $loads] == 0} {
       puts "@@ unused input [get_full_name $port]"
