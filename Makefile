@@ -62,7 +62,8 @@ PNR_CORES    ?= 4
 pnr:
 	@status=0; \
 	$(foreach unit,$(PNR_UNITS),NUM_CORES=$(PNR_CORES) $(PNR) $(unit) $(call pnr_top,$(unit)) \
-	  '$(call pnr_params,$(unit))' '$(call pnr_clocks,$(unit))' $(BUILD)/pnr/$(unit) \
+	  '$(call pnr_params,$(unit))' '$(call pnr_clocks,$(unit))' '$(call pnr_async,$(unit))' \
+	  $(BUILD)/pnr/$(unit) \
 	  || status=1;) \
 	$(PNR_SUMMARY) $(BUILD)/pnr $(PNR_UNITS) || status=1; \
 	exit $$status

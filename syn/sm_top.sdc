@@ -10,7 +10,15 @@ set tck_period 62.5
 
 create_clock -name clk -period $clk_period [get_ports clk]
 create_clock -name tck -period $tck_period [get_ports tck]
-set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+
+# The TAP crossing holds its address, data and answer buses while a two-flop
+# synchronizer carries the request or the acknowledgement, so each bus must
+# settle within one period of the clock that captures it. Hold between the
+# two clocks has no meaning and is not checked.
+set_max_delay $clk_period -from [get_clocks tck] -to [get_clocks clk]
+set_max_delay $tck_period -from [get_clocks clk] -to [get_clocks tck]
+set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 
 set_clock_uncertainty 0.25 [get_clocks clk]
 set_clock_uncertainty 0.50 [get_clocks tck]

@@ -12,6 +12,7 @@ endif
 
 export PLATFORM        = ihp-sg13g2
 export PNR_UNIT
+export PNR_ASYNC_PORTS := $(call pnr_async,$(PNR_UNIT))
 export DESIGN_NAME    := $(call pnr_top,$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
 export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)units.sdc)
@@ -34,6 +35,12 @@ else
   export CORE_AREA        = 20 20 160 160
 endif
 export PLACE_DENSITY     = 0.60
+
+# The access manager's pins use every track, because it has 1,569 ports and
+# its die at 45 % holds only 1,184 pins at every second track.
+ifeq ($(PNR_UNIT),access)
+  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
 
 # ----------------------------------------------------------------------------
 # Finishing

@@ -3,27 +3,28 @@
 # ============================================================================
 # Each unit is one module of sm_top, synthesized and laid out as its own
 # top. A row holds the unit name, its top module, the parameters of a slot
-# geometry, its clocks and its core utilization in percent, separated by
+# geometry, its clocks, its core utilization in percent and the block's
+# asynchronous reset pins that it takes straight from the pins, separated by
 # colons. A dash stands for none, and a plus joins two words. A unit without
 # a utilization gets the fixed die of config.mk.
 
 PNR_TABLE := \
-  collar0:sm_collar:SLOT=0:clk:45 \
-  collar3:sm_collar:SLOT=3:clk:45 \
-  bira0:sm_bira:SLOT=0:clk:45 \
-  seq:sm_seq:-:clk:45 \
-  sched:sm_sched:-:clk:45 \
-  regfile:sm_regfile:-:clk:45 \
-  repair:sm_repair:-:clk:45 \
-  fail_cap:sm_fail_cap:-:clk:45 \
-  tengine:sm_tengine:-:clk:45 \
-  access:sm_access:-:clk:45 \
-  apb:sm_apb:-:clk:- \
-  tap:sm_tap:-:tck:- \
-  tap_cdc:sm_tap_cdc:-:clk+tck:- \
-  reset_ctrl:sm_reset_ctrl:-:clk:-
+  collar0:sm_collar:SLOT=0:clk:45:- \
+  collar3:sm_collar:SLOT=3:clk:45:- \
+  bira0:sm_bira:SLOT=0:clk:45:- \
+  seq:sm_seq:-:clk:45:- \
+  sched:sm_sched:-:clk:45:- \
+  regfile:sm_regfile:-:clk:45:- \
+  repair:sm_repair:-:clk:45:- \
+  fail_cap:sm_fail_cap:-:clk:45:- \
+  tengine:sm_tengine:-:clk:45:- \
+  access:sm_access:-:clk:45:- \
+  apb:sm_apb:-:clk:-:- \
+  tap:sm_tap:-:tck:-:trst_n \
+  tap_cdc:sm_tap_cdc:-:clk+tck:-:- \
+  reset_ctrl:sm_reset_ctrl:-:clk:-:por_n+rst_n
 
-PNR_UNITS  ?= $(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row))))
+PNR_UNITS:por_n+rst_n  ?= $(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row))))
 
 # ----------------------------------------------------------------------------
 # Field lookup
@@ -35,3 +36,4 @@ pnr_top    = $(call pnr_field,$(1),2)
 pnr_params = $(call pnr_field,$(1),3)
 pnr_clocks = $(call pnr_field,$(1),4)
 pnr_util   = $(call pnr_field,$(1),5)
+pnr_async  = $(call pnr_field,$(1),6)

@@ -21,8 +21,15 @@ if {[llength [get_ports -quiet tck]] > 0} {
   set_clock_uncertainty 0.50 [get_clocks tck]
   lappend unit_clocks tck
 }
+# The TAP crossing holds its address, data and answer buses while a two-flop
+# synchronizer carries the request or the acknowledgement, so each bus must
+# settle within one period of the clock that captures it. Hold between the
+# two clocks has no meaning and is not checked.
 if {[llength $unit_clocks] == 2} {
-  set_clock_groups -asynchronous -group [get_clocks clk] -group [get_clocks tck]
+  set_max_delay $clk_period -from [get_clocks tck] -to [get_clocks clk]
+  set_max_delay $tck_period -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 }
 
 # ----------------------------------------------------------------------------
@@ -102,11 +109,10 @@ if {[string match "collar*" $unit]} {
 # ----------------------------------------------------------------------------
 # por_n, rst_n and trst_n are asserted asynchronously at the block's pins and
 # released through synchronizers, so the units that take them straight from
-# the pins do not time them. Every other unit gets its resets from those
-# synchronizers, and they are timed above as data.
-switch -- $unit {
-  reset_ctrl { set_false_path -from [get_ports {por_n rst_n}] }
-  tap        { set_false_path -from [get_ports trst_n] }
+# the pins (PNR_ASYNC_PORTS) do not time them. Every other unit gets its
+# resets from those synchronizers, and they are timed above as data.
+if {[info exists ::env(PNR_ASYNC_PORTS)] && $::env(PNR_ASYNC_PORTS) ne ""} {
+  set_false_path -from [get_ports $::env(PNR_ASYNC_PORTS)]
 }
 
 # ----------------------------------------------------------------------------
