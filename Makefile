@@ -10,12 +10,13 @@ TEST_TIMEOUT ?= 600
 
 include tools/tools.mk
 include syn/sg13g2.mk
+include syn/pnr/units.mk
 
 PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults clean
 
 all: lint test elab
 
@@ -50,6 +51,37 @@ elab:
 # ----------------------------------------------------------------------------
 synth:
 	$(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
+
+# ----------------------------------------------------------------------------
+# Unit layouts at both corners, equivalence of the routed netlists
+# ----------------------------------------------------------------------------
+# PNR_UNITS can name a subset. Every unit runs, and the target fails at the
+# end if any of them failed.
+PNR_CORES    ?= 4
+
+pnr:
+	@status=0; \
+	$(foreach unit,$(PNR_UNITS),NUM_CORES=$(PNR_CORES) $(PNR) $(unit) $(call pnr_top,$(unit)) \
+	  '$(call pnr_params,$(unit))' '$(call pnr_clocks,$(unit))' '$(call pnr_async,$(unit))' \
+	  $(BUILD)/pnr/$(unit) \
+	  || status=1;) \
+	$(PNR_SUMMARY) $(BUILD)/pnr $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Synthesized netlist in the simulator, from X
+# ----------------------------------------------------------------------------
+# The full-size netlist of make synth runs top-level tests with the kit's
+# cell models and no delays, and must leave reset with every control output
+# known.
+GL_TESTS     ?= regs_reset_values mission_traffic march_corner_1000
+GL_SEED      ?= 1
+
+gl-sim: synth
+	@status=0; \
+	$(foreach test,$(GL_TESTS),$(GL_SIM) $(BUILD)/synth/$(TOP).v $(BUILD)/gl-sim $(test) $(GL_SEED) \
+	  || status=1;) \
+	exit $$status
 
 # ----------------------------------------------------------------------------
 # Regression
