@@ -188,18 +188,22 @@ module sm_collar_chk (
   a_block_pins :
   assert property (@(posedge clk) core_block |-> !mem_en && !mem_we && !mem_b_en && !mem_b_we);
 
+  // The state behind these sits on por_n, which also guards them, so a
+  // random start state is not checked before its first reset.
   a_func_ready_mode :
   assert property (
-    @(posedge clk) func_ready |-> !test_mode && !core_block && rst_n && !rep_loading && !rec_fix);
+    @(posedge clk) disable iff (!por_n)
+    func_ready |-> !test_mode && !core_block && rst_n && !rep_loading && !rec_fix);
 
   a_func_b_ready_mode :
   assert property (
-    @(posedge clk) func_b_ready |->
+    @(posedge clk) disable iff (!por_n) func_b_ready |->
       (TWO_PORT != 0) && !test_mode && !core_block && rst_n && !rep_loading && !rec_fix);
 
   a_dir_ready_mode :
   assert property (
-    @(posedge clk) dir_ready |-> (test_mode && !sel || transparent) && !core_block && rst_n);
+    @(posedge clk) disable iff (!por_n)
+    dir_ready |-> (test_mode && !sel || transparent) && !core_block && rst_n);
 
   // ==========================================================================
   // Port share in transparent mode
@@ -245,10 +249,10 @@ module sm_collar_chk (
   // After a core reset that caught a returned value in the record both ports
   // stay not ready until the collar has written the saved value.
   a_fix_holds_ports :
-  assert property (@(posedge clk) rec_fix |-> !func_ready && !func_b_ready);
+  assert property (@(posedge clk) disable iff (!por_n) rec_fix |-> !func_ready && !func_b_ready);
 
   a_fix_is_pending :
-  assert property (@(posedge clk) rec_fix |-> rec_pending);
+  assert property (@(posedge clk) disable iff (!por_n) rec_fix |-> rec_pending);
 
   // Saved value rebuilt from the ports alone: v as the port returns it, the
   // functional writes of the read window laid over it, and the writes merged
@@ -402,7 +406,8 @@ module sm_collar_chk (
   // Spare words
   // ==========================================================================
   a_spare_onehot :
-  assert property (@(posedge clk) $onehot0(spare_a_match) && $onehot0(spare_b_match));
+  assert property (
+    @(posedge clk) disable iff (!por_n) $onehot0(spare_a_match) && $onehot0(spare_b_match));
 
   // ==========================================================================
   // Direct-access handshake
