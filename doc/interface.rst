@@ -615,8 +615,10 @@ cycles, issue pauses, the operations in flight drain, and the tokens are
 released and requested again at once, behind any other waiting request. The
 release comes at most 16 cycles after the limit is reached. With ``K``
 instances on one pool and a power manager that grants ``G`` cycles after a
-request can be served, a HOLD_LIMIT of at most ``T/(K-1) - 16 - G`` keeps every
-instance's wait for a grant within an aging bound of ``T`` cycles.
+request can be served, a HOLD_LIMIT of at most ``(T-G)/(K-1) - 16 - G`` keeps
+every instance's wait for a grant within an aging bound of ``T`` cycles. A
+waiting instance can wait for ``K-1`` other holds, each up to
+``HOLD_LIMIT + 16`` cycles and a grant, and then for its own grant.
 
 A transparent session (section 15) obeys HOLD_LIMIT in the same way, except
 that the engine first completes the word in flight through its restore, so the
