@@ -954,7 +954,9 @@ REPAIR_CTRL are refused, and the REPAIR interrupt is raised at the end. A por_n
 during the load restarts it from record 0. The load state is on por_n, so a
 core reset alone neither disturbs a load in progress nor repeats a finished
 one. When the load ends while the core is in reset, its REPAIR interrupt is
-raised in the first cycle after the core leaves reset.
+raised once the core has left reset. INT_STATUS.REPAIR is then set at the
+sixth clk edge after rst_n rises, which is the third after the core flops
+leave reset, and reads as 1 from the next access on.
 
 13.4 Merge
 ----------
