@@ -18,6 +18,10 @@ module sm_repair_chk #(
     input logic [  S*B-1:0] col_bit,
     input logic             loading,
     input logic             merge_busy,
+    input logic             merge_apply,
+    input logic [    S-1:0] repairable,
+    input logic [    S-1:0] merge_unfit,
+    input logic [  S*W-1:0] alloc_valid,
     input logic             pgm_busy,
     input logic             fuse_rd_req,
     input logic [      6:0] fuse_rd_addr,
@@ -46,6 +50,20 @@ module sm_repair_chk #(
       !loading && !merge_busy && !pgm_busy |=> $stable({word_fused, col_fused}));
 
   a_fused_valid : assert property (((word_fused & ~word_valid) == '0) && ((col_fused & ~col_valid) == '0));
+
+  // A merge either adds every new word of a memory or, when they do not
+  // fit, leaves that memory's entries as they were.
+  a_unfit_only_merging : assert property (merge_unfit != '0 |-> merge_apply);
+
+  for (genvar m = 0; m < S; m++) begin : g_merge
+    a_merge_adds_all : assert property (
+        merge_apply && repairable[m] && !merge_unfit[m] |=>
+        $countones(word_valid[m*W+:W]) == $past($countones(word_valid[m*W+:W]) +
+                                                $countones(alloc_valid[m*W+:W])));
+
+    a_unfit_keeps : assert property (
+        merge_unfit[m] |=> $stable({word_valid[m*W+:W], col_valid[m]}));
+  end
 
   // ==========================================================================
   // Fuse reads
@@ -121,6 +139,10 @@ bind sm_repair sm_repair_chk u_sm_repair_chk (
     .col_bit      (rep_cbit_q),
     .loading      (rep_loading),
     .merge_busy   (rep_merge_busy_q),
+    .merge_apply  (merge_apply),
+    .repairable   (rep_repairable),
+    .merge_unfit  (rep_merge_unfit),
+    .alloc_valid  (bira_word_valid),
     .pgm_busy     (rep_pgm_busy),
     .fuse_rd_req  (fuse_rd_req),
     .fuse_rd_addr (fuse_rd_addr),
