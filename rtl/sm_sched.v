@@ -607,18 +607,26 @@ module sm_sched (
   // ==========================================================================
   // Run status
   // ==========================================================================
+  // The sequencer counts a session in SESS_COUNT when its drain ends before
+  // it has seen an ABORT, one cycle before the session's done pulse. Its
+  // members are marked done by the same rule, so an ABORT that meets the
+  // last two cycles of a session leaves it counted and done.
+  reg sch_aborting_last_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unsched   <= {S{1'b0}};
-      qtimed    <= {S{1'b0}};
-      slot_done <= {S{1'b0}};
+      unsched             <= {S{1'b0}};
+      qtimed              <= {S{1'b0}};
+      slot_done           <= {S{1'b0}};
+      sch_aborting_last_q <= 1'b0;
     end else begin
+      sch_aborting_last_q <= sch_aborting_q;
       if (cmd_start) begin
         unsched   <= {S{1'b0}};
         qtimed    <= {S{1'b0}};
         slot_done <= {S{1'b0}};
       end else begin
-        if (sch_rel_end && !sch_aborting_q && !cmd_abort) begin
+        if (sch_rel_end && !sch_aborting_last_q) begin
           slot_done <= slot_done | sch_cur_mask_q;
         end
         if (!cmd_abort) begin

@@ -1674,6 +1674,23 @@ module tb;
     if (slot_done != '0) fail($sformatf("SLOT_DONE %b after the only session was aborted", slot_done));
     check_settled(200);
 
+    // in the cycle of the session's done pulse, after its last operation,
+    // which the sequencer counts as a completed session
+    defaults();
+    slot_enable <= 16'h0010;
+    ops_min = 20;
+    ops_max = 20;
+    start_run(1);
+    n = 0;
+    do begin
+      tick();
+      n++;
+    end while (!(sq_state == SQ_DRAIN && seq_idle) && n < 2000);
+    abort_run();
+    wait_run(2000);
+    if (slot_done != 16'h0010) fail($sformatf("SLOT_DONE %b after an abort at the session's end", slot_done));
+    check_settled(200);
+
     // a normal run after the aborts
     defaults();
     random_config(4, 2, 1'b1);
