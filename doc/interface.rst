@@ -354,7 +354,10 @@ their fails are counted and recorded. The session ends, tokens and quiesce
 requests are released, and the run ends with DONE and ABORTED set and PASS
 clear. BUSY is read in the cycle the write is taken, so an ABORT that meets
 the last cycles of a run, after its last operation, still ends it with
-ABORTED set. ABORT while idle has no effect and no error.
+ABORTED set. A session whose operations have all completed before the ABORT
+takes effect, which is up to the cycle after the write, is counted in
+SESS_COUNT and its memories are set in SLOT_DONE. ABORT while idle has no
+effect and no error.
 
 RESUME while STOPPED clears STOPPED and the count of fails since the last
 resume, and issue continues exactly where it stopped. RESUME at any other time
