@@ -617,3 +617,39 @@ task automatic cov_repair_timing();
   rp_check_block("after the second PROGRAM");
 endtask
 
+
+// ============================================================================
+// Fuse load ending while the core is in reset
+// ============================================================================
+// The core reset holds from record 100 of the load to well after its end.
+// The REPAIR interrupt of the load must still be set once the core is out
+// of reset, although the reset clears INT_STATUS. The read comes 20 cycles
+// after the release, so the cycle the interrupt is raised in is not checked.
+task automatic cov_load_end_in_reset();
+  bit [31:0] data;
+  int        count;
+
+  rp_preload_some();
+  rp_por_reload("load end in reset setup");
+  fuse.rd_lat_min = 2;
+  fuse.rd_lat_max = 5;
+  for (int s = 0; s < S; s++) owner[s].check_ready = 1'b0;
+  rp_por(3);
+  rp_wait_reads(100);
+  pulse_rst(600);
+  count = 0;
+  while (fuse.reads < SM_FUSE_RECORDS && count < 2000) begin
+    wait_clk(1);
+    count++;
+  end
+  tb_check(fuse.reads == SM_FUSE_RECORDS, $sformatf("%0d fuse reads", fuse.reads));
+  tb_check(count == 0, $sformatf("fuse load still running %0d cycles after the core reset", count));
+  wait_clk(20);
+  reg_read(SM_REG_INT_STATUS, data);
+  tb_check(data[SM_INT_REPAIR], $sformatf("INT_STATUS %02h without the REPAIR interrupt of a load that ended in reset",
+                                          data[7:0]));
+  rp_expect_status(8'h02, 8'h03, "load ended in reset");
+  rp_block = fuse_load(fuse.cells);
+  rp_check_block("load ended in reset");
+  for (int s = 0; s < S; s++) owner[s].check_ready = 1'b1;
+endtask
