@@ -10,12 +10,13 @@ TEST_TIMEOUT ?= 600
 
 include tools/tools.mk
 include syn/sg13g2.mk
+include syn/pnr/units.mk
 
 PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults clean
 
 all: lint test elab
 
@@ -52,6 +53,37 @@ synth:
 	$(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
 
 # ----------------------------------------------------------------------------
+# Unit layouts at both corners, equivalence of the routed netlists
+# ----------------------------------------------------------------------------
+# PNR_UNITS can name a subset. Every unit runs, and the target fails at the
+# end if any of them failed.
+PNR_CORES    ?= 4
+
+pnr:
+	@status=0; \
+	$(foreach unit,$(PNR_UNITS),NUM_CORES=$(PNR_CORES) $(PNR) $(unit) $(call pnr_top,$(unit)) \
+	  '$(call pnr_params,$(unit))' '$(call pnr_clocks,$(unit))' '$(call pnr_async,$(unit))' \
+	  $(BUILD)/pnr/$(unit) \
+	  || status=1;) \
+	$(PNR_SUMMARY) $(BUILD)/pnr $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Synthesized netlist in the simulator, from X
+# ----------------------------------------------------------------------------
+# The full-size netlist of make synth runs top-level tests with the kit's
+# cell models and no delays, and must leave reset with every control output
+# known.
+GL_TESTS     ?= regs_reset_values mission_traffic march_corner_1000
+GL_SEED      ?= 1
+
+gl-sim: synth
+	@status=0; \
+	$(foreach test,$(GL_TESTS),$(GL_SIM) $(BUILD)/synth/$(TOP).v $(BUILD)/gl-sim $(test) $(GL_SEED) \
+	  || status=1;) \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Regression
 # ----------------------------------------------------------------------------
 test:
@@ -59,20 +91,37 @@ test:
 	$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv
 
 # ----------------------------------------------------------------------------
-# Testbench builds in Verilator
+# Regression in Verilator
 # ----------------------------------------------------------------------------
-# Several RTL files carry no timescale, so the default is given here rather
-# than in the sources.
-VERILATOR_TB := verilator --binary --timing --timescale 1ns/1ps -Irtl/include -j $(JOBS) \
-                dv/tb/tb_waivers.vlt --top-module tb
+# Each option set gets its own build folder, so that a build with extra
+# options (coverage, say) never replaces the plain one.
+VLT_OPTS          ?=
+VLT_JOBS          ?= 4
+VLT_BUILD_JOBS    ?= 2
+VLT_BUILD_TIMEOUT ?= 3600
+VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
+VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
+VLT_BENCHES       ?=
+VLT_KNOWN         := dv/tests/known_issues_verilator.list
+VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
+                     $(PYTHON) dv/regress.py --compile 'dv/verilator.sh compile' \
+                     --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                     --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) \
+                     --known $(VLT_KNOWN) --build $(VLT_DIR) \
+                     $(foreach bench,$(VLT_BENCHES),--bench $(bench))
 
-tb-verilator: tb-verilator-top tb-verilator-dual
+test-verilator:
+	@rm -rf $(VLT_DIR)/*/*.log $(VLT_DIR)/*/cache/coverage
+	$(VLT_REGRESS) --results $(VLT_DIR)/results.tsv
+
+tb-verilator:
+	$(VLT_REGRESS) --build-only
 
 tb-verilator-top:
-	$(VERILATOR_TB) -f dv/tb/tb.f --Mdir $(BUILD)/verilator/top
+	$(VLT_REGRESS) --build-only --bench top
 
 tb-verilator-dual:
-	$(VERILATOR_TB) -f dv/system/dual/tb.f --Mdir $(BUILD)/verilator/dual
+	$(VLT_REGRESS) --build-only --bench dual
 
 # ----------------------------------------------------------------------------
 # Fault detection figure
@@ -116,6 +165,18 @@ mutants-ci:
 
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv.py --build $(BUILD)/mutants-equiv
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+FORMAL_JOBS ?= 2
+FORMAL      := $(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS)
+
+formal:
+	$(FORMAL) --build $(BUILD)/formal
+
+formal-faults:
+	$(FORMAL) --build $(BUILD)/formal --faults
 
 clean:
 	rm -rf $(BUILD)
