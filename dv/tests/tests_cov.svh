@@ -785,6 +785,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_func_column_repair": cov_func_column_repair();
     "cov_repair_timing":     cov_repair_timing();
     "cov_load_end_in_reset": cov_load_end_in_reset();
+    "cov_te_repair":         cov_te_repair();
     "cov_ack_hold":          cov_ack_hold();
     "cov_cycle_counters":    cov_cycle_counters();
     "cov_te_fifo_full":      cov_te_fifo_full();

@@ -653,3 +653,97 @@ task automatic cov_load_end_in_reset();
   rp_check_block("load ended in reset");
   for (int s = 0; s < S; s++) owner[s].check_ready = 1'b1;
 endtask
+
+// ============================================================================
+// In-field run through the repair
+// ============================================================================
+// Every repaired column cell is stuck, and so are three bits of each spare
+// word's macro word, so an engine operation that bypassed the repair would
+// fail its check. Words are written through the backdoor before the runs, the
+// spare word among them, and read back after them. The other macro words
+// must keep every bit but the repaired column's.
+task automatic cov_te_repair();
+  int                 slots[2]  = '{11, 12};
+  int                 cols[2]   = '{3, 11};
+  int                 spares[2] = '{21, 33};
+  bit [15:0]          mask      = 16'h1800;
+  bit [31:0]          data;
+  bit                 ok;
+  bit [SM_DATA_W-1:0] written[2][int];
+  bit [SM_PHYS_W-1:0] prior_word[2][$];
+
+  fuse.clear();
+  foreach (slots[i]) begin
+    fuse.preload(2 * i, fuse_record(slots[i], 1'b1, cols[i]));
+    fuse.preload(2 * i + 1, fuse_record(slots[i], 1'b0, spares[i]));
+  end
+  rp_por_reload("in-field repair");
+
+  foreach (slots[i]) begin
+    int     m = slots[i];
+    fault_t f;
+    f = make_fault(FK_SAF, m, 0, cols[i]);
+    for (int a = 0; a < slot_words(m); a++) begin
+      f.addr  = a;
+      f.value = 1'($urandom);
+      mem[m].add_fault(f);
+    end
+    for (int k = 0; k < 3; k++) begin
+      f.addr    = spares[i];
+      f.bit_idx = (cols[i] + 1 + 3 * k) % (slot_width(m) + 1);
+      f.value   = 1'($urandom);
+      if (f.bit_idx != cols[i]) mem[m].add_fault(f);
+    end
+
+    // contents through the repair
+    enter_test_mode(m);
+    written[i][spares[i]] = random_data() & slot_data_mask(m);
+    for (int n = 0; n < 16; n++) written[i][$urandom_range(63, 0)] = random_data() & slot_data_mask(m);
+    foreach (written[i][a])
+      backdoor_write(m, a, written[i][a], 9'h1FF, 1'b0, $sformatf("slot %0d word %0d", m, a));
+    reg_write(SM_REG_TESTMODE, 32'd0);
+    wait_status_bit(8, 1'b0, 200, "test mode off");
+    for (int a = 0; a < slot_words(m); a++) prior_word[i].push_back(mem[m].peek(a));
+  end
+
+  // the runs, on port A, port B and alternating
+  for (int port = 0; port < 3; port++) begin
+    te_program(mask, port, 16, 16, 1'b0);
+    reg_write_expect(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b1, 1'b0, port), 1'b0,
+                     "in-field START");
+    te_wait_done(200000, ok, data);
+    $display("in-field repair: port %0d, TE_STATUS %08h", port, data);
+    tb_check(ok && !data[sm_ref_te_pkg::TE_ST_FAIL],
+             $sformatf("port %0d: TE_STATUS %08h", port, data));
+    reg_read(SM_REG_TE_FAIL, data);
+    tb_check_eq(data, 32'h0, $sformatf("TE_FAIL after the run on port %0d", port));
+    tb_check(infield_alarm === 1'b0, "infield_alarm after a run through the repair");
+    wait (quiesce_req[11] === 1'b0 && quiesce_req[12] === 1'b0);
+  end
+  foreach (slots[i]) owner[slots[i]].expect_mode = 1'b0;
+
+  foreach (slots[i]) begin
+    int                 m   = slots[i];
+    int                 bad = 0;
+    bit [SM_PHYS_W-1:0] keep;
+    bit [SM_DATA_W-1:0] seen;
+    keep          = slot_phys_mask(m);
+    keep[cols[i]] = 1'b0;
+    for (int a = 0; a < slot_words(m); a++) begin
+      if (a == spares[i] || ((mem[m].peek(a) ^ prior_word[i][a]) & keep) == '0) continue;
+      bad++;
+      if (bad <= 4)
+        tb_error($sformatf("mem%0d word %0d holds %h after the runs, %h before", m, a,
+                           mem[m].peek(a), prior_word[i][a]));
+    end
+    enter_test_mode(m);
+    foreach (written[i][a]) begin
+      backdoor_read(m, a, seen, 1'b0, $sformatf("slot %0d word %0d", m, a));
+      tb_check(seen == written[i][a], $sformatf("slot %0d word %0d reads %h after the runs, written %h",
+                                                m, a, seen, written[i][a]));
+    end
+    reg_write(SM_REG_TESTMODE, 32'd0);
+    wait_status_bit(8, 1'b0, 200, "test mode off");
+  end
+  reg_write(SM_REG_TE_SLOTS, 32'h0);
+endtask
