@@ -622,12 +622,31 @@ endtask
 // Fuse load ending while the core is in reset
 // ============================================================================
 // The core reset holds from record 100 of the load to well after its end.
-// The REPAIR interrupt of the load must still be set once the core is out
-// of reset, although the reset clears INT_STATUS. The read comes 20 cycles
-// after the release, so the cycle the interrupt is raised in is not checked.
+// The REPAIR interrupt of the load is then set at the sixth clk edge after
+// rst_n rises, although the reset clears INT_STATUS. INT_EN is written by a
+// transfer started in the reset, which completes once the core is out, so
+// irq shows the bit from that edge. The monitor counts edges from the first
+// one that sees rst_n high.
+bit     cov_le_mon;
+longint cov_le_edge;
+longint cov_le_en_edge;
+longint cov_le_irq_edge;
+
+always @(posedge clk) begin
+  if (cov_le_mon) begin
+    if (rst_n !== 1'b1) cov_le_edge = 0;
+    else cov_le_edge++;
+    if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready === 1'b1 &&
+        apb_bus.pwrite === 1'b1 && apb_bus.paddr == SM_REG_INT_EN && cov_le_en_edge < 0)
+      cov_le_en_edge = cov_le_edge;
+    if (irq === 1'b1 && cov_le_irq_edge < 0 && cov_le_edge > 0) cov_le_irq_edge = cov_le_edge - 1;
+  end
+end
+
 task automatic cov_load_end_in_reset();
   bit [31:0] data;
   int        count;
+  longint    expected;
 
   rp_preload_some();
   rp_por_reload("load end in reset setup");
@@ -636,7 +655,17 @@ task automatic cov_load_end_in_reset();
   for (int s = 0; s < S; s++) owner[s].check_ready = 1'b0;
   rp_por(3);
   rp_wait_reads(100);
-  pulse_rst(600);
+  cov_le_en_edge  = -1;
+  cov_le_irq_edge = -1;
+  cov_le_mon      = 1'b1;
+  fork
+    pulse_rst(600);
+    begin
+      wait (rst_n === 1'b0);
+      wait_clk(20);
+      reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_REPAIR);
+    end
+  join
   count = 0;
   while (fuse.reads < SM_FUSE_RECORDS && count < 2000) begin
     wait_clk(1);
@@ -645,9 +674,20 @@ task automatic cov_load_end_in_reset();
   tb_check(fuse.reads == SM_FUSE_RECORDS, $sformatf("%0d fuse reads", fuse.reads));
   tb_check(count == 0, $sformatf("fuse load still running %0d cycles after the core reset", count));
   wait_clk(20);
+  cov_le_mon = 1'b0;
+
+  // the bit from the sixth edge on, or from INT_EN's write if that came later
+  expected = (cov_le_en_edge > 6) ? cov_le_en_edge : 6;
+  $display("load end in reset: INT_EN written at edge %0d, irq from edge %0d after rst_n rose",
+           cov_le_en_edge, cov_le_irq_edge);
+  tb_check(cov_le_en_edge > 0, "INT_EN write not seen");
+  tb_check(cov_le_irq_edge == expected,
+           $sformatf("REPAIR interrupt shown from edge %0d after rst_n rose, expected %0d",
+                     cov_le_irq_edge, expected));
   reg_read(SM_REG_INT_STATUS, data);
   tb_check(data[SM_INT_REPAIR], $sformatf("INT_STATUS %02h without the REPAIR interrupt of a load that ended in reset",
                                           data[7:0]));
+  reg_write(SM_REG_INT_EN, 32'h0);
   rp_expect_status(8'h02, 8'h03, "load ended in reset");
   rp_block = fuse_load(fuse.cells);
   rp_check_block("load ended in reset");
