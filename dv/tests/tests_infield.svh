@@ -975,6 +975,7 @@ task automatic te_errors();
     wait_clk(1);
     count++;
   end
+  tb_check(te_step[11] == 2, $sformatf("no CPL of mem11 reached the array in %0d cycles", count));
   reg_write(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b0, 1'b1, SM_TE_PORT_B));
   te_wait_done(2000, ok, status);
   wait_clk(20);
