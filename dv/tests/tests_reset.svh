@@ -158,6 +158,8 @@ task automatic reset_mid_run(reset_kind_e kind, real assert_ns, real release_ns,
   end
   reset_apb_stop = 1'b1;
   wait (reset_apb_idle);
+  tb_check(reset_apb_reads > 1, $sformatf("%s: %0d APB reads around the reset", what,
+                                          reset_apb_reads));
   wait_clk(40);
 
   // tokens returned, nothing left requested
