@@ -705,8 +705,6 @@ module tb;
   int     rand_aging;
   int     rand_hold_limit[NODES];
   bit     rand_on;
-  int     rand_wait_over[NODES];
-  int     rand_hold_over[NODES];
   int     rand_runs[NODES];
   int     rand_aborts[NODES];
   int     rand_stops[NODES];
@@ -721,17 +719,21 @@ module tb;
     end
 
   // Each wait and hold is checked while it lasts, once per request or grant
+  longint rand_wait_flagged[NODES] = '{-1, -1};
+  longint rand_hold_flagged[NODES] = '{-1, -1};
+
   always @(posedge clk) begin
     if (rand_on && por_n === 1'b1) begin
       for (int n = 0; n < NODES; n++) begin
-        if (pending[n] && edge_count - request_edge[n] == longint'(rand_aging) + 1) begin
-          rand_wait_over[n]++;
+        if (pending[n] && edge_count - request_edge[n] > longint'(rand_aging) &&
+            rand_wait_flagged[n] != request_edge[n]) begin
+          rand_wait_flagged[n] = request_edge[n];
           tb_error($sformatf("node %0d has waited %0d cycles for a grant, aging bound %0d", n,
                              edge_count - request_edge[n], rand_aging));
         end
-        if (held[n] > 0 && edge_count - last_grant_edge[n] == longint'(rand_hold_limit[n]) + 17)
-        begin
-          rand_hold_over[n]++;
+        if (held[n] > 0 && edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n]) + 16 &&
+            rand_hold_flagged[n] != last_grant_edge[n]) begin
+          rand_hold_flagged[n] = last_grant_edge[n];
           tb_error($sformatf("node %0d holds its grant %0d cycles, HOLD_LIMIT %0d plus 16", n,
                              edge_count - last_grant_edge[n], rand_hold_limit[n]));
         end
@@ -755,7 +757,6 @@ module tb;
       longint      abort_cycle;
       bit [15:0]   unsched;
       bit [31:0]   status;
-      bit [31:0]   data;
       longint      start;
       sm_mem_store store;
 
@@ -866,8 +867,6 @@ module tb;
       rand_runs[n]         = 0;
       rand_aborts[n]       = 0;
       rand_stops[n]        = 0;
-      rand_wait_over[n]    = 0;
-      rand_hold_over[n]    = 0;
       rand_longest_hold[n] = 0;
     end
     rand_on = 1'b1;
