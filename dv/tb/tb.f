@@ -13,6 +13,7 @@ dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
 dv/tb/sm_tb_fuse.sv
 dv/tb/sm_tb_cfg.sv
+dv/tb/sm_sys_node.sv
 dv/tb/sm_tb_cov.sv
 dv/tb/sm_tb_sb.sv
 dv/tb/tb_top.sv
@@ -30,3 +31,4 @@ dv/checkers/sm_seq_chk.sv
 dv/checkers/sm_tap_chk.sv
 dv/checkers/sm_tap_ctrl_chk.sv
 dv/checkers/sm_tengine_chk.sv
+dv/checkers/sm_top_chk.sv

@@ -1,259 +1,6 @@
 // ============================================================================
-// tests_cov.svh : repair of every fault class, register fields
+// tests_cov.svh : commands, counters, locks, test mode and FIFO clear
 // ============================================================================
-
-localparam bit [31:0] COV_REPAIR_RAW  = 32'h1;
-localparam bit [31:0] COV_REPAIR_BIRA = 32'h2;
-
-// ============================================================================
-// Model helpers
-// ============================================================================
-// Contents and faults into a model alone, as march_load and march_fault put
-// them into the macro models
-function automatic void cov_model_load(march_model_t m, int unsigned seed, fault_t faults[$]);
-  for (int s = 0; s < S; s++)
-    for (int a = 0; a < slot_words(s); a++) m.mem[s].load(a, march_content(seed, s, a));
-  foreach (faults[i]) m.add_fault(faults[i]);
-endfunction
-
-// Fails of one memory in the last model run, as the analyzer takes them
-function automatic void cov_fails(march_model_t m, int s, bit raw, ref rr_fail_t fails[$]);
-  fails.delete();
-  foreach (m.fail_vecs[i]) begin
-    rr_fail_t f;
-    if (m.fail_vecs[i].mem != s) continue;
-    f.addr = m.fail_vecs[i].addr;
-    f.vec  = m.fail_vecs[i].vec;
-    f.raw  = raw;
-    fails.push_back(f);
-  end
-endfunction
-
-function automatic void cov_model_repair(march_model_t m, int s, rr_entry_set e);
-  for (int k = 0; k < SM_SPARE_WORDS; k++) m.set_spare_word(s, k, e.word_valid[k], e.word_addr[k]);
-  m.set_spare_col(s, e.col_valid, e.col_bit);
-endfunction
-
-// Up to six faults of the classes other than stuck-at in each memory, on
-// words of their own so that no two faults interact. A retention victim
-// loses the value that March C- does not leave behind, because the macro
-// model would go on decaying it after the run, where the image is compared.
-function automatic void cov_draw_faults(bit [15:0] slots, ref fault_t faults[$], ref int classes[$]);
-  march_model_t scratch;
-  scratch = new();
-  faults.delete();
-  classes.delete();
-  for (int s = 0; s < S; s++) begin
-    bit used[int];
-    int count;
-    if (!slots[s]) continue;
-    count = $urandom_range(6, 0);
-    for (int n = 0; n < count; n++) begin
-      fault_t f;
-      int     cls;
-      cls = $urandom_range(sm_ref_pkg::FC_DRF, sm_ref_pkg::FC_TF);
-      if (sm_ref_pkg::draw_fault(cls, s, 0, slot_words(s) - 1, 1, 4 * slot_words(s), used, f)) begin
-        if (f.kind == FK_DRF) begin
-          march_word_t last;
-          last    = scratch.background(s, f.addr, SM_BG_SOLID, 0, 1'b0);
-          f.value = ~last[f.bit_idx];
-        end
-        faults.push_back(f);
-        classes.push_back(cls);
-      end
-    end
-  end
-endfunction
-
-// Raw run, the repair the search finds, then the repaired run, all in a
-// scratch model. A draw is kept only when the model decides every retention
-// outcome of both runs.
-function automatic bit cov_decided(march_cfg_t c, int unsigned seed, fault_t faults[$]);
-  march_model_t m;
-  m             = new();
-  m.fail_vec_en = 1'b1;
-  cov_model_load(m, seed, faults);
-  c.raw = 1'b1;
-  m.run(c);
-  if (m.uncertain_retention() != 0) return 1'b0;
-  for (int s = 0; s < S; s++) begin
-    rr_fail_t    fails[$];
-    rr_alloc     a;
-    rr_entry_set e;
-    rr_prior     none;
-    if (!c.enable[s]) continue;
-    none = new();
-    cov_fails(m, s, 1'b1, fails);
-    a = repair_search(slot_width(s), none, fails);
-    e = new();
-    if (a.feasible) begin
-      foreach (a.words[i]) begin
-        e.word_valid[i] = 1'b1;
-        e.word_addr[i]  = a.words[i];
-      end
-      e.col_valid = a.col_valid;
-      e.col_bit   = a.col_bit;
-    end
-    cov_model_repair(m, s, e);
-  end
-  c.raw = 1'b0;
-  m.run(c);
-  return m.uncertain_retention() == 0;
-endfunction
-
-// ============================================================================
-// Runs and verdicts
-// ============================================================================
-// A run through the repair, which march_execute cannot check: its macro
-// access order assumes that every read reaches the macro.
-task automatic cov_run(march_cfg_t c, march_model_t m, string what);
-  bit [31:0] st;
-  longint    t0;
-  longint    limit;
-  longint    model_cycles;
-  sm_tb_sb_pkg::slot_status_t seen_status;
-
-  march_program(c);
-  m.run(c);
-  if (m.uncertain_retention() != 0)
-    tb_error($sformatf("%s: model cannot decide %0d retention outcomes", what,
-                       m.uncertain_retention()));
-  march_sb.start(m);
-  model_cycles = 0;
-  foreach (m.sessions[n]) model_cycles += m.sessions[n].issue_cycles + 8 * m.sessions[n].elements + 32;
-  limit = 3 * model_cycles + 300 * m.sessions.size() + 20000;
-
-  reg_write(SM_REG_INT_STATUS, 32'h1F);
-  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, {what, ": START"});
-  t0 = longint'(cycle);
-  do begin
-    wait_clk(200);
-    reg_read(SM_REG_STATUS, st);
-  end while (!(st[SM_ST_DONE] && !st[SM_ST_BUSY]) && longint'(cycle) - t0 <= limit);
-  if (!st[SM_ST_DONE] || st[SM_ST_BUSY]) begin
-    tb_error($sformatf("%s: run not done after %0d cycles (status %08h)", what, limit, st));
-    return;
-  end
-
-  tb_check(st[SM_ST_PASS] == m.pass, $sformatf("%s: STATUS %08h, PASS expected %0d", what, st,
-                                               m.pass));
-  tb_check(run_pass === st[SM_ST_PASS], {what, ": run_pass differs from STATUS.PASS"});
-  status_mon.read_status(seen_status);
-  march_sb.compare_status(seen_status, march_sb.predicted_status(), {" in the ", what});
-  for (int s = 0; s < S; s++)
-    if (c.enable[s]) march_sb.compare_image(s, 0, slot_words(s) - 1);
-endtask
-
-// REPAIRABLE, UNREPAIRABLE and the allocation of every tested memory
-// against the exhaustive search over the model's fails
-task automatic cov_check_verdicts(march_model_t m, bit [15:0] slots, bit raw, string what,
-                                  output rr_alloc seen[S], output int order[S][$],
-                                  output bit [15:0] repairable);
-  bit [31:0] rep;
-  bit [31:0] unrep;
-  reg_read(SM_REG_REPAIRABLE, rep);
-  reg_read(SM_REG_UNREPAIRABLE, unrep);
-  repairable = '0;
-  for (int s = 0; s < S; s++) begin
-    rr_fail_t fails[$];
-    rr_prior  prior;
-    rr_alloc  expected;
-    string    label;
-    seen[s] = new();
-    order[s].delete();
-    if (!slots[s]) begin
-      if (rep[s] || unrep[s]) tb_error($sformatf("%s: verdict of untested memory %0d", what, s));
-      continue;
-    end
-    prior = rp_block.slot[s].as_prior();
-    cov_fails(m, s, raw, fails);
-    expected = repair_search(slot_width(s), prior, fails);
-    label    = $sformatf("%s: memory %0d (%s, %0d fails)", what, s, prior.describe(), fails.size());
-    if (rep[s] !== expected.feasible || unrep[s] !== !expected.feasible)
-      tb_error($sformatf("%s: REPAIRABLE %b UNREPAIRABLE %b, expected %s", label, rep[s], unrep[s],
-                         expected.describe()));
-    rp_read_alloc(s, seen[s], order[s]);
-    if (!seen[s].same(expected))
-      tb_error($sformatf("%s: allocation %s, expected %s", label, seen[s].describe(),
-                         expected.describe()));
-    if (seen[s].feasible) repairable[s] = 1'b1;
-  end
-endtask
-
-// ============================================================================
-// Wafer sort with transition, coupling, decoder and retention faults
-// ============================================================================
-task automatic cov_repair_classes();
-  bit [15:0]     slots;
-  bit [15:0]     repairable;
-  bit [15:0]     retest_rep;
-  bit [31:0]     slot_fail;
-  rr_alloc       alloc[S];
-  int            order[S][$];
-  fault_t        faults[$];
-  int            classes[$];
-  int            per_class[sm_ref_pkg::FC_CLASSES];
-  int unsigned   seed;
-  bit            decided;
-  march_cfg_t    c;
-  march_model_t  m;
-  march_result_t r;
-  march_opts_t   o;
-
-  if (!$value$plusargs("REPAIR_SLOTS=%h", slots)) slots = 16'hFFFF;
-  rp_setup("fault classes");
-
-  c          = new();
-  c.parallel = 1'b1;
-  c.algo     = SM_ALGO_MARCHC;
-  c.log_en   = 1'b0;
-  c.bgsel    = 5'h01;
-  c.loops    = 1;
-  for (int s = 0; s < S; s++) c.enable[s] = slots[s];
-
-  decided = 1'b0;
-  for (int tries = 0; tries < 20 && !decided; tries++) begin
-    seed = $urandom;
-    if (seed == 0) seed = 1;
-    cov_draw_faults(slots, faults, classes);
-    decided = cov_decided(c, seed, faults);
-  end
-  if (!decided) begin
-    tb_error("no fault draw with decided retention outcomes in 20 tries");
-    return;
-  end
-  foreach (per_class[n]) per_class[n] = 0;
-  foreach (classes[i]) per_class[classes[i]]++;
-  for (int n = sm_ref_pkg::FC_TF; n <= sm_ref_pkg::FC_DRF; n++)
-    $display("fault classes: %0d %s", per_class[n], sm_ref_pkg::fault_class_name(n));
-  foreach (faults[i]) tb_note($sformatf("fault %s", fault_name(faults[i])));
-
-  m             = new();
-  m.fail_vec_en = 1'b1;
-  march_load(m, 1'b1, seed);
-  foreach (faults[i]) march_fault(m, faults[i]);
-
-  // raw test with the analyzers on
-  c.raw = 1'b1;
-  reg_write(SM_REG_REPAIR_MODE, COV_REPAIR_RAW | COV_REPAIR_BIRA);
-  o = march_default_opts();
-  march_execute(c, m, o, r);
-  cov_check_verdicts(m, slots, 1'b1, "raw test", alloc, order, repairable);
-  $display("fault classes: %0d of %0d memories repairable, %0d failed", $countones(repairable),
-           $countones(slots), $countones(m.slot_fail));
-
-  // soft repair, then the test through it
-  rp_merge(repairable, alloc, order, "fault classes");
-  for (int s = 0; s < S; s++) cov_model_repair(m, s, rp_block.slot[s]);
-  c.raw = 1'b0;
-  reg_write(SM_REG_REPAIR_MODE, COV_REPAIR_BIRA);
-  cov_run(c, m, "re-test");
-  cov_check_verdicts(m, slots, 1'b0, "re-test", alloc, order, retest_rep);
-  reg_read(SM_REG_SLOT_FAIL, slot_fail);
-  $display("fault classes: re-test failed %0d memories, %0d of them repaired",
-           $countones(slot_fail[15:0]), $countones(slot_fail[15:0] & repairable));
-  reg_write(SM_REG_REPAIR_MODE, 32'h0);
-endtask
 
 // ============================================================================
 // FAIL_CNT saturation
@@ -409,7 +156,7 @@ endtask
 // ============================================================================
 // A command acts only from an enabled byte lane 0, and a write with every
 // strobe low changes nothing and is never refused. The same writes with lane
-// 0 enabled show each command acting.
+// 0 enabled show each command acting, and unprivileged ones are refused.
 task automatic cov_cmd_strobes();
   bit [31:0]   data;
   bit          ok;
@@ -441,6 +188,8 @@ task automatic cov_cmd_strobes();
   reg_write_expect(SM_REG_INT_STATUS, 32'hFF, 1'b0, "INT_STATUS, no strobe", 4'h0);
   reg_write_expect(SM_REG_INT_STATUS, 32'hFFFF_FFFF, 1'b0, "INT_STATUS, lane 0 off", 4'hE);
   reg_check(SM_REG_INT_STATUS, 32'h1, "DONE kept without lane 0", 32'h1);
+  reg_write_expect(SM_REG_INT_STATUS, 32'h1, 1'b1, "INT_STATUS, unprivileged", 4'hF, 3'b010);
+  reg_check(SM_REG_INT_STATUS, 32'h1, "DONE kept after an unprivileged clear", 32'h1);
   reg_write_expect(SM_REG_INT_STATUS, 32'h1, 1'b0, "INT_STATUS, lane 0", 4'h1);
   reg_check(SM_REG_INT_STATUS, 32'h0, "DONE cleared from lane 0", 32'h1);
 
@@ -448,6 +197,7 @@ task automatic cov_cmd_strobes();
   reg_write_expect(SM_REG_REPAIR_CTRL, 32'h3, 1'b0, "MERGE and PROGRAM, no strobe", 4'h0);
   reg_write_expect(SM_REG_REPAIR_CTRL, 32'h3, 1'b0, "MERGE and PROGRAM, lane 0 off", 4'hE);
   reg_write_expect(SM_REG_REPAIR_CTRL, 32'h3, 1'b1, "MERGE and PROGRAM, lane 0", 4'h1);
+  reg_write_expect(SM_REG_REPAIR_CTRL, 32'h2, 1'b1, "PROGRAM, unprivileged", 4'hF, 3'b000);
   wait_clk(20);
   reg_check(SM_REG_REPAIR_STATUS, 32'h02, "no merge or program", 32'h7F);
 
@@ -458,6 +208,8 @@ task automatic cov_cmd_strobes();
   reg_write_expect(SM_REG_BD_CMD, 32'h1FF3, 1'b0, "BD_CMD GO, no strobe", 4'h0);
   reg_write_expect(SM_REG_BD_CMD, 32'h1FF3, 1'b0, "BD_CMD GO, lane 0 off", 4'hE);
   reg_write_expect(SM_REG_BD_CMD, 32'h1FF3, 1'b1, "BD_CMD GO in mission mode", 4'hF);
+  tb_check(apb.last_waits == 1,
+           $sformatf("refused backdoor command ended after %0d wait states", apb.last_waits));
   wait_clk(10);
   tb_check(mem[12].reads == reads && mem[12].writes == writes,
            $sformatf("backdoor reached mem12: %0d reads, %0d writes", mem[12].reads - reads,
@@ -472,6 +224,10 @@ task automatic cov_cmd_strobes();
   reg_check(SM_REG_TE_CTRL, 32'h0, "PORT kept without lane 0");
   tb_check(quiesce_req === '0, $sformatf("quiesce request %04h without an in-field run",
                                          quiesce_req));
+  reg_write_expect(SM_REG_TE_CTRL, 32'h21, 1'b1, "TE START, unprivileged", 4'hF, 3'b000);
+  wait_clk(10);
+  reg_check(SM_REG_TE_STATUS, 32'h0, "no in-field run from an unprivileged START");
+  reg_check(SM_REG_TE_CTRL, 32'h0, "PORT kept after an unprivileged write");
   reg_write_expect(SM_REG_TE_CTRL, 32'h20, 1'b0, "TE PORT, lane 0", 4'h1);
   reg_check(SM_REG_TE_CTRL, 32'h20, "PORT written from lane 0");
   reg_write(SM_REG_TE_CTRL, 32'h0);
@@ -621,300 +377,393 @@ task automatic cov_testmode_retry();
 endtask
 
 // ============================================================================
-// Backdoor through the repair, with and without REPAIR_MODE.RAW
+// RUN_CYC, WAIT_CYC and a session of weight 0
 // ============================================================================
-// Logical word to physical bits around a repaired column, -1 for none
-function automatic bit [SM_PHYS_W-1:0] cov_steer(int slot, bit [SM_PHYS_W-1:0] logical, int col);
-  bit [SM_PHYS_W-1:0] phys;
-  phys = '0;
-  for (int i = 0; i < slot_width(slot); i++) phys[(col >= 0 && i >= col) ? i + 1 : i] = logical[i];
-  return phys;
-endfunction
-
-task automatic cov_backdoor_repair();
-  int                 slot  = 13;
-  int                 spare = 4321;
-  int                 plain = 1234;
-  int                 col   = 20;
-  int                 stuck_bits[3];
-  bit [SM_PHYS_W-1:0] stuck_vals;
-  bit [SM_DATA_W-1:0] data;
-  bit [SM_DATA_W-1:0] kept;
-  bit [SM_DATA_W-1:0] seen;
-  bit [SM_PHYS_W-1:0] old_word;
-  bit [SM_PHYS_W-1:0] mask;
-  bit [SM_PHYS_W-1:0] expected;
-  bit [8:0]           be;
-  fault_t             f;
-
-  fuse.clear();
-  fuse.preload(0, fuse_record(slot, 1'b0, spare));
-  fuse.preload(1, fuse_record(slot, 1'b1, col));
-  rp_por_reload("backdoor repair");
-
-  // stuck cells: the repaired column of the plain word, three bits of the
-  // spare word's macro word
-  f.kind      = FK_SAF;
-  f.slot      = slot;
-  f.aggr_addr = 0;
-  f.aggr_bit  = 0;
-  f.value2    = 1'b0;
-  f.delay     = 0;
-  f.addr      = plain;
-  f.bit_idx   = col;
-  f.value     = 1'($urandom);
-  mem[slot].add_fault(f);
-  stuck_vals = '0;
-  foreach (stuck_bits[i]) begin
-    stuck_bits[i]         = 8 * i + $urandom_range(7, 0);
-    f.addr                = spare;
-    f.bit_idx             = stuck_bits[i];
-    f.value               = 1'($urandom);
-    stuck_vals[f.bit_idx] = f.value;
-    mem[slot].add_fault(f);
-  end
-
-  enter_test_mode(slot);
-  for (int raw = 1; raw >= 0; raw--) begin
-    string what = raw ? "RAW set" : "RAW clear";
-    reg_write(SM_REG_REPAIR_MODE, 32'(raw));
-
-    // plain word: whole word, then some byte lanes
-    data     = random_data() & slot_data_mask(slot);
-    old_word = mem[slot].peek(plain);
-    mask     = cov_steer(slot, be_to_mask(slot, 9'h1FF), col);
-    backdoor_write(slot, plain, data, 9'h1FF, 1'b0, {what, ": write of the plain word"});
-    expected = (old_word & ~mask) | (cov_steer(slot, data, col) & mask);
-    tb_check(mem[slot].peek(plain) === expected,
-             $sformatf("%s: word %0d holds %h, expected %h", what, plain, mem[slot].peek(plain),
-                       expected));
-    backdoor_read(slot, plain, seen, 1'b0, {what, ": read of the plain word"});
-    tb_check(seen === data, $sformatf("%s: word %0d reads %h, expected %h", what, plain, seen,
-                                       data));
-    kept = data;
-    data = random_data() & slot_data_mask(slot);
-    be   = 9'h0A5;
-    backdoor_write(slot, plain, data, be, 1'b0, {what, ": byte write of the plain word"});
-    kept = (kept & ~SM_DATA_W'(be_to_mask(slot, be))) | (data & SM_DATA_W'(be_to_mask(slot, be)));
-    backdoor_read(slot, plain, seen, 1'b0, {what, ": read after the byte write"});
-    tb_check(seen === kept, $sformatf("%s: word %0d reads %h after the byte write, expected %h",
-                                      what, plain, seen, kept));
-
-    // spare word: served by its register, the macro word written as well
-    data     = random_data() & slot_data_mask(slot);
-    old_word = mem[slot].peek(spare);
-    backdoor_write(slot, spare, data, 9'h1FF, 1'b0, {what, ": write of the spare word"});
-    expected = (old_word & ~mask) | (cov_steer(slot, data, col) & mask);
-    foreach (stuck_bits[i]) expected[stuck_bits[i]] = stuck_vals[stuck_bits[i]];
-    tb_check(mem[slot].peek(spare) === expected,
-             $sformatf("%s: macro word %0d holds %h, expected %h", what, spare,
-                       mem[slot].peek(spare), expected));
-    backdoor_read(slot, spare, seen, 1'b0, {what, ": read of the spare word"});
-    tb_check(seen === data, $sformatf("%s: spare word %0d reads %h, expected %h", what, spare,
-                                       seen, data));
-  end
-  reg_write(SM_REG_REPAIR_MODE, 32'h0);
-  reg_write(SM_REG_TESTMODE, 32'd0);
-  wait_status_bit(8, 1'b0, 200, "test mode off");
-endtask
-
-// ============================================================================
-// HOLD_LIMIT release timing, March and transparent sessions
-// ============================================================================
-// A release while the member's quiesce request stays high is a hold release.
-// It must come from HOLD_LIMIT cycles after the grant to the slack after
-// that, and the request must follow within cov_rereq_max cycles. The grant
-// pulse's own cycle may count as held, hence the lower bound of
-// HOLD_LIMIT - 1. Between a hold release and the next grant the in-field
-// engine issues nothing. A transparent session whose last word ends the
-// hold drops its quiesce request in the next cycle instead, which counts as
-// the release at the session end.
-bit     cov_hold_mon;
-int     cov_hold_slot;
-int     cov_hold_limit;
-int     cov_hold_slack;
-int     cov_rereq_max;
-bit     cov_hold_granted;
-longint cov_hold_grant_t;
-longint cov_hold_rel_t;
-bit     cov_hold_wait_req;
-bit     cov_hold_wait_grant;
-int     cov_hold_ops;
-int     cov_hold_releases;
-int     cov_end_releases;
-int     cov_hold_worst;
-
-task automatic cov_hold_start(int slot, int limit, int slack, int rereq_max);
-  cov_hold_slot       = slot;
-  cov_hold_limit      = limit;
-  cov_hold_slack      = slack;
-  cov_rereq_max       = rereq_max;
-  cov_hold_granted    = 1'b0;
-  cov_hold_wait_req   = 1'b0;
-  cov_hold_wait_grant = 1'b0;
-  cov_hold_releases   = 0;
-  cov_end_releases    = 0;
-  cov_hold_worst      = 0;
-  cov_hold_mon        = 1'b1;
-endtask
+// Edges of the quiesce and token handshakes of one slot's session, as seen at
+// the ports
+bit     cov_wait_mon;
+int     cov_wait_slot;
+longint cov_qreq_t;
+longint cov_qack_t;
+longint cov_preq_t;
+longint cov_grant_t;
+int     cov_preq_edges;
 
 always @(posedge clk) begin
-  if (cov_hold_mon) begin
-    if (cov_hold_wait_req) begin
-      if (pwr_req === 1'b1) cov_hold_wait_req = 1'b0;
-      else if (longint'(cycle) - cov_hold_rel_t > cov_rereq_max) begin
-        tb_error($sformatf("no token request within %0d cycles of a hold release", cov_rereq_max));
-        cov_hold_wait_req = 1'b0;
-      end
-    end
-    if (cov_hold_wait_grant && quiesce_req[cov_hold_slot] !== 1'b1) begin
-      // the engine finished with the word that ended the hold
-      if (longint'(cycle) - cov_hold_rel_t <= 1 && pwr_req !== 1'b1) begin
-        cov_hold_releases--;
-        cov_end_releases++;
-        cov_hold_wait_req = 1'b0;
-      end else begin
-        tb_error($sformatf("quiesce request of slot %0d fell %0d cycles after a hold release",
-                           cov_hold_slot, longint'(cycle) - cov_hold_rel_t));
-      end
-      cov_hold_wait_grant = 1'b0;
-    end
-    if (pwr_grant === 1'b1) begin
-      if (cov_hold_wait_grant && te_win != null && te_win.total != cov_hold_ops)
-        tb_error($sformatf("%0d engine operations between a hold release and the grant",
-                           te_win.total - cov_hold_ops));
-      cov_hold_wait_grant = 1'b0;
-      cov_hold_granted    = 1'b1;
-      cov_hold_grant_t    = longint'(cycle);
-    end
-    if (pwr_rel === 1'b1 && cov_hold_granted) begin
-      longint held;
-      held             = longint'(cycle) - cov_hold_grant_t;
-      cov_hold_granted = 1'b0;
-      if (quiesce_req[cov_hold_slot] === 1'b1) begin
-        cov_hold_releases++;
-        if (held - cov_hold_limit > cov_hold_worst) cov_hold_worst = int'(held - cov_hold_limit);
-        if (held < cov_hold_limit - 1 || held > cov_hold_limit + cov_hold_slack)
-          tb_error($sformatf("hold release %0d cycles after the grant, HOLD_LIMIT %0d, slack %0d",
-                             held, cov_hold_limit, cov_hold_slack));
-        cov_hold_rel_t      = longint'(cycle);
-        cov_hold_wait_req   = 1'b1;
-        cov_hold_wait_grant = 1'b1;
-        cov_hold_ops        = (te_win != null) ? te_win.total : 0;
-      end else begin
-        cov_end_releases++;
-      end
-    end
+  if (cov_wait_mon) begin
+    if (quiesce_req[cov_wait_slot] === 1'b1 && cov_qreq_t < 0) cov_qreq_t = longint'(cycle);
+    if (quiesce_ack[cov_wait_slot] === 1'b1 && cov_qack_t < 0) cov_qack_t = longint'(cycle);
+    if (pwr_req === 1'b1 && cov_preq_t < 0) cov_preq_t = longint'(cycle);
+    if (pwr_req === 1'b1) cov_preq_edges++;
+    if (pwr_grant === 1'b1 && cov_grant_t < 0) cov_grant_t = longint'(cycle);
   end
 end
 
-task automatic cov_hold_limit_test();
-  bit        ok;
-  bit [15:0] slots = 16'h0200;
-  te_model_t m;
-  te_cfg_t   c;
+task automatic cov_wait_start(int slot);
+  cov_wait_slot  = slot;
+  cov_qreq_t     = -1;
+  cov_qack_t     = -1;
+  cov_preq_t     = -1;
+  cov_grant_t    = -1;
+  cov_preq_edges = 0;
+  cov_wait_mon   = 1'b1;
+endtask
+
+// One session of slot 12; the counters against the edges seen. RUN_CYC
+// spans START to DONE. WAIT_CYC holds at least the waits seen at the ports,
+// and the session and its waits fit in the run.
+task automatic cov_counted_run(int weight, string what, output bit [31:0] run_cyc,
+                               output bit [31:0] wait_cyc, output bit [31:0] sess_cyc);
+  longint t_start;
+  longint t_done;
+  set_slot(12, 1'b1, weight, 0);
+  cov_wait_start(12);
+  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, {what, ": START"});
+  t_start = longint'(cycle);
+  while (run_done !== 1'b1 && longint'(cycle) - t_start < 100000) @(posedge clk);
+  t_done       = longint'(cycle);
+  cov_wait_mon = 1'b0;
+  tb_check(run_pass === 1'b1, {what, ": run did not pass"});
+  reg_read(SM_REG_RUN_CYC, run_cyc);
+  reg_read(SM_REG_WAIT_CYC, wait_cyc);
+  reg_read(SM_REG_SESS_CYC, sess_cyc);
+  $display("cycle counters, %s: RUN_CYC %0d (START to run_done %0d), WAIT_CYC %0d, SESS_CYC %0d, quiesce wait %0d, token wait %0d",
+           what, run_cyc, t_done - t_start, wait_cyc, sess_cyc, cov_qack_t - cov_qreq_t,
+           cov_grant_t < 0 ? 0 : cov_grant_t - cov_preq_t);
+  tb_check(run_cyc >= t_done - t_start - 2 && run_cyc <= t_done - t_start,
+           $sformatf("%s: RUN_CYC %0d, %0d cycles from START to run_done", what, run_cyc,
+                     t_done - t_start));
+  tb_check(run_cyc >= sess_cyc + wait_cyc,
+           $sformatf("%s: RUN_CYC %0d below SESS_CYC %0d plus WAIT_CYC %0d", what, run_cyc,
+                     sess_cyc, wait_cyc));
+endtask
+
+task automatic cov_cycle_counters();
+  bit [31:0] run_cyc;
+  bit [31:0] wait_cyc;
+  bit [31:0] sess_cyc;
+  bit [31:0] kept[4];
+  bit [31:0] data;
+  longint    waits;
   bit [31:0] status;
-  int        limits[2] = '{300, 250};
 
-  // March C- on 256 words of slot 1, 1,540 issue cycles against a limit of 200
+  set_slots(16'h1000);
+  set_window(0, 63);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+
+  // slow owner and slow power manager
+  owner[12].ack_delay = 30;
+  pwr.latency_min     = 50;
+  pwr.latency_max     = 50;
   pwr.reset_stats();
-  set_slots(16'h0002, 3);
-  set_window(0, 255);
-  reg_write(SM_REG_HOLD_LIMIT, 32'd200);
-  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MARCHC, 1'b0));
-  cov_hold_start(1, 200, 16, 2);
-  start_run();
-  wait_done(100000, ok);
-  cov_hold_mon = 1'b0;
-  tb_check(run_pass === 1'b1, "March run with a hold limit did not pass");
-  $display("hold limit: March session, %0d hold releases, %0d at the end, worst %0d cycles past the limit",
-           cov_hold_releases, cov_end_releases, cov_hold_worst);
-  tb_check(cov_hold_releases >= 6, $sformatf("%0d hold releases in the March run", cov_hold_releases));
-  tb_check(cov_end_releases == 1, $sformatf("%0d releases at the session end", cov_end_releases));
-  set_slots(16'hFFFF);
-  set_window(0, 16'h3FFF);
+  cov_counted_run(2, "weight 2", run_cyc, wait_cyc, sess_cyc);
+  tb_check(cov_qack_t > cov_qreq_t && cov_grant_t > cov_preq_t && cov_preq_t >= cov_qack_t,
+           "quiesce, then token request and grant, seen in order");
+  waits = (cov_qack_t - cov_qreq_t) + (cov_grant_t - cov_preq_t);
+  tb_check(wait_cyc >= waits && wait_cyc <= run_cyc - sess_cyc,
+           $sformatf("WAIT_CYC %0d, quiesce and token waits seen %0d, RUN_CYC %0d, SESS_CYC %0d",
+                     wait_cyc, waits, run_cyc, sess_cyc));
+  tb_check(pwr.requests[0] == 1, $sformatf("%0d token requests", pwr.requests[0]));
 
-  // in-field runs of slot 9 at 8 in 64: 400 operations against limits of
-  // 300 and 250 cycles. With 300 the last word ends the last hold.
-  foreach (limits[n]) begin
-    m = new();
-    c = new();
-    c.slots  = slots;
-    c.port   = 0;
-    c.log_en = 1'b0;
-    te_load(m, slots, $urandom);
-    m.run(c);
-    te_mon_clear();
-    te_take_snapshot(slots);
-    te_program(slots, 0, 8, 64, 1'b0);
-    reg_write(SM_REG_HOLD_LIMIT, 32'(limits[n]));
-    te_mon_en = 1'b1;
-    cov_hold_start(9, limits[n], 4 * 64 + 16, 1);
-    te_run(m, slots, 0, 8, 64, 1'b0, status);
-    cov_hold_mon = 1'b0;
-    wait_clk(8);
-    te_mon_en = 1'b0;
-    te_check_ops(m, slots);
-    te_check_end(m, status);
-    te_check_contents(slots, $sformatf("in-field run with a hold limit of %0d", limits[n]));
-    $display("hold limit: transparent session, limit %0d, %0d hold releases, %0d at the end, worst %0d cycles past the limit",
-             limits[n], cov_hold_releases, cov_end_releases, cov_hold_worst);
-    tb_check(cov_hold_releases >= 6, $sformatf("%0d hold releases in the in-field run",
-                                               cov_hold_releases));
-    tb_check(cov_end_releases == 1, $sformatf("%0d releases at the session end", cov_end_releases));
-  end
-  reg_write(SM_REG_HOLD_LIMIT, 32'd0);
-  te_owners_default(slots);
+  // weight 0: no token request at all, only the quiesce wait counts
+  pwr.reset_stats();
+  cov_counted_run(0, "weight 0", run_cyc, wait_cyc, sess_cyc);
+  tb_check(cov_preq_edges == 0 && pwr.requests[0] == 0,
+           $sformatf("session of weight 0 requested tokens (%0d edges)", cov_preq_edges));
+  waits = cov_qack_t - cov_qreq_t;
+  tb_check(wait_cyc >= waits && wait_cyc <= run_cyc - sess_cyc,
+           $sformatf("WAIT_CYC %0d, quiesce wait seen %0d, RUN_CYC %0d, SESS_CYC %0d", wait_cyc,
+                     waits, run_cyc, sess_cyc));
+
+  // an in-field run changes none of the March counters
+  owner[12].ack_delay = 3;
+  pwr.latency_min     = 1;
+  pwr.latency_max     = 1;
+  set_slot(12, 1'b1, 1, 0);
+  reg_read(SM_REG_RUN_CYC, kept[0]);
+  reg_read(SM_REG_WAIT_CYC, kept[1]);
+  reg_read(SM_REG_SESS_CYC, kept[2]);
+  reg_read(SM_REG_SESS_COUNT, kept[3]);
+  cov_te_run_quiet(16'h1000, "in-field run after the March runs", status);
+  owner[12].expect_mode = 1'b0;
+  reg_check(SM_REG_RUN_CYC, kept[0], "RUN_CYC after an in-field run");
+  reg_check(SM_REG_WAIT_CYC, kept[1], "WAIT_CYC after an in-field run");
+  reg_check(SM_REG_SESS_CYC, kept[2], "SESS_CYC after an in-field run");
+  reg_check(SM_REG_SESS_COUNT, kept[3], "SESS_COUNT after an in-field run");
+  reg_write(SM_REG_TE_SLOTS, 32'h0);
+  set_slots(16'hFFFF);
 endtask
 
 // ============================================================================
-// In-field share across runs
+// START of either engine refused while the other or the repair unit is busy
 // ============================================================================
-// The first operation of a run waits until the last one of the previous run
-// is W cycles old, W being the new run's window. The second run is started
-// as soon as the first is done, with a window far longer than the start-up.
-task automatic cov_te_share_runs();
-  bit [15:0] slots = 16'h1000;
-  int        shares[3][2] = '{'{8, 64}, '{16, 400}, '{2, 20}};
-  longint    last_t;
-  bit [31:0] status;
+task automatic cov_busy_refusals();
+  bit [15:0] repairable;
+  rr_alloc   alloc[S];
+  int        order[S][$];
+  bit [31:0] data;
+  int        count;
 
-  last_t = -1;
-  foreach (shares[n]) begin
-    te_model_t m;
-    te_cfg_t   c;
-    longint    gap;
-    m = new();
-    c = new();
-    c.slots  = slots;
-    c.port   = 0;
-    c.log_en = 1'b0;
-    te_load(m, slots, $urandom);
-    m.run(c);
-    te_mon_clear();
-    te_take_snapshot(slots);
-    te_program(slots, 0, shares[n][0], shares[n][1], 1'b0);
-    te_mon_en = 1'b1;
-    te_run(m, slots, 0, shares[n][0], shares[n][1], 1'b0, status);
-    te_check_ops(m, slots);
-    te_check_end(m, status);
-    te_check_contents(slots, $sformatf("run %0d", n));
-    if (te_seen[12].size() == 0) begin
-      tb_error($sformatf("run %0d: no engine operation seen", n));
+  // in-field START during the fuse load
+  set_slots(16'hFFFF);
+  reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
+  fuse.rd_lat_min = 4;
+  fuse.rd_lat_max = 4;
+  rp_por(3);
+  reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b1, "in-field START while LOADING");
+  reg_check(SM_REG_REPAIR_STATUS, 32'h1, "fuse load still running", 32'h1);
+  reg_check(SM_REG_TE_STATUS, 32'h0, "no in-field run from a refused START");
+  rp_setup("busy refusals");
+
+  // in-field START during a fuse program
+  rp_maps[12] = rp_cells(12, '{30}, '{4});
+  rp_march(16'h1000, 1'b1, 1'b1, "raw test");
+  rp_check_run(16'h1000, 1'b1, 1'b1, "raw test", alloc, order, repairable);
+  rp_merge(repairable, alloc, order, "busy refusals");
+  fuse.pgm_min = 100;
+  fuse.pgm_max = 100;
+  reg_write_expect(SM_REG_REPAIR_CTRL, RP_PROGRAM, 1'b0, "PROGRAM");
+  wait_clk(10);
+  reg_check(SM_REG_REPAIR_STATUS, 32'h4, "program running", 32'h4);
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b1,
+                   "in-field START while REPAIR_STATUS.BUSY");
+  reg_check(SM_REG_TE_STATUS, 32'h0, "no in-field run from a refused START");
+  rp_program_finish("busy refusals");
+  fuse.pgm_min = 6;
+  fuse.pgm_max = 20;
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+
+  // March START while an in-field run is busy
+  owner[12].expect_mode = 1'b1;
+  set_window(0, 63);
+  reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_MATS, 1'b0));
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
+  reg_check(SM_REG_TE_STATUS, 32'h1, "in-field run busy", 32'h1);
+  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "March START while TE_STATUS.BUSY");
+  reg_check(SM_REG_STATUS, 32'h2, "DONE of the raw test kept, no March run from a refused START",
+            32'h3);
+  reg_check(SM_REG_TE_STATUS, 32'h1, "in-field run still busy", 32'h1);
+  reg_write(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_ABORT);
+  count = 0;
+  do begin
+    reg_read(SM_REG_TE_STATUS, data);
+    count++;
+  end while (data[0] && count < 5000);
+  tb_check(!data[0], "in-field run ended on ABORT");
+  wait (quiesce_req[12] === 1'b0);
+  owner[12].expect_mode = 1'b0;
+  reg_write(SM_REG_TE_SLOTS, 32'h0);
+  set_window(0, 16'h3FFF);
+endtask
+
+// ============================================================================
+// FIFO_CLR in the middle of a logged run
+// ============================================================================
+// The records read after the clear must be an unbroken run of the model's
+// records that starts at or after the first one not yet read: the clear may
+// drop records, but none is lost later, duplicated or replayed.
+task automatic cov_fifo_clr_midrun();
+  march_cfg_t   c;
+  march_model_t m;
+  bit [31:0]    st;
+  bit [31:0]    fs;
+  bit [31:0]    w0;
+  bit [31:0]    w1;
+  bit           valid;
+  int           read_first;
+  int           first_after;
+  int           after;
+  bit           cleared;
+  longint       t0;
+  sm_tb_sb_pkg::slot_status_t seen_status;
+
+  c          = new();
+  m          = new();
+  c.parallel = 1'b1;
+  c.algo     = SM_ALGO_MARCHC;
+  c.log_en   = 1'b1;
+  foreach (c.enable[s]) c.enable[s] = (s == 5 || s == 12);
+  march_load(m, 1'b1);
+  foreach (c.enable[s]) begin
+    bit used[int];
+    if (!c.enable[s]) continue;
+    for (int n = 0; n < 15; n++) begin
+      fault_t f;
+      if (sm_ref_pkg::draw_fault(sm_ref_pkg::FC_SAF, s, 0, slot_words(s) - 1, 0, 0, used, f))
+        march_fault(m, f);
+    end
+  end
+  march_program(c);
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+  m.run(c);
+  march_sb.start(m);
+  tb_check(m.recs.size() > 40, $sformatf("model gives %0d records, over 40 needed", m.recs.size()));
+
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+  reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, "START");
+  t0          = longint'(cycle);
+  read_first      = 0;
+  after       = 0;
+  first_after = -1;
+  cleared     = 1'b0;
+  forever begin
+    status_mon.pop_record(valid, w0, w1);
+    if (valid) begin
+      if (!cleared) begin
+        void'(march_sb.check_record(w0, w1));
+        read_first++;
+        if (read_first == 10) begin
+          // let records gather, so that the clear has some to drop
+          wait_clk(600);
+          reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+          cleared = 1'b1;
+        end
+      end else begin
+        // the first record after the clear fixes where the model resumes
+        if (first_after < 0) begin
+          for (int n = read_first; n < m.recs.size(); n++)
+            if (w0 == sm_ref_pkg::rec_word0(m.recs[n]) &&
+                w1[13:0] == sm_ref_pkg::rec_word1(m.recs[n])[13:0]) begin
+              first_after = n;
+              break;
+            end
+          if (first_after < 0) begin
+            tb_error($sformatf("record after FIFO_CLR is none of the model's from %0d on: %s",
+                               read_first, sm_ref_pkg::rec_fields(w0, w1)));
+            first_after = m.recs.size();
+          end
+          march_sb.recs_seen = first_after;
+        end
+        void'(march_sb.check_record(w0, w1));
+        after++;
+      end
       continue;
     end
-    if (last_t >= 0) begin
-      gap = te_seen[12][0].t - last_t;
-      $display("share across runs: run %0d at %0d in %0d started %0d cycles after the last operation of run %0d",
-               n, shares[n][0], shares[n][1], gap, n - 1);
-      tb_check(gap >= shares[n][1],
-               $sformatf("run %0d started %0d cycles after the last operation, window %0d", n, gap,
-                         shares[n][1]));
+    reg_read(SM_REG_STATUS, st);
+    if (st[SM_ST_DONE] && !st[SM_ST_BUSY]) break;
+    if (longint'(cycle) - t0 > 400000) begin
+      tb_error($sformatf("run not done after 400000 cycles (status %08h)", st));
+      return;
     end
-    last_t = te_seen[12][te_seen[12].size() - 1].t;
+    wait_clk(20);
   end
-  te_mon_en = 1'b0;
-  te_owners_default(slots);
+  wait_clk(64);
+  forever begin
+    status_mon.pop_record(valid, w0, w1);
+    if (!valid) break;
+    void'(march_sb.check_record(w0, w1));
+    after++;
+  end
+
+  $display("fifo clear mid-run: %0d records, %0d read before the clear, %0d dropped, %0d after",
+           m.recs.size(), read_first, first_after < 0 ? m.recs.size() - read_first : first_after - read_first,
+           after);
+  tb_check(cleared, "fewer than 10 records, FIFO_CLR never written");
+  tb_check(after > 0, "no record after FIFO_CLR");
+  tb_check(first_after < 0 || first_after + after == m.recs.size(),
+           $sformatf("records after the clear end at %0d of %0d", first_after + after,
+                     m.recs.size()));
+  reg_read(SM_REG_FIFO_STAT, fs);
+  tb_check(fs[8] && !fs[10], $sformatf("FIFO_STAT %08h at the end", fs));
+  status_mon.read_status(seen_status);
+  march_sb.compare_status(seen_status, march_sb.predicted_status(), " after FIFO_CLR mid-run");
+endtask
+
+// ============================================================================
+// An interrupt event in the cycle of its W1C clear
+// ============================================================================
+// The end of a MERGE sets INT_STATUS.REPAIR a fixed number of edges after the
+// command. A W1C write of that bit is swept across the event edge. The
+// monitor counts its own edges, so the edge a write takes effect and the
+// edge the event shows on irq are compared without a race on the cycle
+// counter. A clear before or in the edge irq shows leaves the bit set, and a
+// clear two or more edges later clears it. A clear one edge later may do
+// either, because the ports do not show whether irq follows the register or
+// the event that sets it.
+bit     cov_ic_mon;
+longint cov_ic_edge;
+longint cov_ic_merge_edge;
+longint cov_ic_clear_edge;
+longint cov_ic_irq_edge;
+
+always @(posedge clk) begin
+  if (cov_ic_mon) begin
+    cov_ic_edge++;
+    if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready === 1'b1 &&
+        apb_bus.pwrite === 1'b1) begin
+      if (apb_bus.paddr == SM_REG_REPAIR_CTRL && cov_ic_merge_edge < 0)
+        cov_ic_merge_edge = cov_ic_edge;
+      if (apb_bus.paddr == SM_REG_INT_STATUS && cov_ic_clear_edge < 0)
+        cov_ic_clear_edge = cov_ic_edge;
+    end
+    if (irq === 1'b1 && cov_ic_irq_edge < 0) cov_ic_irq_edge = cov_ic_edge - 1;
+  end
+end
+
+// One MERGE with the clear d cycles after it, -1 for no clear. Returns the
+// event and clear edges relative to the MERGE write, and the bit at the end.
+task automatic cov_ic_try(int d, output longint event_at, output longint clear_at,
+                          output bit kept);
+  bit [31:0] data;
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+  wait_clk(4);
+  tb_check(irq === 1'b0, "irq high before the MERGE");
+  cov_ic_edge       = 0;
+  cov_ic_merge_edge = -1;
+  cov_ic_clear_edge = -1;
+  cov_ic_irq_edge   = -1;
+  cov_ic_mon        = 1'b1;
+  reg_write_expect(SM_REG_REPAIR_CTRL, RP_MERGE, 1'b0, "MERGE");
+  // the driver's own edges, so that no idle cycle is added before the write
+  if (d >= 0) begin
+    repeat (d) apb.next_edge();
+    reg_write(SM_REG_INT_STATUS, 32'h1 << SM_INT_REPAIR, 4'h1);
+  end
+  wait_clk(24);
+  cov_ic_mon = 1'b0;
+  reg_read(SM_REG_INT_STATUS, data);
+  kept     = data[SM_INT_REPAIR];
+  event_at = (cov_ic_irq_edge < 0) ? -1 : cov_ic_irq_edge - cov_ic_merge_edge;
+  clear_at = (cov_ic_clear_edge < 0) ? -1 : cov_ic_clear_edge - cov_ic_merge_edge;
+endtask
+
+task automatic cov_int_same_cycle();
+  longint event_at;
+  longint clear_at;
+  longint event_cal;
+  bit     kept;
+  bit     same_seen;
+
+  rp_setup("interrupt in the clear cycle");
+  reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_REPAIR);
+
+  // the event edge, with no clear
+  cov_ic_try(-1, event_cal, clear_at, kept);
+  tb_check(kept && event_cal > 0, $sformatf("MERGE gave no REPAIR interrupt (edge %0d)", event_cal));
+  cov_ic_try(-1, event_at, clear_at, kept);
+  tb_check(event_at == event_cal, $sformatf("MERGE event at edge %0d, then %0d", event_cal, event_at));
+
+  same_seen = 1'b0;
+  for (int d = 0; d < 8; d++) begin
+    bit expected;
+    cov_ic_try(d, event_at, clear_at, kept);
+    if (event_at >= 0 && event_at != event_cal)
+      tb_error($sformatf("clear %0d cycles on: event at edge %0d, calibrated %0d", d, event_at,
+                         event_cal));
+    expected = (clear_at <= event_cal);
+    if (clear_at == event_cal) same_seen = 1'b1;
+    $display("interrupt in the clear cycle: clear at edge %0d, event at edge %0d, bit %0d",
+             clear_at, event_cal, kept);
+    tb_check(clear_at > 0, "clear write not seen");
+    if (clear_at != event_cal + 1)
+      tb_check(kept == expected,
+               $sformatf("clear at edge %0d, event at edge %0d: INT_STATUS.REPAIR %0d, expected %0d",
+                         clear_at, event_cal, kept, expected));
+  end
+  tb_check(same_seen, "no clear fell in the event's edge");
+  reg_write(SM_REG_INT_EN, 32'h0);
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
 endtask
 
 // ============================================================================
@@ -932,6 +781,15 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_backdoor_repair":   cov_backdoor_repair();
     "cov_hold_limit":        cov_hold_limit_test();
     "cov_te_share_runs":     cov_te_share_runs();
+    "cov_verdict_rules":     cov_verdict_rules();
+    "cov_func_column_repair": cov_func_column_repair();
+    "cov_repair_timing":     cov_repair_timing();
+    "cov_ack_hold":          cov_ack_hold();
+    "cov_cycle_counters":    cov_cycle_counters();
+    "cov_te_fifo_full":      cov_te_fifo_full();
+    "cov_busy_refusals":     cov_busy_refusals();
+    "cov_fifo_clr_midrun":   cov_fifo_clr_midrun();
+    "cov_int_same_cycle":    cov_int_same_cycle();
     default:                 found = 1'b0;
   endcase
 endtask

@@ -27,6 +27,7 @@ module collar_slot_env #(
     input  logic        fq_flush,
     input  int          func_rate,
     input  int          func_bank,
+    input  int          func_hot,
     input  int          dir_rate,
     input  int          pop_rate,
     input  logic        repair_on,
@@ -346,6 +347,7 @@ module collar_slot_env #(
     logic [13:0] b_addr;
     a_we       = $urandom_range(1);
     a_addr     = (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
+    if (eng_busy && $urandom_range(99) < func_hot) a_addr = dir_addr;
     func_req   <= ($urandom_range(99) < func_rate);
     func_we    <= a_we;
     func_addr  <= a_addr;
@@ -354,6 +356,7 @@ module collar_slot_env #(
     if (TWO_PORT) begin
       b_we   = $urandom_range(1);
       b_addr = (func_bank > 0) ? $urandom_range(func_bank - 1) : pick_addr();
+      if (eng_busy && $urandom_range(99) < func_hot) b_addr = dir_addr;
       if ($urandom_range(99) < 10) b_addr = a_addr;
       if (a_we && b_addr == a_addr) b_we = 1'b0;
       func_b_req   <= ($urandom_range(99) < func_rate);
@@ -388,12 +391,23 @@ module collar_slot_env #(
   logic [71:0] arm_expect  [int];
   int          n_eng_words = 0;
   int          n_merged    = 0;
+  int          n_eng_cut   = 0;
   bit          eng_busy    = 1'b0;
 
   assign dir_op = (eng_on || eng_busy) ? eng_op : (dir_we ? 3'd1 : 3'd0);
 
+  // A core reset ends the word, as it resets the engine. The request falls
+  // with the reset and the rest of the word is not issued.
+  bit eng_reset_seen = 1'b0;
+
+  always @(negedge rst_n) begin
+    eng_reset_seen = 1'b1;
+    if (eng_on || eng_busy) dir_req <= 1'b0;
+  end
+
   task automatic eng_issue(logic [2:0] op, bit port, int a, logic [71:0] wdata, logic [8:0] be);
     @(negedge clk);
+    if (eng_reset_seen || !rst_n) return;
     dir_req   <= 1'b1;
     eng_op    <= op;
     dir_port  <= port;
@@ -401,9 +415,9 @@ module collar_slot_env #(
     dir_wdata <= wdata;
     dir_be    <= be;
     @(posedge clk);
-    while (!dir_ready) @(posedge clk);
+    while (!dir_ready && !eng_reset_seen) @(posedge clk);
     @(negedge clk);
-    dir_req <= 1'b0;
+    if (!eng_reset_seen) dir_req <= 1'b0;
     repeat (SM_DIR_LAT - 1) @(negedge clk);
   endtask
 
@@ -421,20 +435,27 @@ module collar_slot_env #(
         for (int w = 0; w < 24 && w < WORDS && eng_on; w++) begin
           bit          port;
           logic [71:0] v;
-          port     = TWO_PORT && $urandom_range(1);
-          eng_busy = 1'b1;
+          port           = TWO_PORT && $urandom_range(1);
+          eng_busy       = 1'b1;
+          eng_reset_seen = !rst_n;
           eng_issue(SM_DOP_ARM, port, w, '0, '0);
           @(posedge clk);
           v = dir_rdata;
-          check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
-                $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
+          if (!eng_reset_seen)
+            check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
+                  $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
           eng_issue(SM_DOP_CPL, port, w, ~v, 9'h1FF);
           eng_issue(SM_DOP_CHECK, port, w, '0, '0);
           @(posedge clk);
-          check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
-                $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
+          if (!eng_reset_seen)
+            check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
+                  $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
           eng_issue(SM_DOP_RESTORE, port, w, '0, '0);
           eng_busy = 1'b0;
+          if (eng_reset_seen) begin
+            n_eng_cut++;
+            while (!rst_n) @(negedge clk);
+          end
           repeat ($urandom_range(3)) @(negedge clk);
           n_eng_words++;
         end
@@ -505,6 +526,8 @@ module collar_slot_env #(
   dir_rsp_t        exp_dir          [int];
   logic     [71:0] exp_func_rd      [int];
   logic     [71:0] exp_port_b_rd    [int];
+  logic     [71:0] exp_func_care    [int];
+  logic     [71:0] exp_port_b_care  [int];
   logic     [13:0] fq_model         [$];
   bus_t            prev_op;
   logic            live;
@@ -626,12 +649,14 @@ module collar_slot_env #(
       // both reads see the word before the writes of the same cycle
       if (a_take && !func_we) begin
         r                     = phys_read(func_addr, 1'b1);
-        exp_func_rd[c+RD_LAT] = gather(g, cut(), r);
+        exp_func_rd[c+RD_LAT]   = gather(g, cut(), r);
+        exp_func_care[c+RD_LAT] = known_bits(exp_func_rd[c+RD_LAT]);
         n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
         r_b                     = phys_read(func_b_addr, 1'b1);
-        exp_port_b_rd[c+RD_LAT] = gather(g, cut(), r_b);
+        exp_port_b_rd[c+RD_LAT]   = gather(g, cut(), r_b);
+        exp_port_b_care[c+RD_LAT] = known_bits(exp_port_b_rd[c+RD_LAT]);
         n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
       if (a_take && func_we) phys_write(func_addr, 1'b1, place(g, cut(), func_wdata), lanes);
@@ -660,6 +685,25 @@ module collar_slot_env #(
     return v;
   endfunction
 
+  // Bits of an expected read that are compared. The unknown bits of the
+  // model are named here rather than left as X for a wildcard compare,
+  // because a two-state simulator has no X.
+  function automatic logic [71:0] known_bits(logic [71:0] v);
+    logic [71:0] known;
+    for (int i = 0; i < 72; i++) known[i] = !$isunknown(v[i]);
+    return known;
+  endfunction
+
+  function automatic logic [71:0] mission_care(int a);
+    logic [71:0] care;
+    logic [71:0] ok;
+    if (!mission.exists(a)) return '0;
+    care = known_bits(mission[a]);
+    ok   = fault_free(a);
+    for (int i = 0; i < WIDTH; i++) if (!ok[i]) care[i] = 1'b0;
+    return care;
+  endfunction
+
   task automatic transparent_cycle(int c);
     logic [72:0] lanes;
     bit          a_take;
@@ -675,11 +719,13 @@ module collar_slot_env #(
     a_take = func_req && func_ready;
     b_take = TWO_PORT && func_b_req && func_b_ready;
     if (a_take && !func_we) begin
-      exp_func_rd[c+RD_LAT] = mission_read(func_addr);
+      exp_func_rd[c+RD_LAT]   = mission_read(func_addr);
+      exp_func_care[c+RD_LAT] = mission_care(func_addr);
       n_func_read++;
     end
     if (b_take && !func_b_we) begin
-      exp_port_b_rd[c+RD_LAT] = mission_read(func_b_addr);
+      exp_port_b_rd[c+RD_LAT]   = mission_read(func_b_addr);
+      exp_port_b_care[c+RD_LAT] = mission_care(func_b_addr);
       n_func_read++;
     end
     if (a_take && func_we && mission.exists(func_addr)) begin
@@ -739,16 +785,18 @@ module collar_slot_env #(
   task automatic check_func_reads(int c);
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
     if (exp_func_rd.exists(c))
-      check(func_rdata ==? exp_func_rd[c], tagline(
+      check(((func_rdata ^ exp_func_rd[c]) & exp_func_care[c]) == '0, tagline(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
     exp_func_rd.delete(c);
+    exp_func_care.delete(c);
 
     check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
     if (exp_port_b_rd.exists(c))
-      check(func_b_rdata ==? exp_port_b_rd[c], tagline(
+      check(((func_b_rdata ^ exp_port_b_rd[c]) & exp_port_b_care[c]) == '0, tagline(
             $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
     if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
     exp_port_b_rd.delete(c);
+    exp_port_b_care.delete(c);
   endtask
 
   task automatic check_queue(bit failed, fail_t f);
@@ -869,7 +917,8 @@ module collar_slot_env #(
         SLOT, n_test_write, n_test_cmp, n_fails, n_multi, n_pushes, n_pair, n_qual_skip,
         n_dir_read, n_dir_write, n_func_read, n_func_write, n_test_b, n_func_b, n_spare);
     if (TWO_PORT) check(n_test_b > 0 && n_func_b > 0, tagline("port B never used"));
-    $display("slot%0d: %0d words tested in transparent mode", SLOT, n_eng_words);
+    $display("slot%0d: %0d words tested in transparent mode, %0d of them cut by a core reset",
+             SLOT, n_eng_words, n_eng_cut);
     check(n_eng_words > 0, tagline("no word tested in transparent mode"));
     check(u_macro.protocol_errors == 0, tagline("macro protocol errors"));
   end
