@@ -214,7 +214,7 @@ module fv_mission #(
   // ==========================================================================
   // Environment
   // ==========================================================================
-  // power-on reset once, at the start
+  // E1 power-on reset once, at the start
   reg fv_started_q = 1'b0;
 
   always @(posedge clk) begin
@@ -238,8 +238,8 @@ module fv_mission #(
     end
   end
 
-  // A mode that took a direct operation stays until the access is done,
-  // unless the core reset blocks the macro first.
+  // M1 a mode that took a direct operation stays until the access is done,
+  // unless the core reset blocks the macro first
   wire fv_dir_open = (fv_dir_age_q < SM_DIR_LAT[2:0]) && !fv_core_block;
 
   always @* begin

@@ -16,6 +16,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 
 JOB_COLUMNS = ["job", "top", "harness", "params", "engine", "depth", "timeout"]
 FAULT_COLUMNS = ["id", "job", "file", "line", "old", "new", "property"]
+FAULT_DEPTH = 40
 
 
 def read_table(path, columns):
@@ -72,6 +73,9 @@ def write_sby(job, folder, rtl_dir):
     if job["engine"] == "bmc":
         options = f"mode bmc\ndepth {job['depth']}\n"
         engine = "abc bmc3"
+    elif job["engine"].startswith("smtbmc"):
+        options = f"mode prove\ndepth {job['depth']}\n"
+        engine = job["engine"]
     else:
         options = "mode prove\n"
         engine = job["engine"]
@@ -119,7 +123,11 @@ def run_job(job, folder, rtl_dir):
 
 
 def proof_kind(job):
-    return f"bounded, depth {job['depth']}" if job["engine"] == "bmc" else f"unbounded ({job['engine']})"
+    if job["engine"] == "bmc":
+        return f"bounded, depth {job['depth']}"
+    if job["engine"].startswith("smtbmc"):
+        return f"unbounded ({job['depth']}-induction, {job['engine'].split()[1]})"
+    return f"unbounded ({job['engine']})"
 
 
 # ----------------------------------------------------------------------------
@@ -169,7 +177,13 @@ def main():
                 continue
             folder = os.path.join(build, "faults", fault["id"])
             os.makedirs(folder, exist_ok=True)
-            tasks.append((fault, jobs[fault["job"]], folder, plant(fault, folder)))
+            # A planted fault is looked for by a bounded search from reset on
+            # the property alone, without the lemmas that help the proof.
+            job = dict(jobs[fault["job"]], engine="bmc", depth=str(FAULT_DEPTH))
+            with open(os.path.join(HERE, job["harness"])) as handle:
+                if "parameter LEMMAS" in handle.read():
+                    job["params"] = ",".join(pair for pair in (job["params"], "LEMMAS=0") if pair)
+            tasks.append((fault, job, folder, plant(fault, folder)))
     else:
         for job in jobs.values():
             if args.only and job["job"] not in args.only:
