@@ -193,13 +193,22 @@ def percent(hit, total):
 
 
 def code_figures(points, modules, exclusions, exclusions_path):
-    rtl_points = [p for p in points if p.kind in ("line", "branch") and p.module in modules]
     rtl_files = set(modules.values())
+    code = [p for p in points if p.kind in ("line", "branch") and p.module in modules]
     for point in points:
         if point.kind in ("line", "branch") and point.file in rtl_files \
                 and point.module not in modules:
             raise Fatal(f"point at {point.file}:{point.line} belongs to no RTL module "
                         f"(page {point.page})")
+
+    # Functions of the include files are evaluated when the design is
+    # elaborated, so their points stay at zero and are only reported
+    rtl_points = [p for p in code if p.file in rtl_files]
+    included = [p for p in code if p.file not in rtl_files]
+    if included:
+        reached = sum(1 for p in included if p.count)
+        print(f"coverage: {len(included)} points of RTL modules in include files, "
+              f"{reached} reached, not counted")
     if not rtl_points:
         raise Fatal("no line or branch point of an RTL module in the databases")
 
