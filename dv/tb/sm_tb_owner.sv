@@ -57,6 +57,7 @@ package sm_tb_owner_pkg;
 
     // quiesce settings
     int         ack_delay    = 3;
+    int         ack_hold     = 0;       // cycles ack stays high after the request falls
     bit         never_ack;
     bit         expect_mode;       // 0 destructive, 1 transparent
     bit         check_ready  = 1'b1;
@@ -74,6 +75,7 @@ package sm_tb_owner_pkg;
     int unsigned writes;
     int unsigned reads;
     int unsigned reads_checked;
+    int unsigned reads_compared;      // reads with at least one known bit
     int unsigned mismatches;
     int unsigned quiesce_reqs;
     int unsigned acks;
@@ -102,6 +104,7 @@ package sm_tb_owner_pkg;
       writes           = 0;
       reads            = 0;
       reads_checked    = 0;
+      reads_compared   = 0;
       mismatches       = 0;
       quiesce_reqs     = 0;
       acks             = 0;
@@ -162,6 +165,7 @@ package sm_tb_owner_pkg;
     function void check_read(owner_read_t r, logic [SM_DATA_W-1:0] rdata);
       data_word_t above = ~slot_data_mask(slot);
       reads_checked++;
+      if ((r.known & slot_data_mask(slot)) != '0) reads_compared++;
       if ($isunknown(rdata & slot_data_mask(slot) & r.known)) begin
         mismatches++;
         tb_error($sformatf("owner%0d read of %0d returned unknown bits: %h", slot, r.addr, rdata));
@@ -260,6 +264,7 @@ module sm_tb_owner
   longint      ack_edge;
   longint      qfall_edge;
   int          delay_count;
+  int          hold_count;
   bit          qreq_prev;
   bit          req_mode;
 
@@ -289,6 +294,7 @@ module sm_tb_owner
     wdata_b     = '0;
     be_b        = '0;
     ack         = 1'b0;
+    hold_count  = 0;
     edge_index  = 0;
     qfall_edge  = -100;
   end
@@ -432,8 +438,12 @@ module sm_tb_owner
     if (quiesce_req !== 1'b1 && qreq_prev) begin
       h.qstate   = Q_IDLE;
       h.in_test  = 1'b0;
-      ack       <= 1'b0;
       qfall_edge = edge_index;
+      if (h.ack_hold > 0 && ack === 1'b1) hold_count = h.ack_hold;
+      else ack <= 1'b0;
+    end else if (hold_count > 0) begin
+      hold_count--;
+      if (hold_count == 0) ack <= 1'b0;
     end
     qreq_prev = (quiesce_req === 1'b1);
 

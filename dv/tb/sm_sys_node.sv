@@ -1,5 +1,5 @@
 // ============================================================================
-// sm_sys_node.sv : one sm_top with its macros and owners
+// sm_sys_node.sv : one sm_top with its macros, owners and fuses
 // ============================================================================
 `timescale 1ns/1ps
 
@@ -14,6 +14,10 @@ module sm_sys_node
     input  logic                rst_n,
     input  logic                trst_n,
     sm_apb_if                   apb,
+    input  logic                tms,
+    input  logic                tdi,
+    output wire                 tdo,
+    output wire                 tdo_en,
     output wire                 pwr_req,
     output wire [SM_TOK_W-1:0]  pwr_req_count,
     input  logic                pwr_grant,
@@ -29,11 +33,6 @@ module sm_sys_node
   // ==========================================================================
   // Nets
   // ==========================================================================
-  logic                     tms;
-  logic                     tdi;
-  wire                      tdo;
-  wire                      tdo_en;
-
   wire  [S-1:0]             func_req;
   wire  [S-1:0]             func_we;
   wire  [S*SM_ADDR_W-1:0]   func_addr;
@@ -76,11 +75,6 @@ module sm_sys_node
   wire  [31:0]              fuse_pgm_data;
   wire                      fuse_pgm_done;
   wire                      infield_alarm;
-
-  initial begin
-    tms = 1'b1;
-    tdi = 1'b0;
-  end
 
   sm_tb_fuse u_fuse (
       .clk          (clk),
@@ -232,10 +226,14 @@ module sm_sys_node
         .quiesce_ack   (quiesce_ack[s])
     );
 
+    // The models make their handles at time 0. Verilator never wakes a wait
+    // on another module's class handle, so they are taken at the first edge.
     initial begin
-      wait (u_mem.store != null && u_owner.h != null);
+      @(posedge clk);
       stores[s] = u_mem.store;
       owners[s] = u_owner.h;
+      if (stores[s] == null || owners[s] == null)
+        tb_error($sformatf("%m slot %0d models have no handle at the first clk edge", s));
     end
   end
 
@@ -264,6 +262,8 @@ module sm_sys_node
                            run_done, run_pass, infield_alarm));
       if ($isunknown({pwr_req, pwr_rel}) || $isunknown(quiesce_req))
         tb_error($sformatf("%m power or quiesce request unknown"));
+      if ($isunknown({fuse_rd_req, fuse_pgm_req}))
+        tb_error($sformatf("%m fuse request unknown"));
     end
   end
 
