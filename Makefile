@@ -16,12 +16,12 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults clean
 
 all: lint test elab
 
 tools-check:
-	@for tool in verilator slang eqy yosys $(SIM_BIN) $(SYN_BIN); do \
+	@for tool in verilator verilator_coverage slang eqy yosys $(SIM_BIN) $(SYN_BIN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "$$tool is not installed" >&2; exit 1; }; \
 	done
 
@@ -122,6 +122,32 @@ tb-verilator-top:
 
 tb-verilator-dual:
 	$(VLT_REGRESS) --build-only --bench dual
+
+# ----------------------------------------------------------------------------
+# Line, branch and cover point coverage
+# ----------------------------------------------------------------------------
+# The Verilator regression runs with coverage into its own folder. The report
+# runs even after a failed test, so that its figures are printed, and the
+# target then fails on either result.
+COV_DIR      := $(BUILD)/coverage
+COV_OPTS     := --coverage-line --coverage-user dv/coverage/coverage.vlt
+COV_REPORT   := $(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.list \
+                --known dv/coverage/known_misses.list
+
+coverage:
+	@rm -rf $(COV_DIR)/*/cache/coverage $(COV_DIR)/*/*.log $(COV_DIR)/results.tsv \
+	  $(COV_DIR)/merged.dat $(COV_DIR)/annotate
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory test-verilator VLT_OPTS='$(COV_OPTS)' VLT_DIR=$(COV_DIR); \
+	  tests=$$?; \
+	  echo "coverage: build and runs took $$(( $$(date +%s) - start )) s on $$(nproc) cores"; \
+	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/cache/coverage/*.dat \
+	    && verilator_coverage --annotate $(COV_DIR)/annotate $(COV_DIR)/merged.dat >/dev/null \
+	    || { echo "coverage: the databases could not be merged" >&2; exit 1; }; \
+	  $(COV_REPORT) $(COV_DIR)/merged.dat --results $(COV_DIR)/results.tsv --runs $(COV_DIR) \
+	    --holes $(COV_DIR)/holes.txt; \
+	  report=$$?; \
+	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Fault detection figure

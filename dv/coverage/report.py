@@ -192,7 +192,7 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def code_figures(points, modules, exclusions, exclusions_path):
+def code_figures(points, modules, exclusions, exclusions_path, errors):
     rtl_files = set(modules.values())
     code = [p for p in points if p.kind in ("line", "branch") and p.module in modules]
     for point in points:
@@ -221,11 +221,13 @@ def code_figures(points, modules, exclusions, exclusions_path):
         matched = [p for p in rtl_points
                    if p.file == path and p.line == int(line) and p.comment == comment]
         if not matched:
-            raise Fatal(f"{exclusions_path}:{number}: no {comment} point at {where}")
+            errors.append(f"{exclusions_path}:{number}: no {comment} point at {where}")
+            continue
         reached = sum(p.count for p in matched)
         if reached:
-            raise Fatal(f"{exclusions_path}:{number}: excluded point {where} {comment} "
-                        f"was reached {reached} times")
+            errors.append(f"{exclusions_path}:{number}: excluded point {where} {comment} "
+                          f"was reached {reached} times")
+            continue
         for p in matched:
             excluded[p.key] = reason
 
@@ -240,7 +242,7 @@ def code_figures(points, modules, exclusions, exclusions_path):
     return files
 
 
-def cover_points(points, groups, properties):
+def cover_points(points, groups, properties, errors):
     rows = []
 
     bins = {}
@@ -254,7 +256,7 @@ def cover_points(points, groups, properties):
     for group in groups:
         members = sorted(n for n in bins if n.split(".", 1)[0] == group)
         if not members:
-            raise Fatal(f"covergroup {group} has no bin in the databases")
+            errors.append(f"covergroup {group} has no bin in the databases")
         rows.extend((n, bins[n]) for n in members)
 
     hits = {}
@@ -264,7 +266,8 @@ def cover_points(points, groups, properties):
             hits[ident] = hits.get(ident, 0) + point.count
     for path, label in properties:
         if (path, label) not in hits:
-            raise Fatal(f"cover property {label} of {path} is not in the databases")
+            errors.append(f"cover property {label} of {path} is not in the databases")
+            continue
         checker = os.path.splitext(os.path.basename(path))[0]
         rows.append((f"{checker}.{label}", hits[(path, label)]))
     return rows
@@ -323,7 +326,7 @@ def main():
         print("coverage: FAILED, the report could not be made")
         return 1
     if failures:
-        print(f"coverage: FAILED, {failures} miss(es) not in {args.known}")
+        print(f"coverage: FAILED, {failures} error(s) or miss(es) not in {args.known}")
         return 1
     print("coverage: PASSED")
     return 0
@@ -345,14 +348,15 @@ def report(args):
         except ValueError:
             raise Fatal(f"{args.known}:{number}: '{figure}' is not a figure")
 
-    files = code_figures(points, modules, exclusions, args.exclusions)
-    rows = cover_points(points, groups, properties)
+    errors = []
+    files = code_figures(points, modules, exclusions, args.exclusions, errors)
+    rows = cover_points(points, groups, properties, errors)
     if args.holes:
         write_holes(args.holes, files)
 
     # Per-file table and totals
     figures = []
-    print(f"{'RTL file':34s} {'lines':>13s} {'%':>6s}   {'branches':>13s} {'%':>6s}   excluded")
+    print(f"{'RTL file':34s} {'lines':13s} {'%':>6s}   {'branches':13s} {'%':>6s}   {'excluded':>8s}")
     total = [0, 0, 0, 0, 0]
     for name in sorted(files):
         item = files[name]
@@ -363,13 +367,13 @@ def report(args):
         line_pct = percent(line_hit, len(item.lines))
         branch_pct = percent(branch_hit, len(item.branches))
         print(f"{name:34s} {line_hit:6d}/{len(item.lines):<6d} {line_pct:6.1f}   "
-              f"{branch_hit:6d}/{len(item.branches):<6d} {branch_pct:6.1f}   {len(item.excluded):5d}")
+              f"{branch_hit:6d}/{len(item.branches):<6d} {branch_pct:6.1f}   {len(item.excluded):8d}")
         figures.append((f"line:{name}", line_pct))
         figures.append((f"branch:{name}", branch_pct))
     line_total = percent(total[0], total[1])
     branch_total = percent(total[2], total[3])
     print(f"{'total':34s} {total[0]:6d}/{total[1]:<6d} {line_total:6.1f}   "
-          f"{total[2]:6d}/{total[3]:<6d} {branch_total:6.1f}   {total[4]:5d}")
+          f"{total[2]:6d}/{total[3]:<6d} {branch_total:6.1f}   {total[4]:8d}")
     figures.append(("line:total", line_total))
     figures.append(("branch:total", branch_total))
     print(f"coverage: line {line_total:.1f} %, branch {branch_total:.1f} % "
@@ -385,7 +389,9 @@ def report(args):
 
     # Misses against the goal
     print()
-    failures = 0
+    for error in errors:
+        print(f"FAIL   {error}")
+    failures = len(errors)
     used = set()
     for what, value in figures:
         if value >= args.goal:
