@@ -131,9 +131,23 @@ module tb;
   // ==========================================================================
   // Mission path checks
   // ==========================================================================
+  // Repaired column of each slot, -1 for none, set by the tests that load one
+  int mission_col[S];
+
+  initial foreach (mission_col[s]) mission_col[s] = -1;
+
+  // Logical bits to physical bits around the repaired column
+  function automatic logic [SM_PHYS_W-1:0] mission_steer(int s, logic [SM_PHYS_W-1:0] logical);
+    logic [SM_PHYS_W-1:0] phys;
+    phys = '0;
+    for (int i = 0; i < slot_width(s); i++)
+      phys[(mission_col[s] >= 0 && i >= mission_col[s]) ? i + 1 : i] = logical[i];
+    return phys;
+  endfunction
+
   // In mission mode every macro access of a port is the functional request
   // of the same port in the same cycle, with the byte enables expanded to
-  // the bit mask.
+  // the bit mask and steered around a repaired column.
   task automatic mission_port_check(int s, string port, logic en, logic we,
                                     logic [SM_ADDR_W-1:0] addr, logic [SM_PHYS_W-1:0] wdata,
                                     logic [SM_PHYS_W-1:0] mask, logic req, logic ready,
@@ -143,10 +157,10 @@ module tb;
     if (!(req === 1'b1 && ready === 1'b1 && addr === f_addr && we === f_we))
       tb_error($sformatf("mem%0d port %s access in mission mode not from the owner", s, port));
     else if (we === 1'b1) begin
-      if (mask !== be_to_mask(s, f_be))
+      if (mask !== mission_steer(s, be_to_mask(s, f_be)))
         tb_error($sformatf("mem%0d port %s mission write mask %h for byte enables %h", s, port,
                            mask, f_be));
-      else if ((wdata & mask) !== (SM_PHYS_W'(f_wdata) & mask))
+      else if ((wdata & mask) !== (mission_steer(s, SM_PHYS_W'(f_wdata)) & mask))
         tb_error($sformatf("mem%0d port %s mission write data differs from the owner's", s,
                            port));
     end
