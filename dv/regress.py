@@ -226,9 +226,13 @@ def tail(path):
 def report(run, known):
     label = f"{run.ident} seed={run.seed}" if run.seed else run.ident
     reason = known.get(run.ident)
+    if run.status == "pass" and reason:
+        run.status = "stale"
+        run.detail = "listed as a known issue but passes; remove the entry"
+        print(f"FAIL   {label:44s} {run.detail}")
+        return
     if run.status == "pass":
-        note = "  (listed as a known issue, now passes)" if reason else ""
-        print(f"PASS   {label:44s} {run.seconds:7.1f} s{note}")
+        print(f"PASS   {label:44s} {run.seconds:7.1f} s")
         return
     if reason and run.status in ("fail", "timeout"):
         run.status = "known"
