@@ -43,7 +43,7 @@ flist=$out/gl.f
 # ----------------------------------------------------------------------------
 log=$out/$test.$seed.log
 start=$(date +%s)
-poppy sim -f "$flist" --top tb --seed "$seed" -nospecify \
+poppy sim -f "$flist" --top tb --seed "$seed" -nospecify --threads "${GL_THREADS:-1}" \
   --timescale 1ns/1ps "+TEST=$test" +QUIET "$@" >"$log" 2>&1
 status=$?
 echo "gl-sim: run time $(( $(date +%s) - start )) s, log $log"
