@@ -36,12 +36,6 @@ else
 endif
 export PLACE_DENSITY     = 0.60
 
-# The access manager's pins use every track, because it has 1,569 ports and
-# its die at 45 % holds only 1,184 pins at every second track.
-ifeq ($(PNR_UNIT),access)
-  export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
-endif
-
 # ----------------------------------------------------------------------------
 # Finishing
 # ----------------------------------------------------------------------------

@@ -6,7 +6,9 @@
 # geometry, its clocks, its core utilization in percent and the block's
 # asynchronous reset pins that it takes straight from the pins, separated by
 # colons. A dash stands for none, and a plus joins two words. A unit without
-# a utilization gets the fixed die of config.mk.
+# a utilization gets the fixed die of config.mk. The access manager has 1,569
+# ports, which need a die perimeter of about 1,500 um at every second track,
+# so its utilization is low. Pins on every track touch one another.
 
 PNR_TABLE := \
   collar0:sm_collar:SLOT=0:clk:45:- \
@@ -18,7 +20,7 @@ PNR_TABLE := \
   repair:sm_repair:-:clk:45:- \
   fail_cap:sm_fail_cap:-:clk:45:- \
   tengine:sm_tengine:-:clk:45:- \
-  access:sm_access:-:clk:45:- \
+  access:sm_access:-:clk:15:- \
   apb:sm_apb:-:clk:-:- \
   tap:sm_tap:-:tck:-:trst_n \
   tap_cdc:sm_tap_cdc:-:clk+tck:-:- \
