@@ -25,7 +25,6 @@ package sm_tb_owner_pkg;
     int           addr;
     data_word_t   data;
     data_word_t   known;
-    bit           optional;   // accepted just before por_n
   } owner_read_t;
 
   typedef struct {
@@ -155,7 +154,6 @@ package sm_tb_owner_pkg;
       owner_read_t r;
       r.due      = due;
       r.addr     = addr;
-      r.optional = 1'b0;
       r.data     = shadow.exists(addr) ? shadow[addr] : '0;
       r.known    = known.exists(addr) ? known[addr] : '0;
       reads++;
@@ -259,7 +257,6 @@ module sm_tb_owner
   int unsigned wait_b;
 
   longint      edge_index;
-  longint      tolerate_until;
   int unsigned quiet;
   longint      ack_edge;
   longint      qfall_edge;
@@ -318,17 +315,16 @@ module sm_tb_owner
                              input logic [SM_DATA_W-1:0] data, input string port);
     owner_read_t entry;
     while (pending.size() > 0 && pending[0].due < edge_index) begin
-      if (!pending[0].optional)
-        tb_error($sformatf("owner%0d port %s read of %0d lost", SLOT, port, pending[0].addr));
+      tb_error($sformatf("owner%0d port %s read of %0d lost", SLOT, port, pending[0].addr));
       void'(pending.pop_front());
     end
     if (pending.size() > 0 && pending[0].due == edge_index) begin
       entry = pending.pop_front();
       if (valid) h.check_read(entry, data);
-      else if (!entry.optional)
+      else
         tb_error($sformatf("owner%0d port %s rvalid missing %0d cycles after the read of %0d",
                            SLOT, port, RD_LAT, entry.addr));
-    end else if (valid && edge_index > tolerate_until)
+    end else if (valid)
       tb_error($sformatf("owner%0d port %s rvalid without a read", SLOT, port));
   endtask
 
@@ -368,12 +364,12 @@ module sm_tb_owner
     in_reset = (por_n !== 1'b1) || (rst_n !== 1'b1) || h.fuse_loading;
 
     // reset tracking
-    // Only por_n drops the reads in flight. A core reset or a fuse load
-    // lowers ready, and a read taken before it still returns on time.
+    // Only por_n drops the reads in flight, and a dropped read gets no
+    // valid. A core reset or a fuse load lowers ready, and a read taken
+    // before it still returns on time.
     if (por_n !== 1'b1) begin
-      foreach (pending_a[i]) pending_a[i].optional = 1'b1;
-      foreach (pending_b[i]) pending_b[i].optional = 1'b1;
-      tolerate_until = edge_index + 8;
+      pending_a.delete();
+      pending_b.delete();
     end
     if (in_reset) quiet = 0;
     else if (quiet < 1000) quiet++;
