@@ -430,16 +430,16 @@ module tb;
   // Aging bound
   // ==========================================================================
   // A request waits behind at most INSTANCES-1 holders. Each holder pauses
-  // HOLD_LIMIT cycles after its grant, drains and releases, and the power
-  // manager then grants the head of its queue after its latency. The
-  // specification gives no cycle figure for the drain and release, so the
-  // allowance is the SM_INFLIGHT operations that can be in flight plus the
-  // eight cycles it allows a core reset to release its tokens.
+  // HOLD_LIMIT cycles after its grant and releases at most DRAIN cycles
+  // later, and every grant, the holders' and its own, comes at most GRANT
+  // cycles after the pool can serve it. GRANT is the model's latency plus
+  // the cycle the grant takes to reach the pins.
   localparam int INSTANCES   = 2;
   localparam int AGING_BOUND = 1000;
   localparam int PM_LATENCY  = 2;
-  localparam int DRAIN       = SM_INFLIGHT + 8;
-  localparam int HOLD_LIMIT  = AGING_BOUND / (INSTANCES - 1) - DRAIN - PM_LATENCY - 1;
+  localparam int GRANT       = PM_LATENCY + 1;
+  localparam int DRAIN       = 16;
+  localparam int HOLD_LIMIT  = (AGING_BOUND - GRANT) / (INSTANCES - 1) - DRAIN - GRANT;
 
   // ==========================================================================
   // Tests
@@ -706,10 +706,6 @@ module tb;
   // ==========================================================================
   // Random runs on a shared pool, budget and aging bound every cycle
   // ==========================================================================
-  // The pool grants at most PM_LATENCY cycles after a request can be served,
-  // seen at the pins one cycle later
-  localparam int RAND_GRANT = PM_LATENCY + 1;
-
   int     rand_aging;
   int     rand_hold_limit[NODES];
   bit     rand_on;
@@ -781,7 +777,7 @@ module tb;
         reg_write(n, slot_reg(SM_REG_SLOT_CFG, s), {23'd0, enable[s], 4'($urandom_range(3, 0)),
                                                     4'(weight[s])});
       end
-      rand_hold_limit[n] = rand_aging / (INSTANCES - 1) - 16 - RAND_GRANT;
+      rand_hold_limit[n] = (rand_aging - GRANT) / (INSTANCES - 1) - DRAIN - GRANT;
       if ($urandom_range(99) < 60) rand_hold_limit[n] = $urandom_range(rand_hold_limit[n], 16);
       reg_write(n, SM_REG_MODE, {28'd0, 1'b0, $urandom_range(1) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
                                  1'($urandom_range(1))});
