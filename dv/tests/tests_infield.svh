@@ -159,10 +159,15 @@ function automatic void te_engine_op(int s, bit port, bit we, int addr, march_wo
   te_seen[s].push_back(o);
 
   // after a core reset only the collar's own restore of a word whose
-  // record was kept may appear
+  // record was kept may appear, on port A with every data bit enabled (the
+  // tests that reset the core use no column repair)
   if (te_reset_seen[s]) begin
-    if (we && addr == te_word_addr[s]) te_post_restores[s]++;
-    else tb_error($sformatf("mem%0d %s of %0d at port %s after a core reset (word %0d at step %0d)",
+    if (we && addr == te_word_addr[s]) begin
+      te_post_restores[s]++;
+      if (port != 1'b0 || (mask & slot_phys_mask(s)) != be_to_mask(s, 9'h1FF))
+        tb_error($sformatf("mem%0d restore after a core reset on port %s with mask %h", s,
+                           port ? "B" : "A", mask & slot_phys_mask(s)));
+    end else tb_error($sformatf("mem%0d %s of %0d at port %s after a core reset (word %0d at step %0d)",
                             s, we ? "write" : "read", addr, port ? "B" : "A", te_word_addr[s],
                             te_step[s]));
     te_step[s]       = 0;
