@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_audit.svh : first access after each reset alone
+// tests_audit.svh : resets against ports, ABORT at a run's end
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -26,6 +26,7 @@ typedef struct {
   bit [7:0]  pwr_rel_count;
   bit        pwr_grant;
   bit [15:0] quiesce;
+  bit [15:0] ack;
   bit        fuse_rd_req;
   bit [6:0]  fuse_rd_addr;
   bit        fuse_rd_valid;
@@ -62,6 +63,7 @@ function automatic rst_sample_t rst_take_sample();
   p.pwr_rel_count = pwr_rel_count;
   p.pwr_grant     = (pwr_grant === 1'b1);
   p.quiesce       = quiesce_req;
+  p.ack           = quiesce_ack;
   p.fuse_rd_req   = (fuse_rd_req === 1'b1);
   p.fuse_rd_addr  = fuse_rd_addr;
   p.fuse_rd_valid = (fuse_rd_valid === 1'b1);
@@ -408,10 +410,12 @@ endtask
 // ----------------------------------------------------------------------------
 // Shortest core reset in a session, test mode asked in the first cycle after
 // ----------------------------------------------------------------------------
-// The quiesce requests fall late in the reset sequence, so the owner's
-// acknowledgement can still be high when TESTMODE asks for slot 13 again.
+// The owner of slot 13 keeps its acknowledgement high for a while after the
+// reset has dropped the request, so TESTMODE asks for the slot again while
+// the acknowledgement is still high, and the new request must wait for it.
 task automatic rst_core_short();
   real phases[4] = '{0.5, 5.0, 9.5, 15.0};
+  owner[13].ack_hold = 12;
   for (int i = 0; i < 4; i++) begin
     rst_sample_t samples[$];
     bit [31:0]   status;
@@ -452,6 +456,13 @@ task automatic rst_core_short();
     tb_check(rise > 6 && !samples[6].quiesce[13],
              $sformatf("%s: quiesce of slot 13 at edge 6 %b, raised again at edge %0d", what,
                        samples[6].quiesce[13], rise));
+    if (rise > 6) begin
+      bit held_high = 1'b0;
+      for (int k = 6; k < rise; k++) held_high |= samples[k].ack[13];
+      tb_check(held_high && !samples[rise - 1].ack[13],
+               $sformatf("%s: acknowledgement of slot 13 held %b, %b in the cycle before the new request",
+                         what, held_high, samples[rise - 1].ack[13]));
+    end
     tb_check(func_ready[13] === 1'b0, {what, ": slot 13 ready in test mode"});
     reg_check(SM_REG_QTIMED, 32'h0, {what, ": QTIMED"});
     read_status(status);
@@ -467,6 +478,7 @@ task automatic rst_core_short();
     tb_check(run_pass === 1'b1, {what, ": run after the reset did not pass"});
     reg_write(SM_REG_INT_STATUS, 32'hFF);
   end
+  owner[13].ack_hold = 0;
 endtask
 
 // ----------------------------------------------------------------------------
