@@ -274,7 +274,8 @@ task automatic cov_ack_hold();
            status, data[15:0]);
   tb_check_eq(data, 32'h1000, "TE_QTIMED after waiting on the acknowledgement");
   tb_check(owner[12].quiesce_reqs == reqs, "quiesce request raised for the dropped memory");
-  tb_check(status[sm_ref_te_pkg::TE_ST_DONE], $sformatf("TE_STATUS %08h", status));
+  tb_check(status[sm_ref_te_pkg::TE_ST_DONE] && status[11:8] == 4'd12,
+           $sformatf("TE_STATUS %08h, DONE and SLOT 12 of the dropped memory expected", status));
 
   wait_clk(400);
   owner[12].ack_hold    = 0;
