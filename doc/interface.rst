@@ -354,7 +354,10 @@ their fails are counted and recorded. The session ends, tokens and quiesce
 requests are released, and the run ends with DONE and ABORTED set and PASS
 clear. BUSY is read in the cycle the write is taken, so an ABORT that meets
 the last cycles of a run, after its last operation, still ends it with
-ABORTED set. ABORT while idle has no effect and no error.
+ABORTED set. A session whose operations have all completed before the ABORT
+takes effect, which is up to the cycle after the write, is counted in
+SESS_COUNT and its memories are set in SLOT_DONE. ABORT while idle has no
+effect and no error.
 
 RESUME while STOPPED clears STOPPED and the count of fails since the last
 resume, and issue continues exactly where it stopped. RESUME at any other time
@@ -615,8 +618,10 @@ cycles, issue pauses, the operations in flight drain, and the tokens are
 released and requested again at once, behind any other waiting request. The
 release comes at most 16 cycles after the limit is reached. With ``K``
 instances on one pool and a power manager that grants ``G`` cycles after a
-request can be served, a HOLD_LIMIT of at most ``T/(K-1) - 16 - G`` keeps every
-instance's wait for a grant within an aging bound of ``T`` cycles.
+request can be served, a HOLD_LIMIT of at most ``(T-G)/(K-1) - 16 - G`` keeps
+every instance's wait for a grant within an aging bound of ``T`` cycles. A
+waiting instance can wait for ``K-1`` other holds, each up to
+``HOLD_LIMIT + 16`` cycles and a grant, and then for its own grant.
 
 A transparent session (section 15) obeys HOLD_LIMIT in the same way, except
 that the engine first completes the word in flight through its restore, so the
@@ -954,7 +959,9 @@ REPAIR_CTRL are refused, and the REPAIR interrupt is raised at the end. A por_n
 during the load restarts it from record 0. The load state is on por_n, so a
 core reset alone neither disturbs a load in progress nor repeats a finished
 one. When the load ends while the core is in reset, its REPAIR interrupt is
-raised in the first cycle after the core leaves reset.
+raised once the core has left reset. INT_STATUS.REPAIR is then set at the
+sixth clk edge after rst_n rises, which is the third after the core flops
+leave reset, and reads as 1 from the next access on.
 
 13.4 Merge
 ----------
