@@ -489,6 +489,7 @@ task automatic cov_func_column_repair();
     record += 2;
   end
   rp_por_reload("column repair");
+  foreach (slots[i]) mission_col[slots[i]] = cols[i];
 
   foreach (slots[i]) begin
     int     m = slots[i];
@@ -551,6 +552,7 @@ task automatic cov_func_column_repair();
       end
     end
   end
+  foreach (slots[i]) mission_col[slots[i]] = -1;
 endtask
 
 // ============================================================================
