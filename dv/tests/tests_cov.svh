@@ -772,26 +772,26 @@ endtask
 task automatic run_cov_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "cov_repair_classes":    cov_repair_classes();
-    "cov_fail_cnt_saturate": cov_fail_cnt_saturate();
-    "cov_fifo_clr_resume":   cov_fifo_clr_resume();
-    "cov_cmd_strobes":       cov_cmd_strobes();
-    "cov_lock_lt":           cov_lock_lt();
-    "cov_testmode_retry":    cov_testmode_retry();
-    "cov_backdoor_repair":   cov_backdoor_repair();
-    "cov_hold_limit":        cov_hold_limit_test();
-    "cov_te_share_runs":     cov_te_share_runs();
-    "cov_verdict_rules":     cov_verdict_rules();
+    "cov_repair_classes":     cov_repair_classes();
+    "cov_fail_cnt_saturate":  cov_fail_cnt_saturate();
+    "cov_fifo_clr_resume":    cov_fifo_clr_resume();
+    "cov_cmd_strobes":        cov_cmd_strobes();
+    "cov_lock_lt":            cov_lock_lt();
+    "cov_testmode_retry":     cov_testmode_retry();
+    "cov_backdoor_repair":    cov_backdoor_repair();
+    "cov_hold_limit":         cov_hold_limit_test();
+    "cov_te_share_runs":      cov_te_share_runs();
+    "cov_verdict_rules":      cov_verdict_rules();
     "cov_func_column_repair": cov_func_column_repair();
-    "cov_repair_timing":     cov_repair_timing();
-    "cov_load_end_in_reset": cov_load_end_in_reset();
-    "cov_te_repair":         cov_te_repair();
-    "cov_ack_hold":          cov_ack_hold();
-    "cov_cycle_counters":    cov_cycle_counters();
-    "cov_te_fifo_full":      cov_te_fifo_full();
-    "cov_busy_refusals":     cov_busy_refusals();
-    "cov_fifo_clr_midrun":   cov_fifo_clr_midrun();
-    "cov_int_same_cycle":    cov_int_same_cycle();
-    default:                 found = 1'b0;
+    "cov_repair_timing":      cov_repair_timing();
+    "cov_load_end_in_reset":  cov_load_end_in_reset();
+    "cov_te_repair":          cov_te_repair();
+    "cov_ack_hold":           cov_ack_hold();
+    "cov_cycle_counters":     cov_cycle_counters();
+    "cov_te_fifo_full":       cov_te_fifo_full();
+    "cov_busy_refusals":      cov_busy_refusals();
+    "cov_fifo_clr_midrun":    cov_fifo_clr_midrun();
+    "cov_int_same_cycle":     cov_int_same_cycle();
+    default:                  found = 1'b0;
   endcase
 endtask
