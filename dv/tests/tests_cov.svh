@@ -792,6 +792,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_busy_refusals":      cov_busy_refusals();
     "cov_fifo_clr_midrun":    cov_fifo_clr_midrun();
     "cov_int_same_cycle":     cov_int_same_cycle();
+    "cov_rand_port_modes":    march_ucode_rand(1'b1, 1'b1);
     default:                  found = 1'b0;
   endcase
 endtask

@@ -38,8 +38,9 @@ endtask
 // ============================================================================
 // A run set-up is drawn until the model's issue count fits the budget. The
 // fault map is drawn over the enabled slots and the run's window. A wide
-// draw also takes ROM programs, LOG_EN and STOP_N from the solver.
-task automatic march_ucode_rand(bit wide = 1'b0);
+// draw also takes ROM programs, LOG_EN and STOP_N from the solver, and a draw
+// with every port mode takes PORT_MODE from it as well.
+task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0);
   sm_tb_cfg_pkg::sm_run_cfg   rc;
   sm_tb_cfg_pkg::sm_fault_map fm;
   int                         runs;
@@ -56,6 +57,7 @@ task automatic march_ucode_rand(bit wide = 1'b0);
     rc.c_log.constraint_mode(0);
     rc.c_stop.constraint_mode(0);
   end
+  if (all_ports) rc.c_order.constraint_mode(0);
 
   for (int run = 0; run < runs; run++) begin
     march_cfg_t    c;
