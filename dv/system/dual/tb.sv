@@ -782,7 +782,7 @@ module tb;
       end
       rand_hold_limit[n] = rand_aging / (INSTANCES - 1) - 16 - RAND_GRANT;
       if ($urandom_range(99) < 60) rand_hold_limit[n] = $urandom_range(rand_hold_limit[n], 16);
-      reg_write(n, SM_REG_MODE, {28'd0, 1'b0, $urandom_range(1) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
+      reg_write(n, SM_REG_MODE, {28'd0, 1'b0, ($urandom_range(1) != 0) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
                                  1'($urandom_range(1))});
       reg_write(n, SM_REG_BUDGET, 32'(budget));
       reg_write(n, SM_REG_ADDR_LO, 32'd0);
@@ -814,7 +814,7 @@ module tb;
       rand_done_cycle[n] = -1;
       while (run_done[n] !== 1'b1 && longint'(cycle) - start < 150000) begin
         wait_clk($urandom_range(40, 8));
-        if (abort_after > 0 && !aborted && longint'(cycle) - start >= abort_after &&
+        if (abort_after > 0 && !aborted && longint'(cycle) - start >= longint'(abort_after) &&
             run_done[n] !== 1'b1) begin
           reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
           abort_cycle = longint'(cycle);
