@@ -726,7 +726,9 @@ task automatic te_write_every_16();
     te_model_t m;
     te_cfg_t   c;
     bit [31:0] status;
-    bit        stop;
+    // Static, because Verilator gives a forked branch its own copy of the
+    // task's automatic variables, so the writer would never see the stop
+    static bit stop;
     m = new();
     c = new();
     c.slots = slots;

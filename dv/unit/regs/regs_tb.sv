@@ -347,7 +347,10 @@ module tb;
     end
   end
 
-  always @(negedge clk) if (stall_en) dir_stall <= S'($urandom);
+  // Blocking, like the writes of the stall tasks, because Verilator refuses
+  // blocking and nonblocking writes to one variable. Only clk's rising edge
+  // samples the stalls.
+  always @(negedge clk) if (stall_en) dir_stall = S'($urandom);
 
   // ==========================================================================
   // Command pulse and reset monitors
