@@ -52,3 +52,9 @@ lint_off -rule SYMRSVDWORD -file "*dv/*"
 // task and from its clocked monitor, each with a nonblocking assignment after
 // a clk edge, never both in one cycle
 lint_off -rule MULTIDRIVEN -file "*dv/unit/sched/tb_sched.sv" -match "*te_sess_req*"
+
+// The collar bench drives the direct-port request from its random traffic
+// and from its in-field engine model, each with a nonblocking assignment at
+// the falling clk edge, and drops it on a core reset. Only one of them is
+// active at a time.
+lint_off -rule MULTIDRIVEN -file "*dv/unit/collar/collar_slot_env.sv" -match "*dir_req*"
