@@ -21,7 +21,7 @@ REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_
 all: lint test elab
 
 tools-check:
-	@for tool in verilator verilator_coverage slang eqy yosys $(SIM_BIN) $(SYN_BIN); do \
+	@for tool in verilator verilator_coverage slang eqy yosys sby $(SIM_BIN) $(SYN_BIN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "$$tool is not installed" >&2; exit 1; }; \
 	done
 
