@@ -15,7 +15,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
 
 all: lint test elab
 
@@ -128,6 +128,9 @@ formal:
 
 formal-faults:
 	$(FORMAL) --build $(BUILD)/formal --faults
+
+formal-slow:
+	$(FORMAL) --build $(BUILD)/formal --slow
 
 clean:
 	rm -rf $(BUILD)

@@ -16,7 +16,7 @@ ROOT = os.path.dirname(os.path.dirname(HERE))
 
 JOB_COLUMNS = ["job", "top", "harness", "params", "engine", "depth", "timeout"]
 FAULT_COLUMNS = ["id", "job", "file", "line", "old", "new", "property"]
-FAULT_DEPTH = 40
+FAULT_DEPTH = 60
 
 
 def read_table(path, columns):
@@ -156,6 +156,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--only", action="append", default=[])
     parser.add_argument("--faults", action="store_true")
+    parser.add_argument("--slow", action="store_true")
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"))
     parser.add_argument("--bmc", type=int, default=0)
     args = parser.parse_args()
@@ -164,7 +165,11 @@ def main():
         if shutil.which(tool) is None:
             raise SystemExit(f"formal: {tool} is not installed")
 
-    jobs = {job["job"]: job for job in read_table(os.path.join(HERE, "jobs.tsv"), JOB_COLUMNS)}
+    # The slow table holds proofs that take too long for every run; its jobs
+    # run with --slow, and its planted faults with the others.
+    quick = read_table(os.path.join(HERE, "jobs.tsv"), JOB_COLUMNS)
+    slow = read_table(os.path.join(HERE, "jobs_slow.tsv"), JOB_COLUMNS)
+    jobs = {job["job"]: job for job in quick + slow}
     known = read_known(os.path.join(HERE, "known_issues.list"))
     if args.bmc:
         for job in jobs.values():
@@ -185,7 +190,7 @@ def main():
                     job["params"] = ",".join(pair for pair in (job["params"], "LEMMAS=0") if pair)
             tasks.append((fault, job, folder, plant(fault, folder)))
     else:
-        for job in jobs.values():
+        for job in (slow if args.slow else quick):
             if args.only and job["job"] not in args.only:
                 continue
             tasks.append((None, job, os.path.join(build, "proofs"), os.path.abspath(args.rtl)))
