@@ -10,17 +10,18 @@ TEST_TIMEOUT ?= 600
 
 include tools/tools.mk
 include syn/sg13g2.mk
+include syn/pnr/units.mk
 
 PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth test tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
 
 all: lint test elab
 
 tools-check:
-	@for tool in verilator slang eqy yosys $(SIM_BIN) $(SYN_BIN); do \
+	@for tool in verilator verilator_coverage slang eqy yosys sby $(SIM_BIN) $(SYN_BIN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "$$tool is not installed" >&2; exit 1; }; \
 	done
 
@@ -52,6 +53,37 @@ synth:
 	$(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
 
 # ----------------------------------------------------------------------------
+# Unit layouts at both corners, equivalence of the routed netlists
+# ----------------------------------------------------------------------------
+# PNR_UNITS can name a subset. Every unit runs, and the target fails at the
+# end if any of them failed.
+PNR_CORES    ?= 4
+
+pnr:
+	@status=0; \
+	$(foreach unit,$(PNR_UNITS),NUM_CORES=$(PNR_CORES) $(PNR) $(unit) $(call pnr_top,$(unit)) \
+	  '$(call pnr_params,$(unit))' '$(call pnr_clocks,$(unit))' '$(call pnr_async,$(unit))' \
+	  $(BUILD)/pnr/$(unit) \
+	  || status=1;) \
+	$(PNR_SUMMARY) $(BUILD)/pnr $(PNR_UNITS) || status=1; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Synthesized netlist in the simulator, from X
+# ----------------------------------------------------------------------------
+# The full-size netlist of make synth runs top-level tests with the kit's
+# cell models and no delays, and must leave reset with every control output
+# known.
+GL_TESTS     ?= regs_reset_values mission_traffic march_corner_1000
+GL_SEED      ?= 1
+
+gl-sim: synth
+	@status=0; \
+	$(foreach test,$(GL_TESTS),$(GL_SIM) $(BUILD)/synth/$(TOP).v $(BUILD)/gl-sim $(test) $(GL_SEED) \
+	  || status=1;) \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Regression
 # ----------------------------------------------------------------------------
 test:
@@ -59,20 +91,63 @@ test:
 	$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv
 
 # ----------------------------------------------------------------------------
-# Testbench builds in Verilator
+# Regression in Verilator
 # ----------------------------------------------------------------------------
-# Several RTL files carry no timescale, so the default is given here rather
-# than in the sources.
-VERILATOR_TB := verilator --binary --timing --timescale 1ns/1ps -Irtl/include -j $(JOBS) \
-                dv/tb/tb_waivers.vlt --top-module tb
+# Each option set gets its own build folder, so that a build with extra
+# options (coverage, say) never replaces the plain one.
+VLT_OPTS          ?=
+VLT_JOBS          ?= 4
+VLT_BUILD_JOBS    ?= 2
+VLT_BUILD_TIMEOUT ?= 3600
+VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
+VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
+VLT_BENCHES       ?=
+VLT_KNOWN         := dv/tests/known_issues_verilator.list
+VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
+                     $(PYTHON) dv/regress.py --compile 'dv/verilator.sh compile' \
+                     --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                     --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) \
+                     --known $(VLT_KNOWN) --build $(VLT_DIR) \
+                     $(foreach bench,$(VLT_BENCHES),--bench $(bench))
 
-tb-verilator: tb-verilator-top tb-verilator-dual
+test-verilator:
+	@rm -rf $(VLT_DIR)/*/*.log $(VLT_DIR)/*/cache/coverage
+	$(VLT_REGRESS) --results $(VLT_DIR)/results.tsv
+
+tb-verilator:
+	$(VLT_REGRESS) --build-only
 
 tb-verilator-top:
-	$(VERILATOR_TB) -f dv/tb/tb.f --Mdir $(BUILD)/verilator/top
+	$(VLT_REGRESS) --build-only --bench top
 
 tb-verilator-dual:
-	$(VERILATOR_TB) -f dv/system/dual/tb.f --Mdir $(BUILD)/verilator/dual
+	$(VLT_REGRESS) --build-only --bench dual
+
+# ----------------------------------------------------------------------------
+# Line, branch and cover point coverage
+# ----------------------------------------------------------------------------
+# The Verilator regression runs with coverage into its own folder. The report
+# runs even after a failed test, so that its figures are printed, and the
+# target then fails on either result.
+COV_DIR      := $(BUILD)/coverage
+COV_OPTS     := --coverage-line --coverage-user dv/coverage/coverage.vlt
+COV_REPORT   := $(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.list \
+                --known dv/coverage/known_misses.list
+
+coverage:
+	@rm -rf $(COV_DIR)/*/cache/coverage $(COV_DIR)/*/*.log $(COV_DIR)/results.tsv \
+	  $(COV_DIR)/merged.dat $(COV_DIR)/annotate
+	@start=$$(date +%s); \
+	  $(MAKE) --no-print-directory test-verilator VLT_OPTS='$(COV_OPTS)' VLT_DIR=$(COV_DIR); \
+	  tests=$$?; \
+	  echo "coverage: build and runs took $$(( $$(date +%s) - start )) s on $$(nproc) cores"; \
+	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/cache/coverage/*.dat \
+	    && verilator_coverage --annotate $(COV_DIR)/annotate $(COV_DIR)/merged.dat >/dev/null \
+	    || { echo "coverage: the databases could not be merged" >&2; exit 1; }; \
+	  $(COV_REPORT) $(COV_DIR)/merged.dat --results $(COV_DIR)/results.tsv --runs $(COV_DIR) \
+	    --holes $(COV_DIR)/holes.txt; \
+	  report=$$?; \
+	  [ $$tests -eq 0 ] && [ $$report -eq 0 ]
 
 # ----------------------------------------------------------------------------
 # Fault detection figure

@@ -242,7 +242,7 @@ Offset Name           Access Reset       Fields
 0x200  REPAIR_CTRL    WO     0           see 13.1
 0x204  REPAIR_MODE    RW, L  0           [0] RAW [1] BIRA_EN
 0x208  REPAIR_STATUS  RO     0           see 13.1
-0x20C  LOAD_ERR       RO     0           [15:0] fuse load error per memory
+0x20C  LOAD_ERR       RO     0           [15:0] fuse load or merge error per memory
 0x210  REPAIRABLE     RO     0           [15:0] analyzer verdict, see 14
 0x214  UNREPAIRABLE   RO     0           [15:0] analyzer verdict, see 14
 0x218  FUSE_USED      RO     0           [7:0] records used [8] FULL
@@ -352,7 +352,12 @@ SESS_COUNT and the fail FIFO, and sets BUSY.
 ABORT while BUSY stops issue at once. Operations already issued complete and
 their fails are counted and recorded. The session ends, tokens and quiesce
 requests are released, and the run ends with DONE and ABORTED set and PASS
-clear. ABORT while idle has no effect and no error.
+clear. BUSY is read in the cycle the write is taken, so an ABORT that meets
+the last cycles of a run, after its last operation, still ends it with
+ABORTED set. A session whose operations have all completed before the ABORT
+takes effect, which is up to the cycle after the write, is counted in
+SESS_COUNT and its memories are set in SLOT_DONE. ABORT while idle has no
+effect and no error.
 
 RESUME while STOPPED clears STOPPED and the count of fails since the last
 resume, and issue continues exactly where it stopped. RESUME at any other time
@@ -613,8 +618,10 @@ cycles, issue pauses, the operations in flight drain, and the tokens are
 released and requested again at once, behind any other waiting request. The
 release comes at most 16 cycles after the limit is reached. With ``K``
 instances on one pool and a power manager that grants ``G`` cycles after a
-request can be served, a HOLD_LIMIT of at most ``T/(K-1) - 16 - G`` keeps every
-instance's wait for a grant within an aging bound of ``T`` cycles.
+request can be served, a HOLD_LIMIT of at most ``(T-G)/(K-1) - 16 - G`` keeps
+every instance's wait for a grant within an aging bound of ``T`` cycles. A
+waiting instance can wait for ``K-1`` other holds, each up to
+``HOLD_LIMIT + 16`` cycles and a grant, and then for its own grant.
 
 A transparent session (section 15) obeys HOLD_LIMIT in the same way, except
 that the engine first completes the word in flight through its restore, so the
@@ -952,7 +959,9 @@ REPAIR_CTRL are refused, and the REPAIR interrupt is raised at the end. A por_n
 during the load restarts it from record 0. The load state is on por_n, so a
 core reset alone neither disturbs a load in progress nor repeats a finished
 one. When the load ends while the core is in reset, its REPAIR interrupt is
-raised in the first cycle after the core leaves reset.
+raised once the core has left reset. INT_STATUS.REPAIR is then set at the
+sixth clk edge after rst_n rises, which is the third after the core flops
+leave reset, and reads as 1 from the next access on.
 
 13.4 Merge
 ----------
@@ -964,6 +973,15 @@ their repair. The merge takes the analyzers' outputs three cycles after the
 command and ends within 8 cycles with MERGED set and the REPAIR interrupt, and it clears the analyzers' allocations and verdicts, so a second
 MERGE adds nothing. The spare registers of new entries keep their contents
 until written.
+
+New word p of a memory goes to its free spare-word entry of rank p, counted
+from entry 0. An allocation with a new word at or above the number of free
+entries, or with a new column while the column entry is valid, does not fit.
+The merge then adds none of that memory's allocation, sets its LOAD_ERR bit
+as for a fuse record beyond the spares, and sets its UNREPAIRABLE bit. That
+bit is cleared with the verdicts, and LOAD_ERR only by por_n. The analyzer
+counts the valid entries as used, so such an allocation points to a fault in
+the block rather than in the memory.
 
 13.5 Fuse program
 -----------------
@@ -1040,7 +1058,8 @@ word 0 in no defined order, and an unused word reads 0.
 REPAIRABLE[m] is set when memory m was tested (SLOT_DONE) in the last run
 with BIRA_EN and a candidate is feasible. A memory without fails is repairable
 with an empty allocation. UNREPAIRABLE[m] is set when it was tested and no
-candidate is feasible. Both are 0 otherwise. ALLOC_COL and ALLOC_WORD show the
+candidate is feasible, or when the last merge found that its allocation did
+not fit (section 13.4). Both are 0 otherwise. ALLOC_COL and ALLOC_WORD show the
 chosen candidate's new column and new words while REPAIRABLE[m] is set, and 0
 otherwise. The verdicts and allocations are cleared by START with BIRA_EN, by
 CLEAR, by MERGE and by the core reset. A run started without BIRA_EN keeps the

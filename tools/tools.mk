@@ -9,6 +9,7 @@ TOOLS_DIR    := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 SIM_BIN      := poppy
 SIM_COMPILE  := $(TOOLS_DIR)/sim.sh compile
 SIM_RUN      := $(TOOLS_DIR)/sim.sh run
+GL_SIM       := $(TOOLS_DIR)/gl_sim.sh
 
 # ----------------------------------------------------------------------------
 # Synthesis
@@ -22,5 +23,7 @@ SYNTH        := $(TOOLS_DIR)/synth.sh
 # ----------------------------------------------------------------------------
 PNR_BIN      := laypnr
 EQUIV_BIN    := eqcheck
+PNR          := $(TOOLS_DIR)/pnr.sh
+PNR_SUMMARY  := $(TOOLS_DIR)/pnr_summary.sh
 
 HOUSE_TOOLS  := $(SIM_BIN) $(SYN_BIN) $(PNR_BIN) $(EQUIV_BIN)

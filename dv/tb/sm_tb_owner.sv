@@ -25,7 +25,6 @@ package sm_tb_owner_pkg;
     int           addr;
     data_word_t   data;
     data_word_t   known;
-    bit           optional;   // accepted just before por_n
   } owner_read_t;
 
   typedef struct {
@@ -57,6 +56,7 @@ package sm_tb_owner_pkg;
 
     // quiesce settings
     int         ack_delay    = 3;
+    int         ack_hold     = 0;       // cycles ack stays high after the request falls
     bit         never_ack;
     bit         expect_mode;       // 0 destructive, 1 transparent
     bit         check_ready  = 1'b1;
@@ -74,6 +74,7 @@ package sm_tb_owner_pkg;
     int unsigned writes;
     int unsigned reads;
     int unsigned reads_checked;
+    int unsigned reads_compared;      // reads with at least one known bit
     int unsigned mismatches;
     int unsigned quiesce_reqs;
     int unsigned acks;
@@ -102,6 +103,7 @@ package sm_tb_owner_pkg;
       writes           = 0;
       reads            = 0;
       reads_checked    = 0;
+      reads_compared   = 0;
       mismatches       = 0;
       quiesce_reqs     = 0;
       acks             = 0;
@@ -152,7 +154,6 @@ package sm_tb_owner_pkg;
       owner_read_t r;
       r.due      = due;
       r.addr     = addr;
-      r.optional = 1'b0;
       r.data     = shadow.exists(addr) ? shadow[addr] : '0;
       r.known    = known.exists(addr) ? known[addr] : '0;
       reads++;
@@ -162,6 +163,7 @@ package sm_tb_owner_pkg;
     function void check_read(owner_read_t r, logic [SM_DATA_W-1:0] rdata);
       data_word_t above = ~slot_data_mask(slot);
       reads_checked++;
+      if ((r.known & slot_data_mask(slot)) != '0) reads_compared++;
       if ($isunknown(rdata & slot_data_mask(slot) & r.known)) begin
         mismatches++;
         tb_error($sformatf("owner%0d read of %0d returned unknown bits: %h", slot, r.addr, rdata));
@@ -255,11 +257,11 @@ module sm_tb_owner
   int unsigned wait_b;
 
   longint      edge_index;
-  longint      tolerate_until;
   int unsigned quiet;
   longint      ack_edge;
   longint      qfall_edge;
   int          delay_count;
+  int          hold_count;
   bit          qreq_prev;
   bit          req_mode;
 
@@ -289,6 +291,7 @@ module sm_tb_owner
     wdata_b     = '0;
     be_b        = '0;
     ack         = 1'b0;
+    hold_count  = 0;
     edge_index  = 0;
     qfall_edge  = -100;
   end
@@ -312,17 +315,16 @@ module sm_tb_owner
                              input logic [SM_DATA_W-1:0] data, input string port);
     owner_read_t entry;
     while (pending.size() > 0 && pending[0].due < edge_index) begin
-      if (!pending[0].optional)
-        tb_error($sformatf("owner%0d port %s read of %0d lost", SLOT, port, pending[0].addr));
+      tb_error($sformatf("owner%0d port %s read of %0d lost", SLOT, port, pending[0].addr));
       void'(pending.pop_front());
     end
     if (pending.size() > 0 && pending[0].due == edge_index) begin
       entry = pending.pop_front();
       if (valid) h.check_read(entry, data);
-      else if (!entry.optional)
+      else
         tb_error($sformatf("owner%0d port %s rvalid missing %0d cycles after the read of %0d",
                            SLOT, port, RD_LAT, entry.addr));
-    end else if (valid && edge_index > tolerate_until)
+    end else if (valid)
       tb_error($sformatf("owner%0d port %s rvalid without a read", SLOT, port));
   endtask
 
@@ -362,12 +364,12 @@ module sm_tb_owner
     in_reset = (por_n !== 1'b1) || (rst_n !== 1'b1) || h.fuse_loading;
 
     // reset tracking
-    // Only por_n drops the reads in flight. A core reset or a fuse load
-    // lowers ready, and a read taken before it still returns on time.
+    // Only por_n drops the reads in flight, and a dropped read gets no
+    // valid. A core reset or a fuse load lowers ready, and a read taken
+    // before it still returns on time.
     if (por_n !== 1'b1) begin
-      foreach (pending_a[i]) pending_a[i].optional = 1'b1;
-      foreach (pending_b[i]) pending_b[i].optional = 1'b1;
-      tolerate_until = edge_index + 8;
+      pending_a.delete();
+      pending_b.delete();
     end
     if (in_reset) quiet = 0;
     else if (quiet < 1000) quiet++;
@@ -432,8 +434,12 @@ module sm_tb_owner
     if (quiesce_req !== 1'b1 && qreq_prev) begin
       h.qstate   = Q_IDLE;
       h.in_test  = 1'b0;
-      ack       <= 1'b0;
       qfall_edge = edge_index;
+      if (h.ack_hold > 0 && ack === 1'b1) hold_count = h.ack_hold;
+      else ack <= 1'b0;
+    end else if (hold_count > 0) begin
+      hold_count--;
+      if (hold_count == 0) ack <= 1'b0;
     end
     qreq_prev = (quiesce_req === 1'b1);
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_audit.svh : first access after each reset alone
+// tests_audit.svh : resets against ports, ABORT at a run's end
 // ============================================================================
 
 // ----------------------------------------------------------------------------
@@ -26,6 +26,7 @@ typedef struct {
   bit [7:0]  pwr_rel_count;
   bit        pwr_grant;
   bit [15:0] quiesce;
+  bit [15:0] ack;
   bit        fuse_rd_req;
   bit [6:0]  fuse_rd_addr;
   bit        fuse_rd_valid;
@@ -62,6 +63,7 @@ function automatic rst_sample_t rst_take_sample();
   p.pwr_rel_count = pwr_rel_count;
   p.pwr_grant     = (pwr_grant === 1'b1);
   p.quiesce       = quiesce_req;
+  p.ack           = quiesce_ack;
   p.fuse_rd_req   = (fuse_rd_req === 1'b1);
   p.fuse_rd_addr  = fuse_rd_addr;
   p.fuse_rd_valid = (fuse_rd_valid === 1'b1);
@@ -69,7 +71,7 @@ function automatic rst_sample_t rst_take_sample();
 endfunction
 
 // Samples of every edge while recording, index 0 unused
-bit          rst_rec_on;
+bit          rst_rec_on = 1'b0;
 rst_sample_t rst_rec[$];
 
 always @(posedge clk) if (rst_rec_on) rst_rec.push_back(rst_take_sample());
@@ -408,10 +410,12 @@ endtask
 // ----------------------------------------------------------------------------
 // Shortest core reset in a session, test mode asked in the first cycle after
 // ----------------------------------------------------------------------------
-// The quiesce requests fall late in the reset sequence, so the owner's
-// acknowledgement can still be high when TESTMODE asks for slot 13 again.
+// The owner of slot 13 keeps its acknowledgement high for a while after the
+// reset has dropped the request, so TESTMODE asks for the slot again while
+// the acknowledgement is still high, and the new request must wait for it.
 task automatic rst_core_short();
   real phases[4] = '{0.5, 5.0, 9.5, 15.0};
+  owner[13].ack_hold = 12;
   for (int i = 0; i < 4; i++) begin
     rst_sample_t samples[$];
     bit [31:0]   status;
@@ -452,6 +456,13 @@ task automatic rst_core_short();
     tb_check(rise > 6 && !samples[6].quiesce[13],
              $sformatf("%s: quiesce of slot 13 at edge 6 %b, raised again at edge %0d", what,
                        samples[6].quiesce[13], rise));
+    if (rise > 6) begin
+      bit held_high = 1'b0;
+      for (int k = 6; k < rise; k++) held_high |= samples[k].ack[13];
+      tb_check(held_high && !samples[rise - 1].ack[13],
+               $sformatf("%s: acknowledgement of slot 13 held %b, %b in the cycle before the new request",
+                         what, held_high, samples[rise - 1].ack[13]));
+    end
     tb_check(func_ready[13] === 1'b0, {what, ": slot 13 ready in test mode"});
     reg_check(SM_REG_QTIMED, 32'h0, {what, ": QTIMED"});
     read_status(status);
@@ -467,6 +478,7 @@ task automatic rst_core_short();
     tb_check(run_pass === 1'b1, {what, ": run after the reset did not pass"});
     reg_write(SM_REG_INT_STATUS, 32'hFF);
   end
+  owner[13].ack_hold = 0;
 endtask
 
 // ----------------------------------------------------------------------------
@@ -645,6 +657,58 @@ task automatic rst_tap_first_scan();
 endtask
 
 // ----------------------------------------------------------------------------
+// ABORT in the last cycles of a run
+// ----------------------------------------------------------------------------
+// An ABORT taken while BUSY is still set ends the run with DONE and ABORTED.
+// One taken after DONE has no effect.
+longint audit_done_cycle;
+bit     audit_done_prev;
+
+always @(posedge clk) begin
+  if (run_done === 1'b1 && !audit_done_prev) audit_done_cycle = longint'(cycle);
+  audit_done_prev = (run_done === 1'b1);
+end
+
+task automatic audit_abort_at_end();
+  longint    start;
+  longint    length;
+  longint    abort_cycle;
+  bit [31:0] status;
+  bit        ok;
+  int        lost;
+
+  set_slots(16'h1000);
+  set_window(0, 15);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+  start_run();
+  start = longint'(cycle);
+  wait_done(20000, ok);
+  wait_clk(1);
+  length = audit_done_cycle - start;
+  tb_note($sformatf("run of %0d cycles from the START write to run_done", length));
+
+  lost = 0;
+  for (longint offset = length - 16; offset <= length + 2; offset++) begin
+    start_run();
+    start = longint'(cycle);
+    while (longint'(cycle) < start + offset - 2) @(posedge clk);
+    reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+    abort_cycle = longint'(cycle);
+    wait_done(20000, ok);
+    wait_clk(2);
+    read_status(status);
+    if (!status[SM_ST_ABORTED] && audit_done_cycle > abort_cycle) begin
+      lost++;
+      tb_error($sformatf("ABORT written %0d cycles after START, before run_done rose %0d cycles later: STATUS 0x%03h",
+                         abort_cycle - start, audit_done_cycle - abort_cycle, status));
+    end
+    if (status[SM_ST_ABORTED] && status[SM_ST_PASS])
+      tb_error($sformatf("STATUS 0x%03h: PASS with ABORTED", status));
+  end
+  tb_note($sformatf("%0d ABORT writes lost at the end of a run", lost));
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatcher
 // ----------------------------------------------------------------------------
 task automatic run_audit_test(input string name, output bit found);
@@ -655,6 +719,7 @@ task automatic run_audit_test(input string name, output bit found);
     "rst_token_grant":       rst_token_grant();
     "rst_core_short":        rst_core_short();
     "rst_tap_first_scan":    rst_tap_first_scan();
+    "audit_abort_at_end":    audit_abort_at_end();
     default:                 found = 1'b0;
   endcase
 endtask

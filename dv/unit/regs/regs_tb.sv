@@ -347,7 +347,10 @@ module tb;
     end
   end
 
-  always @(negedge clk) if (stall_en) dir_stall <= S'($urandom);
+  // Blocking, like the writes of the stall tasks, because Verilator refuses
+  // blocking and nonblocking writes to one variable. Only clk's rising edge
+  // samples the stalls.
+  always @(negedge clk) if (stall_en) dir_stall = S'($urandom);
 
   // ==========================================================================
   // Command pulse and reset monitors
@@ -856,6 +859,12 @@ module tb;
     wr(A_CTRL, 32'h2);
     check_outputs();
     finish_run(1);
+    rd_check(A_STATUS);
+
+    // an ABORT taken while BUSY counts even when the run ends normally
+    wr(A_CTRL, 1);
+    wr(A_CTRL, 32'h2);
+    finish_run(0);
     rd_check(A_STATUS);
 
     // ops past the count may hold anything
