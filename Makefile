@@ -179,7 +179,10 @@ bira-maps:
 # Mutation runs
 # ----------------------------------------------------------------------------
 MUTANTS        ?=
-MUTANT_TIMEOUT ?= 300
+# Wall-clock limit per mutant run, a guard only: a mutant counts as killed by
+# its test's checks or cycle watchdog, and a run that reaches this limit is an
+# error. CI runs the mutants beside the coverage build, so the limit is wide.
+MUTANT_TIMEOUT ?= 900
 MUTATE         := $(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv \
                   --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)"
 
