@@ -220,29 +220,6 @@ module sm_tengine_chk (
   a_record_marked :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_data[31]);
 
-  // ==========================================================================
-  // Restore bound
-  // ==========================================================================
-  // A word's RESTORE is taken at most 3*W + 16 cycles after its ARM, so no
-  // word is left in flight.
-  logic [11:0] word_age;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      word_age <= '0;
-    end else if (|(dir_req & dir_ready) && (dir_op == SM_DOP_ARM)) begin
-      word_age <= 12'd1;
-    end else if (|(dir_req & dir_ready) && (dir_op == SM_DOP_RESTORE)) begin
-      word_age <= '0;
-    end else if ((word_age != '0) && (word_age != '1)) begin
-      word_age <= word_age + 12'd1;
-    end
-  end
-
-  a_restore_bound: assert property (@(posedge clk) disable iff (!rst_n)
-      word_age <= 12'd3 * 12'(share_w) + 12'd16)
-    else $error("word in flight for %0d cycles, window %0d", word_age, share_w);
-
 endmodule
 
 bind sm_tengine sm_tengine_chk u_sm_tengine_chk (

@@ -1,16 +1,32 @@
 // ============================================================================
-// sm_top_chk.sv : cover points that span several units
+// sm_top_chk.sv : checks and cover points across units
 // ============================================================================
 module sm_top_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic stopped,
-    input logic elem_take,
-    input logic elem_active,
-    input logic addr_step,
-    input logic addr_last,
-    input logic fire
+    clk,
+    rst_n,
+    te_take,
+    te_op,
+    te_share_w,
+    stopped,
+    elem_take,
+    elem_active,
+    addr_step,
+    addr_last,
+    fire
 );
+  `include "sm_defs.vh"
+
+  input logic                   clk;
+  input logic                   rst_n;
+  input logic                   te_take;
+  input logic [SM_DOP_W-1:0]    te_op;
+  input logic [SM_TE_WIN_W-1:0] te_share_w;
+  input logic                   stopped;
+  input logic                   elem_take;
+  input logic                   elem_active;
+  input logic                   addr_step;
+  input logic                   addr_last;
+  input logic                   fire;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -40,11 +56,39 @@ module sm_top_chk (
 
   c_stop_resume_mid_element : cover property (stop_mid && !stopped && fire);
 
+  // ==========================================================================
+  // Restore bound
+  // ==========================================================================
+  // A word's RESTORE is taken at most 3*W + 16 cycles after its ARM, so no
+  // word is left in flight. The bound needs the collars' direct ports, so it
+  // is checked here and not on the engine alone, whose unit bench stalls them
+  // at will.
+  logic [11:0] word_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      word_age <= '0;
+    end else if (te_take && (te_op == SM_DOP_ARM)) begin
+      word_age <= 12'd1;
+    end else if (te_take && (te_op == SM_DOP_RESTORE)) begin
+      word_age <= '0;
+    end else if ((word_age != '0) && (word_age != '1)) begin
+      word_age <= word_age + 12'd1;
+    end
+  end
+
+  a_restore_bound : assert property (word_age <= 12'd3 * 12'(te_share_w) + 12'd16)
+    else $error("word in flight for %0d cycles, window %0d", word_age, te_share_w);
+
+
 endmodule
 
 bind sm_top sm_top_chk u_sm_top_chk (
     .clk        (clk),
     .rst_n      (rst_core_n),
+    .te_take    (|(u_tengine.dir_req & u_tengine.dir_ready)),
+    .te_op      (u_tengine.dir_op),
+    .te_share_w (u_tengine.te_share_w_q),
     .stopped    (fc_stopped),
     .elem_take  (u_seq.seq_take),
     .elem_active(u_seq.seq_elem_active_q),
