@@ -767,6 +767,75 @@ task automatic cov_int_same_cycle();
 endtask
 
 // ============================================================================
+// A ROM run after a long microcode run
+// ============================================================================
+// PROG.ELEM_COUNT and the microcode store keep a 12-element program while
+// MODE selects a ROM algorithm, which must run its own elements only.
+task automatic cov_rom_after_ucode();
+  bit [31:0] prog[$];
+  for (int algo = 0; algo < 2; algo++) begin
+    march_cfg_t    c;
+    march_model_t  m;
+    march_result_t r;
+    march_opts_t   o;
+    prog.delete();
+    for (int n = 0; n < 12; n++) prog.push_back(uc(n % 2 ? "up col r0 w0" : "down col w0 r0"));
+    c          = new();
+    m          = new();
+    c.parallel = 1'b1;
+    c.log_en   = 1'b1;
+    c.addr_lo  = 0;
+    c.addr_hi  = 47;
+    foreach (c.enable[s]) c.enable[s] = (s == 9 || s == 12 || s == 14);
+    c.set_program(prog);
+    march_load(m, 1'b1);
+    o = march_default_opts();
+    march_execute(c, m, o, r);
+
+    // the same registers with a ROM algorithm, and faults to make records
+    c    = new();
+    m    = new();
+    c.parallel = 1'b1;
+    c.log_en   = 1'b1;
+    c.addr_lo  = 0;
+    c.addr_hi  = 47;
+    foreach (c.enable[s]) c.enable[s] = (s == 9 || s == 12 || s == 14);
+    c.set_program(prog);
+    c.algo = algo ? SM_ALGO_MARCHC : SM_ALGO_MATS;
+    march_load(m, 1'b1);
+    for (int s = 9; s <= 14; s += 5) begin
+      bit     used[int];
+      fault_t f;
+      if (sm_ref_pkg::draw_fault(sm_ref_pkg::FC_SAF, s, 0, 47, 0, 0, used, f)) march_fault(m, f);
+    end
+    tb_note($sformatf("ROM run after a 12-element program: %s", c.describe()));
+    march_execute(c, m, o, r);
+    reg_check(SM_REG_PROG, 32'd12, "PROG kept through the ROM run");
+  end
+endtask
+
+// ============================================================================
+// Fuse program of the last record alone
+// ============================================================================
+// Only the spare column of memory 15 is valid and not fused, so the program
+// is one record, the last entry of the scan.
+task automatic cov_pgm_last_entry();
+  bit [15:0] repairable;
+  rr_alloc   alloc[S];
+  int        order[S][$];
+  rp_setup("last entry");
+  rp_maps[15] = rp_cells(15, '{3, 200, 700, 1200, 1999}, '{41, 41, 41, 41, 41});
+  rp_march(16'h8000, 1'b1, 1'b1, "raw test");
+  rp_check_run(16'h8000, 1'b1, 1'b1, "raw test", alloc, order, repairable);
+  tb_check(repairable == 16'h8000 && alloc[15].col_valid && alloc[15].words.size() == 0,
+           $sformatf("memory 15: %s", alloc[15].describe()));
+  rp_merge(repairable, alloc, order, "last entry");
+  rp_program("last entry");
+  tb_check(fuse.programs.size() == 2, $sformatf("%0d program requests", fuse.programs.size()));
+  rp_por_reload("last entry");
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -793,6 +862,8 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_fifo_clr_midrun":    cov_fifo_clr_midrun();
     "cov_int_same_cycle":     cov_int_same_cycle();
     "cov_rand_port_modes":    march_ucode_rand(1'b1, 1'b1);
+    "cov_rom_after_ucode":    cov_rom_after_ucode();
+    "cov_pgm_last_entry":     cov_pgm_last_entry();
     default:                  found = 1'b0;
   endcase
 endtask
