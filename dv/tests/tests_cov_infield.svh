@@ -277,6 +277,40 @@ task automatic cov_ack_hold();
   tb_check(status[sm_ref_te_pkg::TE_ST_DONE] && status[11:8] == 4'd12,
            $sformatf("TE_STATUS %08h, DONE and SLOT 12 of the dropped memory expected", status));
 
+  // TESTMODE written while the acknowledgement of a March session is still
+  // high: the request waits for it to fall, then test mode follows
+  wait_clk(400);
+  owner[12].ack_hold    = 200;
+  owner[12].expect_mode = 1'b0;
+  start_run();
+  wait_done(100000, ok);
+  tb_check(quiesce_ack[12] === 1'b1, "acknowledgement still high after the March run");
+  reqs = owner[12].quiesce_reqs;
+  reg_write(SM_REG_TESTMODE, 32'h100 | 32'd12);
+  wait_clk(20);
+  tb_check(quiesce_req[12] === 1'b0 && quiesce_ack[12] === 1'b1,
+           "test-mode request raised while the acknowledgement is high");
+  wait_status_bit(8, 1'b1, 400, "test mode after the acknowledgement fell");
+  tb_check(owner[12].quiesce_reqs == reqs + 1, "one test-mode request");
+  reg_write(SM_REG_TESTMODE, 32'd12);
+  wait_status_bit(8, 1'b0, 400, "test mode off");
+
+  // TE ABORT while the engine waits for the acknowledgement to fall
+  wait (quiesce_ack[12] === 1'b0);
+  owner[12].ack_hold = 300;
+  start_run();
+  wait_done(100000, ok);
+  owner[12].expect_mode = 1'b1;
+  reqs = owner[12].quiesce_reqs;
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
+  wait_clk(30);
+  reg_write(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_ABORT);
+  te_wait_done(2000, ok, status);
+  tb_check(status[sm_ref_te_pkg::TE_ST_ABORTED] && status[sm_ref_te_pkg::TE_ST_DONE],
+           $sformatf("TE_STATUS %08h after ABORT in the wait", status));
+  tb_check(owner[12].quiesce_reqs == reqs, "quiesce request raised for the aborted run");
+  reg_check(SM_REG_TE_QTIMED, 32'h0, "TE_QTIMED after ABORT in the wait");
+
   wait_clk(400);
   owner[12].ack_hold    = 0;
   owner[12].check_ready = 1'b1;
