@@ -864,6 +864,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_rand_port_modes":    march_ucode_rand(1'b1, 1'b1);
     "cov_rom_after_ucode":    cov_rom_after_ucode();
     "cov_pgm_last_entry":     cov_pgm_last_entry();
+    "cov_te_last_record":     cov_te_last_record();
     default:                  found = 1'b0;
   endcase
 endtask

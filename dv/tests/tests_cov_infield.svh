@@ -400,3 +400,74 @@ task automatic cov_te_fifo_full();
   te_owners_default('1);
 endtask
 
+
+// ============================================================================
+// In-field run ending with its record pending
+// ============================================================================
+// A March run leaves exactly 64 records unread (every read of slot 12 fails).
+// The in-field run then finds one mismatch, at the last word of slot 12,
+// whose record must wait. DONE may follow only once that record is in the
+// FIFO, after software has read one record.
+task automatic cov_te_last_record();
+  bit [31:0] prog[$];
+  bit [31:0] status;
+  bit [31:0] fs;
+  bit [31:0] w0;
+  bit [31:0] w1;
+  bit        ok;
+  int        count;
+
+  set_slots(16'h1000);
+  set_window(0, 63);
+  reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+  reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_UCODE, 1'b1));
+  reg_write(SM_REG_PROG, 32'd2);
+  reg_write(slot_reg(SM_REG_UCODE, 0), uc("up col w0"));
+  reg_write(slot_reg(SM_REG_UCODE, 1), uc("up col r1"));
+  start_run();
+  wait_done(100000, ok);
+  reg_check(SM_REG_FIFO_STAT, 32'h240, "64 records left by the March run", 32'h77F);
+
+  mem[12].clear_faults();
+  mem[12].add_fault(make_fault(FK_SAF, 12, 63, 5, .value(1'b1)));
+  owner[12].expect_mode = 1'b1;
+  reg_write(SM_REG_TE_SHARE, sm_ref_te_pkg::te_share_word(16, 16));
+  reg_write(SM_REG_TE_SLOTS, 32'h1 << 12);
+  reg_write_expect(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 1'b0, "in-field START");
+
+  // the run reaches its last word and holds there
+  count = 0;
+  do begin
+    wait_clk(50);
+    reg_read(SM_REG_TE_FAIL, status);
+    count++;
+  end while (status == 0 && count < 400);
+  tb_check(status == 32'h1000, $sformatf("TE_FAIL %04h", status[15:0]));
+  wait_clk(500);
+  reg_read(SM_REG_TE_STATUS, status);
+  tb_check(status[sm_ref_te_pkg::TE_ST_BUSY] && !status[sm_ref_te_pkg::TE_ST_DONE],
+           $sformatf("TE_STATUS %08h with the record waiting", status));
+  reg_read(SM_REG_FIFO_STAT, fs);
+  tb_check(fs[9] && !fs[10], $sformatf("FIFO_STAT %08h with the record waiting", fs));
+
+  // one record read: the in-field record enters, then DONE
+  reg_read(SM_REG_FIFO_DATA0, w0);
+  reg_read(SM_REG_FIFO_DATA1, w1);
+  te_wait_done(2000, ok, status);
+  tb_check(status[sm_ref_te_pkg::TE_ST_FAIL], $sformatf("TE_STATUS %08h", status));
+  reg_check(SM_REG_FIFO_STAT, 32'h240, "FIFO full again with the in-field record", 32'h77F);
+  for (int n = 0; n < 64; n++) begin
+    reg_read(SM_REG_FIFO_DATA0, w0);
+    reg_read(SM_REG_FIFO_DATA1, w1);
+  end
+  $display("in-field last record: %s", sm_ref_pkg::rec_fields(w0, w1));
+  tb_check(w0[31] && w0[13:0] == 14'd63 && w0[25:22] == 4'd12 && w0[29:26] == 4'd15 &&
+           w0[20:14] == 7'd5 && w1[2:0] == 3'd2,
+           $sformatf("last record %08h %08h is not the in-field check of word 63 bit 5", w0, w1));
+  reg_check(SM_REG_FIFO_STAT, 32'h100, "FIFO empty at the end", 32'h77F);
+  owner[12].expect_mode = 1'b0;
+  mem[12].clear_faults();
+  reg_write(SM_REG_TE_SLOTS, 32'h0);
+  reg_write(SM_REG_TE_SHARE, sm_ref_te_pkg::te_share_word(8, 64));
+  set_slots(16'hFFFF);
+endtask
