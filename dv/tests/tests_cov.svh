@@ -836,6 +836,59 @@ task automatic cov_pgm_last_entry();
 endtask
 
 // ============================================================================
+// ABORT swept across session forming
+// ============================================================================
+// Sequential MATS+ on slots 3 and 12, ABORT at every offset from 1 to 40
+// cycles after START, which crosses the forming of the first session, the
+// quiesce wait and the token request. In the second half the owner of slot 3
+// keeps its acknowledgement high after each release, and LOOPS is 2, so an
+// ABORT also meets the wait for that acknowledgement to fall. Every run must
+// end with DONE and ABORTED, PASS clear, and no request or token left.
+task automatic cov_abort_forming();
+  bit [31:0] st;
+  longint    t0;
+  set_slots(16'h1008);
+  set_window(0, 7);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+  owner[3].ack_delay  = 4;
+  owner[12].ack_delay = 4;
+  pwr.latency_min     = 3;
+  pwr.latency_max     = 3;
+  for (int half = 0; half < 2; half++) begin
+    owner[3].ack_hold = half ? 40 : 0;
+    reg_write(SM_REG_LOOPS, half ? 32'd2 : 32'd1);
+    for (int offset = 1; offset <= 40; offset++) begin
+      wait (quiesce_ack === '0);
+      reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, "START");
+      t0 = longint'(cycle);
+      wait_clk(offset);
+      reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+      wait_status_bit(SM_ST_BUSY, 1'b0, 2000, $sformatf("ABORT %0d cycles after START", offset));
+      reg_read(SM_REG_STATUS, st);
+      tb_check(st[SM_ST_DONE] && !st[SM_ST_PASS] && !st[SM_ST_TOKENS] && !st[SM_ST_SESSION],
+               $sformatf("ABORT %0d cycles after START: STATUS %03h", offset, st));
+      // an ABORT that comes after the natural end leaves ABORTED clear
+      if (!st[SM_ST_ABORTED]) begin
+        reg_read(SM_REG_SLOT_DONE, st);
+        tb_check(st[15:0] == 16'h1008, $sformatf("ABORT %0d cycles after START: run neither aborted nor complete",
+                                                 offset));
+      end
+      wait_clk(10);
+      tb_check(quiesce_req === '0 && pwr_req === 1'b0 && pwr.held[0] == 0,
+               $sformatf("ABORT %0d cycles after START: quiesce %04h, token request %b, %0d held",
+                         offset, quiesce_req, pwr_req, pwr.held[0]));
+    end
+  end
+  owner[3].ack_hold   = 0;
+  owner[3].ack_delay  = 3;
+  owner[12].ack_delay = 3;
+  pwr.latency_min     = 1;
+  pwr.latency_max     = 1;
+  reg_write(SM_REG_LOOPS, 32'd1);
+  set_slots(16'hFFFF);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
@@ -865,6 +918,7 @@ task automatic run_cov_test(input string name, output bit found);
     "cov_rom_after_ucode":    cov_rom_after_ucode();
     "cov_pgm_last_entry":     cov_pgm_last_entry();
     "cov_te_last_record":     cov_te_last_record();
+    "cov_abort_forming":      cov_abort_forming();
     default:                  found = 1'b0;
   endcase
 endtask
