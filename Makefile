@@ -6,7 +6,9 @@ RTL_FLIST    := rtl/sm_top.f
 LINT_WAIVERS := rtl/lint/waivers.vlt
 BUILD        := build
 JOBS         ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+# Wall-clock limit per test run, a guard only: the benches end a run by their
+# own cycle watchdogs. CI runs the regression beside the coverage build.
+TEST_TIMEOUT ?= 1200
 
 include tools/tools.mk
 include syn/sg13g2.mk
