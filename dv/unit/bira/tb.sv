@@ -377,12 +377,15 @@ module tb;
       end
     endcase
 
+    // Verilator goes on after $finish until the block waits, so the failing
+    // branch needs its own else
     if (failures == 0) begin
       $display("TEST %s PASSED", name);
       $finish;
+    end else begin
+      $display("TEST %s FAILED", name);
+      $fatal(1, "TEST %s FAILED", name);
     end
-    $display("TEST %s FAILED", name);
-    $fatal(1, "TEST %s FAILED", name);
   end
 
 endmodule
