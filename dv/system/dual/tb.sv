@@ -735,7 +735,7 @@ module tb;
           tb_error($sformatf("node %0d has waited %0d cycles for a grant, aging bound %0d", n,
                              edge_count - request_edge[n], rand_aging));
         end
-        if (held[n] > 0 && edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n]) + DRAIN &&
+        if (held[n] > 0 && edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n]) + longint'(DRAIN) &&
             rand_hold_flagged[n] != last_grant_edge[n]) begin
           rand_hold_flagged[n] = last_grant_edge[n];
           tb_error($sformatf("node %0d holds its grant %0d cycles, HOLD_LIMIT %0d plus 16", n,

@@ -377,8 +377,8 @@ module tb;
       end
     endcase
 
-    // Verilator goes on after $finish until the block waits, so the failing
-    // branch needs its own else
+    // The failing branch needs its own else, because Verilator goes on
+    // after $finish until the block waits
     if (failures == 0) begin
       $display("TEST %s PASSED", name);
       $finish;
