@@ -99,13 +99,14 @@ VLT_OPTS          ?=
 VLT_JOBS          ?= 4
 VLT_BUILD_JOBS    ?= 2
 VLT_BUILD_TIMEOUT ?= 3600
+VLT_TIMEOUT       ?= 1800
 VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
 VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
 VLT_BENCHES       ?=
 VLT_KNOWN         := dv/tests/known_issues_verilator.list
 VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
                      $(PYTHON) dv/regress.py --compile 'dv/verilator.sh compile' \
-                     --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                     --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(VLT_TIMEOUT) \
                      --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) \
                      --known $(VLT_KNOWN) --build $(VLT_DIR) \
                      $(foreach bench,$(VLT_BENCHES),--bench $(bench))
