@@ -201,8 +201,8 @@ def code_figures(points, modules, exclusions, exclusions_path, errors):
             raise Fatal(f"point at {point.file}:{point.line} belongs to no RTL module "
                         f"(page {point.page})")
 
-    # Functions of the include files are evaluated when the design is
-    # elaborated, so their points stay at zero and are only reported
+    # Functions of the include files compute geometry constants, at
+    # elaboration or once at the start of a run, so they are only reported
     rtl_points = [p for p in code if p.file in rtl_files]
     included = [p for p in code if p.file not in rtl_files]
     if included:
