@@ -111,7 +111,8 @@ S6    Complement order r(i), r(j), w(i), w(j) lets a serious  All operations of 
 4. Findings from the build
 ==========================
 
-Building and testing the units added the findings below.
+Building and testing the units, the coverage and formal work and the audit
+of the tests added the findings below.
 
 ===== ============================================== ======== ============================================== ==========================================
 Row   Failing case                                   Severity Fix                                            Covered by
@@ -129,6 +130,31 @@ B3    The first synthesis run missed the 64 MHz      serious  The oldest-head ch
 B4    The fuse read request was high while por_n was minor    The loader's reset state requests nothing, and Repair unit bench, ``sm_repair_chk`` (no
       applied, because the reset state was the read.          the first read follows por_n release by one    request in reset), ``repair_load_reset``.
                                                               cycle.
+B5    At read latency 2 a functional read taken in   serious  The read-valid stages and the served-read      ``te_core_reset_l2`` (seeds 1 to 4),
+      the last ready cycle before a core reset got            flags of the collar are on por_n. A taken read collar unit bench,
+      no read valid, so an owner waiting for it               always completes unless por_n intervenes       ``a_func_rvalid_latency``.
+      would hang.                                             (interface 8.1).
+B6    A core reset after the word's value had        serious  The record is kept and written back once its   ``make formal`` (``p2_word_restored``),
+      returned but before the complement was written          value has returned, and dropped only while the collar unit bench (60 core resets on the
+      dropped the record, and a functional write              read window is open (interface 15.5).          word in flight), ``a_keep_returned``.
+      merged into it was lost.
+B7    BUDGET or a weight lowered during an in-field  serious  BUDGET, HOLD_LIMIT and SLOT_CFG are locked     ``cov_lock_lt``, register unit bench,
+      session left the tokens held above BUDGET.              while either run is busy (interface 4).        ``make formal`` (``p3_*``).
+B8    Two instances asking at once could wait one    minor    The formula counts the waiting instance's own  ``dual_hold_limit``, ``dual_rand_pool``.
+      grant latency longer than the aging bound that          grant (interface 7.3).
+      the HOLD_LIMIT formula promised.
+B9    An ABORT written in the last cycles of a run,  minor    An ABORT taken while BUSY always ends the run  ``audit_abort_at_end``, register unit
+      while BUSY was still set, was lost and the run          as aborted (interface 5.2).                    bench.
+      ended as passed.
+B10   An ABORT at the end of a session counted the   minor    SLOT_DONE follows the sequencer's counting     ``march_abort``, scheduler unit bench.
+      session in SESS_COUNT but not its memories in           rule.
+      SLOT_DONE.
+B11   An in-field session whose done came in the     serious  The request is dropped in that cycle and the   Scheduler unit bench (directed session and
+      first cycle of its request was taken anyway             session is not taken.                          random seeds).
+      and left a quiesce request high.
+B12   A merge trusted the analyzer to propose no     minor    A merge that does not fit adds nothing for     ``repair_merge_unfit``, ``a_unfit_keeps``.
+      more words than free entries, so surplus words          that memory and raises LOAD_ERR and
+      were dropped unchecked.                                 UNREPAIRABLE (interface 13.4).
 ===== ============================================== ======== ============================================== ==========================================
 
 5. Review of the two-port change
