@@ -6,7 +6,9 @@ RTL_FLIST    := rtl/sm_top.f
 LINT_WAIVERS := rtl/lint/waivers.vlt
 BUILD        := build
 JOBS         ?= $(shell nproc)
-TEST_TIMEOUT ?= 600
+# Wall-clock limit per test run, a guard only: the benches end a run by their
+# own cycle watchdogs. CI runs the regression beside the coverage build.
+TEST_TIMEOUT ?= 1200
 
 include tools/tools.mk
 include syn/sg13g2.mk
@@ -16,12 +18,12 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
 
 all: lint test elab
 
 tools-check:
-	@for tool in verilator verilator_coverage slang eqy yosys $(SIM_BIN) $(SYN_BIN); do \
+	@for tool in verilator verilator_coverage slang eqy yosys sby $(SIM_BIN) $(SYN_BIN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "$$tool is not installed" >&2; exit 1; }; \
 	done
 
@@ -99,13 +101,14 @@ VLT_OPTS          ?=
 VLT_JOBS          ?= 4
 VLT_BUILD_JOBS    ?= 2
 VLT_BUILD_TIMEOUT ?= 3600
+VLT_TIMEOUT       ?= 1800
 VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
 VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
 VLT_BENCHES       ?=
 VLT_KNOWN         := dv/tests/known_issues_verilator.list
 VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
                      $(PYTHON) dv/regress.py --compile 'dv/verilator.sh compile' \
-                     --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+                     --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(VLT_TIMEOUT) \
                      --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) \
                      --known $(VLT_KNOWN) --build $(VLT_DIR) \
                      $(foreach bench,$(VLT_BENCHES),--bench $(bench))
@@ -179,7 +182,10 @@ bira-maps:
 # Mutation runs
 # ----------------------------------------------------------------------------
 MUTANTS        ?=
-MUTANT_TIMEOUT ?= 300
+# Wall-clock limit per mutant run, a guard only: a mutant counts as killed by
+# its test's checks or cycle watchdog, and a run that reaches this limit is an
+# error. CI runs the mutants beside the coverage build, so the limit is wide.
+MUTANT_TIMEOUT ?= 900
 MUTATE         := $(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv \
                   --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)"
 
@@ -203,6 +209,9 @@ formal:
 
 formal-faults:
 	$(FORMAL) --build $(BUILD)/formal --faults
+
+formal-slow:
+	$(FORMAL) --build $(BUILD)/formal --slow
 
 clean:
 	rm -rf $(BUILD)

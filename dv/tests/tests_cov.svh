@@ -767,29 +767,158 @@ task automatic cov_int_same_cycle();
 endtask
 
 // ============================================================================
+// A ROM run after a long microcode run
+// ============================================================================
+// PROG.ELEM_COUNT and the microcode store keep a 12-element program while
+// MODE selects a ROM algorithm, which must run its own elements only.
+task automatic cov_rom_after_ucode();
+  bit [31:0] prog[$];
+  for (int algo = 0; algo < 2; algo++) begin
+    march_cfg_t    c;
+    march_model_t  m;
+    march_result_t r;
+    march_opts_t   o;
+    prog.delete();
+    for (int n = 0; n < 12; n++) prog.push_back(uc(n % 2 ? "up col r0 w0" : "down col w0 r0"));
+    c          = new();
+    m          = new();
+    c.parallel = 1'b1;
+    c.log_en   = 1'b1;
+    c.addr_lo  = 0;
+    c.addr_hi  = 47;
+    foreach (c.enable[s]) c.enable[s] = (s == 9 || s == 12 || s == 14);
+    c.set_program(prog);
+    march_load(m, 1'b1);
+    o = march_default_opts();
+    march_execute(c, m, o, r);
+
+    // the same registers with a ROM algorithm, and faults to make records
+    c    = new();
+    m    = new();
+    c.parallel = 1'b1;
+    c.log_en   = 1'b1;
+    c.addr_lo  = 0;
+    c.addr_hi  = 47;
+    foreach (c.enable[s]) c.enable[s] = (s == 9 || s == 12 || s == 14);
+    c.set_program(prog);
+    c.algo = algo ? SM_ALGO_MARCHC : SM_ALGO_MATS;
+    march_load(m, 1'b1);
+    for (int s = 9; s <= 14; s += 5) begin
+      bit     used[int];
+      fault_t f;
+      if (sm_ref_pkg::draw_fault(sm_ref_pkg::FC_SAF, s, 0, 47, 0, 0, used, f)) march_fault(m, f);
+    end
+    tb_note($sformatf("ROM run after a 12-element program: %s", c.describe()));
+    march_execute(c, m, o, r);
+    reg_check(SM_REG_PROG, 32'd12, "PROG kept through the ROM run");
+  end
+endtask
+
+// ============================================================================
+// Fuse program of the last record alone
+// ============================================================================
+// Only the spare column of memory 15 is valid and not fused, so the program
+// is one record, the last entry of the scan.
+task automatic cov_pgm_last_entry();
+  bit [15:0] repairable;
+  rr_alloc   alloc[S];
+  int        order[S][$];
+  rp_setup("last entry");
+  rp_maps[15] = rp_cells(15, '{3, 200, 700, 1200, 1999}, '{41, 41, 41, 41, 41});
+  rp_march(16'h8000, 1'b1, 1'b1, "raw test");
+  rp_check_run(16'h8000, 1'b1, 1'b1, "raw test", alloc, order, repairable);
+  tb_check(repairable == 16'h8000 && alloc[15].col_valid && alloc[15].words.size() == 0,
+           $sformatf("memory 15: %s", alloc[15].describe()));
+  rp_merge(repairable, alloc, order, "last entry");
+  rp_program("last entry");
+  tb_check(fuse.programs.size() == 2, $sformatf("%0d program requests", fuse.programs.size()));
+  rp_por_reload("last entry");
+endtask
+
+// ============================================================================
+// ABORT swept across session forming
+// ============================================================================
+// Sequential MATS+ on slots 3 and 12, ABORT at every offset from 1 to 40
+// cycles after START, which crosses the forming of the first session, the
+// quiesce wait and the token request. In the second half the owner of slot 3
+// keeps its acknowledgement high after each release, and LOOPS is 2, so an
+// ABORT also meets the wait for that acknowledgement to fall. Every run must
+// end with DONE and ABORTED, PASS clear, and no request or token left.
+task automatic cov_abort_forming();
+  bit [31:0] st;
+  longint    t0;
+  set_slots(16'h1008);
+  set_window(0, 7);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MATS, 1'b0));
+  owner[3].ack_delay  = 4;
+  owner[12].ack_delay = 4;
+  pwr.latency_min     = 3;
+  pwr.latency_max     = 3;
+  for (int half = 0; half < 2; half++) begin
+    owner[3].ack_hold = half ? 40 : 0;
+    reg_write(SM_REG_LOOPS, half ? 32'd2 : 32'd1);
+    for (int offset = 1; offset <= 40; offset++) begin
+      wait (quiesce_ack === '0);
+      reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, "START");
+      t0 = longint'(cycle);
+      wait_clk(offset);
+      reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+      wait_status_bit(SM_ST_BUSY, 1'b0, 2000, $sformatf("ABORT %0d cycles after START", offset));
+      reg_read(SM_REG_STATUS, st);
+      tb_check(st[SM_ST_DONE] && !st[SM_ST_PASS] && !st[SM_ST_TOKENS] && !st[SM_ST_SESSION],
+               $sformatf("ABORT %0d cycles after START: STATUS %03h", offset, st));
+      // an ABORT that comes after the natural end leaves ABORTED clear
+      if (!st[SM_ST_ABORTED]) begin
+        reg_read(SM_REG_SLOT_DONE, st);
+        tb_check(st[15:0] == 16'h1008, $sformatf("ABORT %0d cycles after START: run neither aborted nor complete",
+                                                 offset));
+      end
+      wait_clk(10);
+      tb_check(quiesce_req === '0 && pwr_req === 1'b0 && pwr.held[0] == 0,
+               $sformatf("ABORT %0d cycles after START: quiesce %04h, token request %b, %0d held",
+                         offset, quiesce_req, pwr_req, pwr.held[0]));
+    end
+  end
+  owner[3].ack_hold   = 0;
+  owner[3].ack_delay  = 3;
+  owner[12].ack_delay = 3;
+  pwr.latency_min     = 1;
+  pwr.latency_max     = 1;
+  reg_write(SM_REG_LOOPS, 32'd1);
+  set_slots(16'hFFFF);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_cov_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "cov_repair_classes":    cov_repair_classes();
-    "cov_fail_cnt_saturate": cov_fail_cnt_saturate();
-    "cov_fifo_clr_resume":   cov_fifo_clr_resume();
-    "cov_cmd_strobes":       cov_cmd_strobes();
-    "cov_lock_lt":           cov_lock_lt();
-    "cov_testmode_retry":    cov_testmode_retry();
-    "cov_backdoor_repair":   cov_backdoor_repair();
-    "cov_hold_limit":        cov_hold_limit_test();
-    "cov_te_share_runs":     cov_te_share_runs();
-    "cov_verdict_rules":     cov_verdict_rules();
+    "cov_repair_classes":     cov_repair_classes();
+    "cov_fail_cnt_saturate":  cov_fail_cnt_saturate();
+    "cov_fifo_clr_resume":    cov_fifo_clr_resume();
+    "cov_cmd_strobes":        cov_cmd_strobes();
+    "cov_lock_lt":            cov_lock_lt();
+    "cov_testmode_retry":     cov_testmode_retry();
+    "cov_backdoor_repair":    cov_backdoor_repair();
+    "cov_hold_limit":         cov_hold_limit_test();
+    "cov_te_share_runs":      cov_te_share_runs();
+    "cov_verdict_rules":      cov_verdict_rules();
     "cov_func_column_repair": cov_func_column_repair();
-    "cov_repair_timing":     cov_repair_timing();
-    "cov_ack_hold":          cov_ack_hold();
-    "cov_cycle_counters":    cov_cycle_counters();
-    "cov_te_fifo_full":      cov_te_fifo_full();
-    "cov_busy_refusals":     cov_busy_refusals();
-    "cov_fifo_clr_midrun":   cov_fifo_clr_midrun();
-    "cov_int_same_cycle":    cov_int_same_cycle();
-    default:                 found = 1'b0;
+    "cov_repair_timing":      cov_repair_timing();
+    "cov_load_end_in_reset":  cov_load_end_in_reset();
+    "cov_te_repair":          cov_te_repair();
+    "cov_ack_hold":           cov_ack_hold();
+    "cov_cycle_counters":     cov_cycle_counters();
+    "cov_te_fifo_full":       cov_te_fifo_full();
+    "cov_busy_refusals":      cov_busy_refusals();
+    "cov_fifo_clr_midrun":    cov_fifo_clr_midrun();
+    "cov_int_same_cycle":     cov_int_same_cycle();
+    "cov_rand_port_modes":    march_ucode_rand(1'b1, 1'b1);
+    "cov_rom_after_ucode":    cov_rom_after_ucode();
+    "cov_pgm_last_entry":     cov_pgm_last_entry();
+    "cov_te_last_record":     cov_te_last_record();
+    "cov_abort_forming":      cov_abort_forming();
+    default:                  found = 1'b0;
   endcase
 endtask

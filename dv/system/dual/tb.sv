@@ -430,16 +430,16 @@ module tb;
   // Aging bound
   // ==========================================================================
   // A request waits behind at most INSTANCES-1 holders. Each holder pauses
-  // HOLD_LIMIT cycles after its grant, drains and releases, and the power
-  // manager then grants the head of its queue after its latency. The
-  // specification gives no cycle figure for the drain and release, so the
-  // allowance is the SM_INFLIGHT operations that can be in flight plus the
-  // eight cycles it allows a core reset to release its tokens.
+  // HOLD_LIMIT cycles after its grant and releases at most DRAIN cycles
+  // later, and every grant, the holders' and its own, comes at most GRANT
+  // cycles after the pool can serve it. GRANT is the model's latency plus
+  // the cycle the grant takes to reach the pins.
   localparam int INSTANCES   = 2;
   localparam int AGING_BOUND = 1000;
   localparam int PM_LATENCY  = 2;
-  localparam int DRAIN       = SM_INFLIGHT + 8;
-  localparam int HOLD_LIMIT  = AGING_BOUND / (INSTANCES - 1) - DRAIN - PM_LATENCY - 1;
+  localparam int GRANT       = PM_LATENCY + 1;
+  localparam int DRAIN       = 16;
+  localparam int HOLD_LIMIT  = (AGING_BOUND - GRANT) / (INSTANCES - 1) - DRAIN - GRANT;
 
   // ==========================================================================
   // Tests
@@ -706,15 +706,9 @@ module tb;
   // ==========================================================================
   // Random runs on a shared pool, budget and aging bound every cycle
   // ==========================================================================
-  // The pool grants at most PM_LATENCY cycles after a request can be served,
-  // seen at the pins one cycle later
-  localparam int RAND_GRANT = PM_LATENCY + 1;
-
   int     rand_aging;
   int     rand_hold_limit[NODES];
   bit     rand_on;
-  int     rand_wait_over[NODES];
-  int     rand_hold_over[NODES];
   int     rand_runs[NODES];
   int     rand_aborts[NODES];
   int     rand_stops[NODES];
@@ -729,17 +723,21 @@ module tb;
     end
 
   // Each wait and hold is checked while it lasts, once per request or grant
+  longint rand_wait_flagged[NODES] = '{-1, -1};
+  longint rand_hold_flagged[NODES] = '{-1, -1};
+
   always @(posedge clk) begin
     if (rand_on && por_n === 1'b1) begin
       for (int n = 0; n < NODES; n++) begin
-        if (pending[n] && edge_count - request_edge[n] == longint'(rand_aging) + 1) begin
-          rand_wait_over[n]++;
+        if (pending[n] && edge_count - request_edge[n] > longint'(rand_aging) &&
+            rand_wait_flagged[n] != request_edge[n]) begin
+          rand_wait_flagged[n] = request_edge[n];
           tb_error($sformatf("node %0d has waited %0d cycles for a grant, aging bound %0d", n,
                              edge_count - request_edge[n], rand_aging));
         end
-        if (held[n] > 0 && edge_count - last_grant_edge[n] == longint'(rand_hold_limit[n]) + 17)
-        begin
-          rand_hold_over[n]++;
+        if (held[n] > 0 && edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n]) + longint'(DRAIN) &&
+            rand_hold_flagged[n] != last_grant_edge[n]) begin
+          rand_hold_flagged[n] = last_grant_edge[n];
           tb_error($sformatf("node %0d holds its grant %0d cycles, HOLD_LIMIT %0d plus 16", n,
                              edge_count - last_grant_edge[n], rand_hold_limit[n]));
         end
@@ -763,7 +761,6 @@ module tb;
       longint      abort_cycle;
       bit [15:0]   unsched;
       bit [31:0]   status;
-      bit [31:0]   data;
       longint      start;
       sm_mem_store store;
 
@@ -780,9 +777,9 @@ module tb;
         reg_write(n, slot_reg(SM_REG_SLOT_CFG, s), {23'd0, enable[s], 4'($urandom_range(3, 0)),
                                                     4'(weight[s])});
       end
-      rand_hold_limit[n] = rand_aging / (INSTANCES - 1) - 16 - RAND_GRANT;
+      rand_hold_limit[n] = (rand_aging - GRANT) / (INSTANCES - 1) - DRAIN - GRANT;
       if ($urandom_range(99) < 60) rand_hold_limit[n] = $urandom_range(rand_hold_limit[n], 16);
-      reg_write(n, SM_REG_MODE, {28'd0, 1'b0, $urandom_range(1) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
+      reg_write(n, SM_REG_MODE, {28'd0, 1'b0, ($urandom_range(1) != 0) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
                                  1'($urandom_range(1))});
       reg_write(n, SM_REG_BUDGET, 32'(budget));
       reg_write(n, SM_REG_ADDR_LO, 32'd0);
@@ -814,7 +811,7 @@ module tb;
       rand_done_cycle[n] = -1;
       while (run_done[n] !== 1'b1 && longint'(cycle) - start < 150000) begin
         wait_clk($urandom_range(40, 8));
-        if (abort_after > 0 && !aborted && longint'(cycle) - start >= abort_after &&
+        if (abort_after > 0 && !aborted && longint'(cycle) - start >= longint'(abort_after) &&
             run_done[n] !== 1'b1) begin
           reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
           abort_cycle = longint'(cycle);
@@ -874,8 +871,6 @@ module tb;
       rand_runs[n]         = 0;
       rand_aborts[n]       = 0;
       rand_stops[n]        = 0;
-      rand_wait_over[n]    = 0;
-      rand_hold_over[n]    = 0;
       rand_longest_hold[n] = 0;
     end
     rand_on = 1'b1;

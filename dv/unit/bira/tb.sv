@@ -377,12 +377,15 @@ module tb;
       end
     endcase
 
+    // The failing branch needs its own else, because Verilator goes on
+    // after $finish until the block waits
     if (failures == 0) begin
       $display("TEST %s PASSED", name);
       $finish;
+    end else begin
+      $display("TEST %s FAILED", name);
+      $fatal(1, "TEST %s FAILED", name);
     end
-    $display("TEST %s FAILED", name);
-    $fatal(1, "TEST %s FAILED", name);
   end
 
 endmodule
