@@ -226,13 +226,9 @@ def tail(path):
 def report(run, known):
     label = f"{run.ident} seed={run.seed}" if run.seed else run.ident
     reason = known.get(run.ident)
-    if run.status == "pass" and reason:
-        run.status = "stale"
-        run.detail = "listed as a known issue but passes; remove the entry"
-        print(f"FAIL   {label:44s} {run.detail}")
-        return
     if run.status == "pass":
-        print(f"PASS   {label:44s} {run.seconds:7.1f} s")
+        note = "  (listed as a known issue)" if reason else ""
+        print(f"PASS   {label:44s} {run.seconds:7.1f} s{note}")
         return
     if reason and run.status in ("fail", "timeout"):
         run.status = "known"
@@ -328,6 +324,15 @@ def main():
             report(run, known)
 
     every = [r for b in benches for r in b.tests]
+
+    # A known issue whose every run passed is stale and fails the target, so
+    # that the lists name only tests that still fail
+    stale = []
+    for ident in sorted({r.ident for r in every if r.ident in known}):
+        runs = [r for r in every if r.ident == ident]
+        if all(r.status == "pass" for r in runs):
+            stale.append(ident)
+            print(f"FAIL   {ident:44s} listed as a known issue but passes; remove the entry")
     if args.results:
         os.makedirs(os.path.dirname(os.path.abspath(args.results)), exist_ok=True)
         with open(args.results, "w") as out:
@@ -336,7 +341,7 @@ def main():
 
     passed = sum(r.status == "pass" for r in every)
     excused = sum(r.status == "known" for r in every)
-    failed = len(every) - passed - excused
+    failed = len(every) - passed - excused + len(stale)
     if excused:
         print(f"{excused} known issues ran and failed as listed in {' and '.join(args.known)}; "
               "they are not counted as failures")
