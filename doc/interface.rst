@@ -749,7 +749,7 @@ Backdoor command while a run is busy       refused with PSLVERR
 Backdoor command on a slot not in test     refused with PSLVERR
 mode
 Configuration write while BUSY             refused with PSLVERR, register unchanged
-BUDGET, HOLD_LIMIT or SLOT_CFG write      refused with PSLVERR, register unchanged
+BUDGET, HOLD_LIMIT or SLOT_CFG write       refused with PSLVERR, register unchanged
 while TE_STATUS.BUSY
 START while BUSY or TE_STATUS.BUSY         refused with PSLVERR
 TE START while BUSY, TESTMODE.EN or        refused with PSLVERR
