@@ -55,7 +55,11 @@ case "$verb" in
           ;;
       esac
     done
+    # A failing run stops at its 100th error. A mutant that floods a bound
+    # checker with errors every cycle otherwise runs for many minutes before
+    # the bench's cycle watchdog ends it.
     exec poppy sim -f "$flist" --top "$top" --cache "$cache" --seed "$seed" \
+      --stop-after-errors 100 \
       "${options[@]}" "$@"
     ;;
 
