@@ -329,8 +329,7 @@ def main():
     # that the lists name only tests that still fail
     stale = []
     for ident in sorted({r.ident for r in every if r.ident in known}):
-        runs = [r for r in every if r.ident == ident]
-        if all(r.status == "pass" for r in runs):
+        if all(r.status == "pass" for r in every if r.ident == ident):
             stale.append(ident)
             print(f"FAIL   {ident:44s} listed as a known issue but passes; remove the entry")
     if args.results:
