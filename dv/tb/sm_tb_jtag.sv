@@ -68,18 +68,59 @@ package sm_tb_jtag_pkg;
     bit [3:0] ir = IR_IDCODE;
     bit       ir_known = 1'b1;
     int       idle_max;               // random Run-Test/Idle cycles before a scan
-    realtime  last_update;            // time of the rising edge that left Update-DR
-    event     shift_end;              // last bit shifted, Update-xR two edges on
+    realtime  last_update;            // time of the rising edge that left Update-xR
+    event     shift_end;              // Update-xR is entered at the next rising edge
+
+    // Detours drawn from the run's seed. At 0 every scan takes the shortest
+    // path and the detours draw no random number, so a test keeps its stream.
+    int unsigned detour_pct;          // chance of each detour in percent
+    int unsigned pause_max = 4;       // most cycles spent in Pause-xR on one detour
+    int unsigned detour_count[string];
+    bit          at_select;           // in Select-DR, straight from Update-xR
+
+    // Held pause: the next scan that reaches bit pause_at pauses before it
+    // (0 leaves Capture-xR for Exit1-xR) and stays in Pause-xR while
+    // pause_hold is set. With pause_abandon set it then returns at once and
+    // leaves tms low, so the TAP waits in Pause-xR for a reset.
+    int          pause_at = -1;
+    bit          pause_hold;
+    bit          pause_abandon;
+    bit          abandoned;
+    event        pause_entered;
 
     function new(virtual sm_jtag_if vif);
       this.vif = vif;
+      if (!$value$plusargs("TAP_DETOUR=%d", detour_pct)) detour_pct = 0;
+      if (detour_pct > 100) detour_pct = 100;
     endfunction
 
     // TAP reset by trst_n or por_n: Test-Logic-Reset, IDCODE selected
     function void forget();
-      in_reset = 1'b1;
-      ir       = IR_IDCODE;
-      ir_known = 1'b1;
+      in_reset  = 1'b1;
+      ir        = IR_IDCODE;
+      ir_known  = 1'b1;
+      at_select = 1'b0;
+    endfunction
+
+    function automatic bit chance();
+      return detour_pct > 0 && $urandom_range(99, 0) < detour_pct;
+    endfunction
+
+    function automatic bit detour(string kind);
+      if (!chance()) return 1'b0;
+      detour_count[kind]++;
+      return 1'b1;
+    endfunction
+
+    function automatic int unsigned detours_taken(string kind);
+      return detour_count.exists(kind) ? detour_count[kind] : 0;
+    endfunction
+
+    function automatic string detour_summary();
+      string text;
+      text = "";
+      foreach (detour_count[kind]) text = {text, $sformatf(" %s=%0d", kind, detour_count[kind])};
+      return text == "" ? " none" : text;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -95,6 +136,8 @@ package sm_tb_jtag_pkg;
       if (vif.tdo_en !== shifting)
         tb_error($sformatf("JTAG tdo_en=%b, expected %b", vif.tdo_en, shifting));
       if (shifting && $isunknown(vif.tdo)) tb_error("JTAG tdo unknown while shifting");
+      if (!shifting && vif.tdo !== 1'b0)
+        tb_error($sformatf("JTAG tdo=%b while tdo_en is low", vif.tdo));
     endtask
 
     task automatic move(bit tms_bit);
@@ -103,6 +146,7 @@ package sm_tb_jtag_pkg;
     endtask
 
     task automatic idle(int cycles);
+      if (at_select) tb_error("JTAG driver asked to idle from Select-DR");
       if (in_reset) begin
         move(1'b0);
         in_reset = 1'b0;
@@ -111,65 +155,129 @@ package sm_tb_jtag_pkg;
     endtask
 
     task automatic reset_tlr();
-      repeat (5) move(1'b1);
+      if (at_select) begin
+        // Select-DR, Select-IR, then three edges in Test-Logic-Reset
+        repeat (4) move(1'b1);
+        at_select = 1'b0;
+      end else repeat (5) move(1'b1);
       forget();
       idle(1);
     endtask
 
-    // Shift len bits from Shift-xR, leaving to Exit1 on the last, and go on
-    // through Update to Run-Test/Idle
-    task automatic shift_bits(bit [63:0] data, int len, output bit [63:0] captured);
+    // ------------------------------------------------------------------------
+    // Shift
+    // ------------------------------------------------------------------------
+    // From Exit1-xR through Pause-xR to Exit2-xR, held or for a drawn number
+    // of cycles. Returns 0 when a held pause was abandoned.
+    task automatic pause(bit held, string kind);
+      move(1'b0);                   // Pause-xR
+      if (held) begin
+        ->pause_entered;
+        while (pause_hold) move(1'b0);
+        if (pause_abandon) begin
+          pause_abandon = 1'b0;
+          abandoned     = 1'b1;
+          return;
+        end
+      end else repeat ($urandom_range(pause_max - 1, 0)) move(1'b0);
+      move(1'b1);                   // Exit2-xR
+    endtask
+
+    // Shift len bits from Capture-xR and go on through Update-xR. Bit 0 comes
+    // out first. Any bit may be preceded by a trip through Pause-xR, and the
+    // last may be followed by one. With chain set the scan ends in Select-DR,
+    // ready for the next scan, and Run-Test/Idle otherwise.
+    task automatic shift_bits(bit [63:0] data, int len, bit chain, string reg_kind,
+                              output bit [63:0] captured);
       bit tdo_bit;
-      captured = '0;
-      for (int i = 0; i < len; i++) begin
-        step(i == len - 1, data[i], 1'b1, tdo_bit);
-        captured[i] = tdo_bit;
+      bit held;
+      bit last;
+      captured  = '0;
+      abandoned = 1'b0;
+
+      // Capture-xR to Shift-xR, or through Exit1, Pause and Exit2
+      held = (pause_at == 0);
+      if (held || detour({"capture_exit1_", reg_kind})) begin
+        if (held) pause_at = -1;
+        move(1'b1);                 // Exit1-xR
+        pause(held, {"pause_", reg_kind});
+        if (abandoned) return;
+        detour_count[{"exit2_shift_", reg_kind}]++;
       end
+      move(1'b0);                   // Shift-xR
+
+      for (int i = 0; i < len; i++) begin
+        last = (i == len - 1);
+        held = !last && (pause_at == i + 1);
+        if (held || (!last && detour({"pause_", reg_kind}))) begin
+          if (held) pause_at = -1;
+          step(1'b1, data[i], 1'b1, tdo_bit);   // Exit1-xR
+          captured[i] = tdo_bit;
+          pause(held, {"pause_", reg_kind});
+          if (abandoned) return;
+          detour_count[{"exit2_shift_", reg_kind}]++;
+          move(1'b0);               // Shift-xR
+        end else begin
+          step(last, data[i], 1'b1, tdo_bit);
+          captured[i] = tdo_bit;
+        end
+      end
+
+      // Exit1-xR to Update-xR, or through Pause and Exit2
+      if (detour({"exit2_update_", reg_kind})) pause(1'b0, {"pause_", reg_kind});
       ->shift_end;
       move(1'b1);                   // Update-xR
-      move(1'b0);                   // Run-Test/Idle, the update takes effect
+      move(chain);                  // Run-Test/Idle or Select-DR; the update takes effect
       last_update = $realtime;
+      at_select   = chain;
+      if (chain) detour_count[{"update_select_", reg_kind}]++;
     endtask
 
+    // Leaves Run-Test/Idle for Select-DR, unless already there
     task automatic enter_scan();
+      if (at_select) begin
+        at_select = 1'b0;
+        return;
+      end
       idle(idle_max > 0 ? $urandom_range(idle_max, 0) : 0);
+      move(1'b1);                   // Select-DR
     endtask
 
-    task automatic scan_ir(bit [3:0] code, output bit [3:0] captured);
+    task automatic scan_ir(bit [3:0] code, output bit [3:0] captured, input bit chain = 1'b0);
       bit [63:0] out;
       enter_scan();
-      move(1'b1);                   // Select-DR
       move(1'b1);                   // Select-IR
       move(1'b0);                   // Capture-IR
-      move(1'b0);                   // Shift-IR
-      shift_bits(64'(code), 4, out);
+      shift_bits(64'(code), 4, chain, "ir", out);
       captured = out[3:0];
+      if (abandoned) return;
       ir       = code;
       ir_known = 1'b1;
     endtask
 
-    task automatic scan_dr(bit [63:0] data, int len, output bit [63:0] captured);
+    task automatic scan_dr(bit [63:0] data, int len, output bit [63:0] captured,
+                           input bit chain = 1'b0);
       enter_scan();
-      move(1'b1);                   // Select-DR
       move(1'b0);                   // Capture-DR
-      move(1'b0);                   // Shift-DR
-      shift_bits(data, len, captured);
+      shift_bits(data, len, chain, "dr", captured);
     endtask
 
     // ------------------------------------------------------------------------
     // Instructions
     // ------------------------------------------------------------------------
-    task automatic select(bit [3:0] code);
+    // With chain set the instruction scan goes straight on to the data scan
+    // that follows
+    task automatic select(bit [3:0] code, bit chain = 1'b0);
       bit [3:0] captured;
       if (ir_known && ir == code && !in_reset) return;
-      scan_ir(code, captured);
+      scan_ir(code, captured, chain);
       if (captured !== IR_CAPTURE)
         tb_error($sformatf("JTAG Capture-IR gave %b, expected %b", captured, IR_CAPTURE));
     endtask
 
     task automatic read_idcode(output bit [31:0] id);
       bit [63:0] captured;
-      select(IR_IDCODE);
+      select(IR_IDCODE, chance());
       scan_dr(64'($urandom), IDCODE_W, captured);
       id = captured[31:0];
     endtask
@@ -178,34 +286,35 @@ package sm_tb_jtag_pkg;
     task automatic post(bit write, bit [11:0] addr, bit [31:0] wdata,
                         output access_capture_t prior);
       bit [63:0] captured;
-      select(IR_ACCESS);
+      select(IR_ACCESS, chance());
       scan_dr(64'({wdata, addr, write, 1'b1}), ACCESS_W, captured);
       prior = decode(captured[45:0]);
     endtask
 
     task automatic read_access(output access_capture_t now);
       bit [63:0] captured;
-      select(IR_ACCESS);
+      select(IR_ACCESS, chance());
       scan_dr(64'({32'($urandom), 12'($urandom), 1'($urandom), 1'b0}), ACCESS_W, captured);
       now = decode(captured[45:0]);
     endtask
 
     // One-bit scan of ACCESS: DONE alone. The bit shifted in never reaches GO,
     // because GO takes the captured WRITE bit.
-    task automatic peek_done(output bit done);
+    task automatic peek_done(output bit done, input bit chain = 1'b0);
       bit [63:0] captured;
-      select(IR_ACCESS);
-      scan_dr(64'($urandom), 1, captured);
+      select(IR_ACCESS, chance());
+      scan_dr(64'($urandom), 1, captured, chain);
       done = captured[0];
     endtask
 
-    // Polls DONE with short scans, then reads the result
+    // Polls DONE with short scans, then reads the result. Every poll is
+    // followed by a scan, so each may go straight on to it.
     task automatic wait_done(int max_polls, output access_capture_t now);
       bit done;
       int polls;
       polls = 0;
       do begin
-        peek_done(done);
+        peek_done(done, chance());
         polls++;
       end while (!done && polls < max_polls);
       if (!done) tb_error($sformatf("JTAG access not done after %0d polls", max_polls));
@@ -214,7 +323,7 @@ package sm_tb_jtag_pkg;
 
     task automatic read_status(output bit core_reset, output bit pending);
       bit [63:0] captured;
-      select(IR_STATUS);
+      select(IR_STATUS, chance());
       scan_dr(64'($urandom), STATUS_W, captured);
       core_reset = captured[0];
       pending    = captured[1];

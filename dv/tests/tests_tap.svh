@@ -120,20 +120,14 @@ endtask
 // ----------------------------------------------------------------------------
 // Every register from the TAP as over APB
 // ----------------------------------------------------------------------------
-task automatic test_tap_regs();
-  reg_info_t regs[$];
+// Reads: same data, same error, reset values of the table
+task automatic tap_regs_reads(ref reg_info_t regs[$]);
   bit [31:0] apb_data;
   bit [31:0] tap_data;
-  bit [31:0] value;
   bit [1:0]  status;
   bit        err;
   int        waits;
-  bit [11:0] addr;
 
-  tap_start();
-  build_reg_table(regs);
-
-  // reads: same data, same error, reset values of the table
   foreach (regs[i]) begin
     if (regs[i].access == R_WO) continue;
     tap_read(regs[i].addr, tap_data, status);
@@ -149,6 +143,15 @@ task automatic test_tap_regs();
       tb_error($sformatf("TAP read of %s: %h, reset value %h", regs[i].name, tap_data,
                          regs[i].reset));
   end
+endtask
+
+task automatic tap_regs_offsets();
+  bit [31:0] apb_data;
+  bit [31:0] tap_data;
+  bit [1:0]  status;
+  bit        err;
+  int        waits;
+  bit [11:0] addr;
 
   // any offset: the TAP answers as APB does
   for (int k = 0; k < 16; k++) begin
@@ -174,8 +177,13 @@ task automatic test_tap_regs();
     tb_check(status == TAP_ERROR, $sformatf("TAP write to unmapped 0x%03h ended %s", addr,
              sm_tb_jtag_pkg::status_name(status)));
   end
+endtask
 
-  // writes: TAP writes read back over APB and the other way round
+// TAP writes read back over APB and the other way round
+task automatic tap_regs_writes(ref reg_info_t regs[$]);
+  bit [31:0] value;
+  bit [1:0]  status;
+
   foreach (regs[i]) begin
     if (regs[i].access == R_RW) begin
       value = $urandom;
@@ -197,6 +205,15 @@ task automatic test_tap_regs();
       tap_check(regs[i].addr, value, $sformatf("%s after a refused TAP write", regs[i].name));
     end
   end
+endtask
+
+task automatic test_tap_regs();
+  reg_info_t regs[$];
+  tap_start();
+  build_reg_table(regs);
+  tap_regs_reads(regs);
+  tap_regs_offsets();
+  tap_regs_writes(regs);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -225,10 +242,40 @@ task automatic tap_backdoor_read(int slot, int addr, output bit [71:0] data,
   data[71:64] = word[7:0];
 endtask
 
-task automatic test_tap_backdoor();
-  int        slots[3] = '{0, 6, 10};
+// Backdoor writes and reads of one slot in test mode, against the macro model
+task automatic tap_backdoor_slot(int s, int count);
   bit [71:0] data;
   bit [71:0] seen;
+  bit [1:0]  status;
+
+  enter_test_mode(s);
+  for (int k = 0; k < count; k++) begin
+    int                 addr = $urandom_range(slot_words(s) - 1);
+    bit [8:0]           be   = (k == 0) ? 9'h1FF : 9'($urandom);
+    bit [SM_PHYS_W-1:0] old_word;
+    bit [SM_PHYS_W-1:0] expected;
+    data     = random_data();
+    old_word = mem[s].peek(addr);
+    tap_backdoor_write(s, addr, data, be, status);
+    tb_check(status == TAP_OK, $sformatf("TAP backdoor write slot %0d ended %s", s,
+             sm_tb_jtag_pkg::status_name(status)));
+    expected = (old_word & ~be_to_mask(s, be)) | (SM_PHYS_W'(data) & be_to_mask(s, be));
+    if (mem[s].peek(addr) !== expected)
+      tb_error($sformatf("TAP backdoor write slot %0d word %0d: macro holds %h, expected %h",
+                         s, addr, mem[s].peek(addr), expected));
+    tap_backdoor_read(s, addr, seen, status);
+    tb_check(status == TAP_OK, $sformatf("TAP backdoor read slot %0d ended %s", s,
+             sm_tb_jtag_pkg::status_name(status)));
+    if (seen !== 72'(expected & SM_PHYS_W'(slot_data_mask(s))))
+      tb_error($sformatf("TAP backdoor read slot %0d word %0d: %h, expected %h", s, addr,
+                         seen, expected & SM_PHYS_W'(slot_data_mask(s))));
+  end
+  reg_write(SM_REG_TESTMODE, 32'd0);
+  wait_status_bit(8, 1'b0, 200, "test mode off");
+endtask
+
+task automatic test_tap_backdoor();
+  int        slots[3] = '{0, 6, 10};
   bit [1:0]  status;
 
   tap_start();
@@ -238,33 +285,7 @@ task automatic test_tap_backdoor();
   tb_check(status == TAP_ERROR, $sformatf("TAP backdoor in mission mode ended %s",
            sm_tb_jtag_pkg::status_name(status)));
 
-  foreach (slots[i]) begin
-    int s = slots[i];
-    enter_test_mode(s);
-    for (int k = 0; k < 4; k++) begin
-      int                 addr = $urandom_range(slot_words(s) - 1);
-      bit [8:0]           be   = (k == 0) ? 9'h1FF : 9'($urandom);
-      bit [SM_PHYS_W-1:0] old_word;
-      bit [SM_PHYS_W-1:0] expected;
-      data     = random_data();
-      old_word = mem[s].peek(addr);
-      tap_backdoor_write(s, addr, data, be, status);
-      tb_check(status == TAP_OK, $sformatf("TAP backdoor write slot %0d ended %s", s,
-               sm_tb_jtag_pkg::status_name(status)));
-      expected = (old_word & ~be_to_mask(s, be)) | (SM_PHYS_W'(data) & be_to_mask(s, be));
-      if (mem[s].peek(addr) !== expected)
-        tb_error($sformatf("TAP backdoor write slot %0d word %0d: macro holds %h, expected %h",
-                           s, addr, mem[s].peek(addr), expected));
-      tap_backdoor_read(s, addr, seen, status);
-      tb_check(status == TAP_OK, $sformatf("TAP backdoor read slot %0d ended %s", s,
-               sm_tb_jtag_pkg::status_name(status)));
-      if (seen !== 72'(expected & SM_PHYS_W'(slot_data_mask(s))))
-        tb_error($sformatf("TAP backdoor read slot %0d word %0d: %h, expected %h", s, addr,
-                           seen, expected & SM_PHYS_W'(slot_data_mask(s))));
-    end
-    reg_write(SM_REG_TESTMODE, 32'd0);
-    wait_status_bit(8, 1'b0, 200, "test mode off");
-  end
+  foreach (slots[i]) tap_backdoor_slot(slots[i], 4);
 endtask
 
 // ----------------------------------------------------------------------------
@@ -490,6 +511,116 @@ task automatic test_tap_reset(string which);
 endtask
 
 // ----------------------------------------------------------------------------
+// Register and backdoor accesses on random TAP paths
+// ----------------------------------------------------------------------------
+// The TAP writes LOOPS with the post held in Pause-DR while one reset is
+// applied. trst_n and por_n end the scan before Update-DR, so the write is
+// never posted. After a core reset the held scan goes on and its post is
+// refused with RESET.
+task automatic tap_pause_reset_case(string which);
+  sm_tb_jtag_pkg::access_capture_t prior;
+  sm_tb_jtag_pkg::access_capture_t result;
+  bit [31:0] old_value;
+  bit [31:0] value;
+  bit [1:0]  status;
+
+  old_value = 32'($urandom_range(16'hFFFF, 2));
+  tap_write_ok(SM_REG_LOOPS, old_value, {"LOOPS before ", which, " in Pause-DR"});
+  value = 32'($urandom_range(16'hFFFF, 2));
+  jtag.select(sm_tb_jtag_pkg::IR_ACCESS);
+  jtag.pause_at   = $urandom_range(sm_tb_jtag_pkg::ACCESS_W - 1, 0);
+  jtag.pause_hold = 1'b1;
+  fork
+    jtag.post(1'b1, SM_REG_LOOPS, value, prior);
+    begin
+      @(jtag.pause_entered);
+      repeat ($urandom_range(6, 1)) @(posedge tck);
+      if (which == "rst") begin
+        pulse_rst($urandom_range(4, 2), real'($urandom_range(1400, 100)) / 100.0,
+                  real'($urandom_range(1400, 100)) / 100.0);
+        // CORE_RESET crosses back before the update
+        repeat (40) @(posedge tck);
+        jtag.pause_hold = 1'b0;
+      end else begin
+        jtag.pause_abandon = 1'b1;
+        jtag.pause_hold    = 1'b0;
+        repeat (2) @(posedge tck);
+        jtag_bus.tms <= 1'b1;
+        if (which == "trst") pulse_trst($urandom_range(3, 1));
+        else pulse_por($urandom_range(4, 2), real'($urandom_range(1400, 100)) / 100.0,
+                       real'($urandom_range(1400, 100)) / 100.0);
+      end
+    end
+  join
+  if (which != "rst") jtag.forget();
+  if (which == "por") repeat (3) @(posedge tck);
+
+  case (which)
+    "trst": begin
+      jtag.read_access(result);
+      tb_check(result.done && result.status == TAP_OK && result.rdata == 0, $sformatf(
+               "trst_n in Pause-DR: DONE %b, %s, read data %h", result.done,
+               sm_tb_jtag_pkg::status_name(result.status), result.rdata));
+      reg_check(SM_REG_LOOPS, old_value, "LOOPS after trst_n in Pause-DR");
+    end
+    "rst": begin
+      jtag.wait_done(400, result);
+      tb_check(result.status == TAP_RESET, $sformatf("post from Pause-DR after rst_n ended %s",
+               sm_tb_jtag_pkg::status_name(result.status)));
+      reg_check(SM_REG_LOOPS, 32'd1, "LOOPS after rst_n in Pause-DR");
+      jtag.clear_core_reset();
+    end
+    default: begin
+      jtag.read_access(result);
+      tb_check(result.done && result.status == TAP_OK && result.rdata == 0, $sformatf(
+               "por_n in Pause-DR: DONE %b, %s, read data %h", result.done,
+               sm_tb_jtag_pkg::status_name(result.status), result.rdata));
+      reg_check(SM_REG_LOOPS, 32'd1, "LOOPS after por_n in Pause-DR");
+      jtag.clear_core_reset();
+    end
+  endcase
+
+  value = 32'($urandom_range(16'hFFFF, 2));
+  tap_write_ok(SM_REG_LOOPS, value, {"first TAP write after ", which, " in Pause-DR"});
+  tap_check(SM_REG_LOOPS, value, {"first TAP read after ", which, " in Pause-DR"});
+  reg_write(SM_REG_LOOPS, 32'd1);
+endtask
+
+task automatic test_tap_paths();
+  reg_info_t regs[$];
+  string     kinds[$] = '{"capture_exit1", "pause", "exit2_shift", "exit2_update",
+                          "update_select"};
+
+  if (jtag.detour_pct == 0) jtag.detour_pct = $urandom_range(50, 20);
+  tb_note($sformatf("TAP detour rate %0d %%", jtag.detour_pct));
+
+  test_tap_idcode_bypass();
+  tap_start();
+  build_reg_table(regs);
+  tap_regs_reads(regs);
+  tap_regs_writes(regs);
+
+  tap_backdoor_slot(6, 3);
+  tap_backdoor_slot(12, 3);
+
+  for (int offset = 0; offset < 12; offset += 4) begin
+    tap_reset_case("trst", offset);
+    tap_reset_case("rst", offset);
+    tap_reset_case("por", offset);
+  end
+  tap_pause_reset_case("trst");
+  tap_pause_reset_case("rst");
+  tap_pause_reset_case("por");
+  tap_backdoor_slot(0, 3);
+
+  tb_note({"TAP detours:", jtag.detour_summary()});
+  foreach (kinds[i]) begin
+    tb_check(jtag.detours_taken({kinds[i], "_dr"}) > 0, {"no detour ", kinds[i], "_dr"});
+    tb_check(jtag.detours_taken({kinds[i], "_ir"}) > 0, {"no detour ", kinds[i], "_ir"});
+  end
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatcher
 // ----------------------------------------------------------------------------
 task automatic run_tap_test(input string name, output bit found);
@@ -503,6 +634,7 @@ task automatic run_tap_test(input string name, output bit found);
     "tap_reset_trst":      test_tap_reset("trst");
     "tap_reset_core":      test_tap_reset("rst");
     "tap_reset_por":       test_tap_reset("por");
+    "tap_paths":           test_tap_paths();
     default:               found = 1'b0;
   endcase
 endtask

@@ -412,6 +412,9 @@ module tb;
     bit [31:0] id;
     bit [3:0]  captured;
     bit [3:0]  codes[$] = '{4'h0, 4'h2, 4'h7, 4'hA, 4'hE, 4'hF};
+    int        runs_before;
+
+    runs_before = execs.size();
 
     // IDCODE straight after Test-Logic-Reset, without an instruction scan
     jtag.reset_tlr();
@@ -461,7 +464,7 @@ module tb;
     pulse_trst();
     jtag.scan_dr(64'($urandom), 32, out);
     tb_check_eq(out[31:0], 32'h1534_D001, "IDCODE after trst_n");
-    if (execs.size() != 0) tb_error("an access ran without GO");
+    if (execs.size() != runs_before) tb_error("an access ran without GO");
   endtask
 
   task automatic test_access(int count);
@@ -659,6 +662,150 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Resets in Pause-xR
+  // ==========================================================================
+  // A scan is held in Pause-xR before a drawn bit while one reset is applied.
+  // trst_n and por_n end the scan where it stands, so nothing is updated. A
+  // core reset leaves the TAP alone, and the held scan then goes on.
+  task automatic paused_post_case(string which);
+    int              earlier;
+    int              index;
+    exec_t           e;
+    access_capture_t result;
+
+    lat_min = 1;
+    lat_max = 4;
+    full_access(1'b0, random_addr(1'b0), earlier);
+    check_post(earlier);
+    jtag.select(IR_ACCESS);
+    jtag.pause_at   = $urandom_range(ACCESS_W - 1, 0);
+    jtag.pause_hold = 1'b1;
+    fork
+      post_access(1'($urandom), random_addr(1'b0), index);
+      begin
+        @(jtag.pause_entered);
+        repeat ($urandom_range(6, 1)) @(posedge tck);
+        if (which == "rst") begin
+          pulse_rst();
+          wait_core_ready();
+          // CORE_RESET crosses back before the update
+          repeat (24) @(posedge tck);
+          jtag.pause_hold = 1'b0;
+        end else begin
+          jtag.pause_abandon = 1'b1;
+          jtag.pause_hold    = 1'b0;
+          repeat (2) @(posedge tck);
+          if (which == "trst") pulse_trst();
+          else begin
+            jtag_bus.tms <= 1'b1;
+            pulse_por();
+          end
+        end
+      end
+    join
+    if (which == "por") wait_core_ready();
+
+    if (which == "rst") begin
+      // the update came after the core reset, so the post is refused
+      jtag.wait_done(200, result);
+      finish_post(index, result);
+      posts[index].refused = 1'b1;
+      check_post(index);
+      tb_check_eq(result.status, ST_RESET, "post updated from Pause-DR after a core reset");
+      tb_check_eq(result.rdata, posts[earlier].rdata, "read data after a refused post");
+      jtag.clear_core_reset();
+    end else begin
+      jtag.read_access(result);
+      tb_check(result.done, $sformatf("DONE after %s in Pause-DR", which));
+      tb_check_eq(result.status, ST_OK, $sformatf("status after %s in Pause-DR", which));
+      tb_check_eq(result.rdata, (which == "por") ? 32'd0 : posts[earlier].rdata,
+                  $sformatf("read data after %s in Pause-DR", which));
+      if (which == "por") jtag.clear_core_reset();
+    end
+    wait_clk(40);
+    if (which != "rst" && exec_count(posts[index].wdata, e) != 0)
+      tb_error($sformatf("post abandoned in Pause-DR by %s ran", which));
+
+    full_access(1'($urandom), random_addr(1'b0), index);
+    check_post(index);
+    tb_check_eq(posts[index].status, ST_OK, $sformatf("first access after %s in Pause-DR", which));
+  endtask
+
+  // STATUS captured, then a core reset while the scan waits in Pause-DR: the
+  // capture saw no reset, and the next one does
+  task automatic paused_status_case();
+    bit [63:0] out;
+    bit        core_reset;
+    bit        pending;
+
+    jtag.select(IR_STATUS);
+    jtag.pause_at   = $urandom_range(STATUS_W - 1, 0);
+    jtag.pause_hold = 1'b1;
+    fork
+      jtag.scan_dr(64'($urandom), STATUS_W, out);
+      begin
+        @(jtag.pause_entered);
+        pulse_rst();
+        wait_core_ready();
+        repeat (24) @(posedge tck);
+        jtag.pause_hold = 1'b0;
+      end
+    join
+    tb_check_eq(out[1:0], 2'b00, "STATUS captured before a core reset in Pause-DR");
+    jtag.read_status(core_reset, pending);
+    tb_check(core_reset, "CORE_RESET after a core reset in Pause-DR");
+    tb_check(!pending, "PENDING after a core reset with no access");
+    jtag.clear_core_reset();
+  endtask
+
+  // trst_n while an instruction scan waits in Pause-IR selects IDCODE
+  task automatic paused_ir_case();
+    bit [3:0]  captured;
+    bit [63:0] out;
+
+    jtag.select(IR_BYPASS);
+    jtag.pause_at   = $urandom_range(3, 0);
+    jtag.pause_hold = 1'b1;
+    fork
+      jtag.scan_ir(IR_ACCESS, captured);
+      begin
+        @(jtag.pause_entered);
+        repeat ($urandom_range(4, 1)) @(posedge tck);
+        jtag.pause_abandon = 1'b1;
+        jtag.pause_hold    = 1'b0;
+        repeat (2) @(posedge tck);
+        pulse_trst();
+      end
+    join
+    jtag.scan_dr(64'($urandom), IDCODE_W, out);
+    tb_check_eq(out[31:0], 32'h1534_D001, "IDCODE after trst_n in Pause-IR");
+  endtask
+
+  // Every register and reset check again with detours at three rates
+  task automatic test_paths();
+    int    rates[3] = '{100, 50, 20};
+    string kinds[$] = '{"capture_exit1", "pause", "exit2_shift", "exit2_update",
+                        "update_select"};
+
+    foreach (rates[k]) begin
+      jtag.detour_pct = rates[k];
+      test_idcode_bypass();
+      test_access(6);
+      repeat (2) begin
+        paused_post_case("trst");
+        paused_post_case("rst");
+        paused_post_case("por");
+        paused_status_case();
+        paused_ir_case();
+      end
+    end
+    foreach (kinds[i]) begin
+      tb_check(jtag.detours_taken({kinds[i], "_dr"}) > 0, {"no detour ", kinds[i], "_dr"});
+      tb_check(jtag.detours_taken({kinds[i], "_ir"}) > 0, {"no detour ", kinds[i], "_ir"});
+    end
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   // The resets fall 1 ns after time 0, so that a design started from random
@@ -708,6 +855,7 @@ module tb;
       "tap_both_reset_mid":  test_reset_sweep(1'b1, 1'b1, 1'b0);
       "tap_por_mid":         test_reset_sweep(1'b0, 1'b0, 1'b1);
       "tap_random":          test_random(60);
+      "tap_paths":           test_paths();
       default:               tb_error($sformatf("no test named %s", name));
     endcase
 
@@ -719,6 +867,7 @@ module tb;
     foreach (outcome_count[key]) tb_note($sformatf("reset met its access: %s, %0d times", key,
                                                   outcome_count[key]));
     foreach (status_count[key]) tb_note($sformatf("posts ended %s: %0d", key, status_count[key]));
+    tb_note({"TAP detours:", jtag.detour_summary()});
     if (errors == 0) begin
       $display("TEST %s PASSED (%0d posts, %0d accesses run)", name, posts.size(),
                execs.size());
