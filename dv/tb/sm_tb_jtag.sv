@@ -282,12 +282,13 @@ package sm_tb_jtag_pkg;
       id = captured[31:0];
     endtask
 
-    // Posts an access; the capture returned is the state before the post
+    // Posts an access; the capture returned is the state before the post.
+    // With chain set the scan of the post goes straight on to the next one.
     task automatic post(bit write, bit [11:0] addr, bit [31:0] wdata,
-                        output access_capture_t prior);
+                        output access_capture_t prior, input bit chain = 1'b0);
       bit [63:0] captured;
       select(IR_ACCESS, chance());
-      scan_dr(64'({wdata, addr, write, 1'b1}), ACCESS_W, captured);
+      scan_dr(64'({wdata, addr, write, 1'b1}), ACCESS_W, captured, chain);
       prior = decode(captured[45:0]);
     endtask
 
@@ -349,7 +350,7 @@ package sm_tb_jtag_pkg;
                           output bit [1:0] status, output bit [31:0] rdata);
       access_capture_t prior;
       access_capture_t after;
-      post(write, addr, wdata, prior);
+      post(write, addr, wdata, prior, chance());
       wait_done(400, after);
       status = after.status;
       rdata  = after.rdata;

@@ -250,8 +250,10 @@ module tb;
     return {addr[11:2], 2'b00};
   endfunction
 
-  // Post without waiting; returns the index of the post
-  task automatic post_access(bit write, bit [11:0] addr, output int index);
+  // Post without waiting; returns the index of the post. A post with chain
+  // set must be followed at once by another scan.
+  task automatic post_access(bit write, bit [11:0] addr, output int index,
+                             input bit chain = 1'b0);
     post_t p;
     access_capture_t prior;
     p.write   = write;
@@ -259,7 +261,7 @@ module tb;
     p.wdata   = fresh_wdata();
     p.ended   = 1'b0;
     p.refused = 1'b0;
-    jtag.post(write, addr, p.wdata, prior);
+    jtag.post(write, addr, p.wdata, prior, chain);
     p.at = jtag.last_update;
     posts.push_back(p);
     index = posts.size() - 1;
@@ -278,7 +280,7 @@ module tb;
   // Post, wait for DONE and record the outcome
   task automatic full_access(bit write, bit [11:0] addr, output int index);
     access_capture_t result;
-    post_access(write, addr, index);
+    post_access(write, addr, index, jtag.chance());
     jtag.wait_done(200, result);
     finish_post(index, result);
   endtask
