@@ -168,8 +168,8 @@ package sm_tb_jtag_pkg;
     // Shift
     // ------------------------------------------------------------------------
     // From Exit1-xR through Pause-xR to Exit2-xR, held or for a drawn number
-    // of cycles. Returns 0 when a held pause was abandoned.
-    task automatic pause(bit held, string kind);
+    // of cycles. An abandoned hold stops in Pause-xR and sets abandoned.
+    task automatic pause(bit held);
       move(1'b0);                   // Pause-xR
       if (held) begin
         ->pause_entered;
@@ -200,7 +200,7 @@ package sm_tb_jtag_pkg;
       if (held || detour({"capture_exit1_", reg_kind})) begin
         if (held) pause_at = -1;
         move(1'b1);                 // Exit1-xR
-        pause(held, {"pause_", reg_kind});
+        pause(held);
         if (abandoned) return;
         detour_count[{"exit2_shift_", reg_kind}]++;
       end
@@ -213,7 +213,7 @@ package sm_tb_jtag_pkg;
           if (held) pause_at = -1;
           step(1'b1, data[i], 1'b1, tdo_bit);   // Exit1-xR
           captured[i] = tdo_bit;
-          pause(held, {"pause_", reg_kind});
+          pause(held);
           if (abandoned) return;
           detour_count[{"exit2_shift_", reg_kind}]++;
           move(1'b0);               // Shift-xR
@@ -224,7 +224,7 @@ package sm_tb_jtag_pkg;
       end
 
       // Exit1-xR to Update-xR, or through Pause and Exit2
-      if (detour({"exit2_update_", reg_kind})) pause(1'b0, {"pause_", reg_kind});
+      if (detour({"exit2_update_", reg_kind})) pause(1'b0);
       ->shift_end;
       move(1'b1);                   // Update-xR
       move(chain);                  // Run-Test/Idle or Select-DR; the update takes effect
