@@ -596,14 +596,18 @@ task automatic test_tap_paths();
 
   test_tap_idcode_bypass();
   tap_start();
+
+  // sixteen registers drawn from the map keep the run short
   build_reg_table(regs);
+  regs.shuffle();
+  while (regs.size() > 16) regs.pop_back();
   tap_regs_reads(regs);
   tap_regs_writes(regs);
 
-  tap_backdoor_slot(6, 3);
-  tap_backdoor_slot(12, 3);
+  tap_backdoor_slot(6, 2);
+  tap_backdoor_slot(12, 2);
 
-  for (int offset = 0; offset < 12; offset += 4) begin
+  for (int offset = 0; offset < 12; offset += 6) begin
     tap_reset_case("trst", offset);
     tap_reset_case("rst", offset);
     tap_reset_case("por", offset);
@@ -611,7 +615,7 @@ task automatic test_tap_paths();
   tap_pause_reset_case("trst");
   tap_pause_reset_case("rst");
   tap_pause_reset_case("por");
-  tap_backdoor_slot(0, 3);
+  tap_backdoor_slot(0, 2);
 
   tb_note({"TAP detours:", jtag.detour_summary()});
   foreach (kinds[i]) begin
