@@ -1008,6 +1008,13 @@ request falls, the record counts as used, and its entry stays not fused. A
 record whose COMMIT bit was not programmed reads as cut short at the next
 load, and a following PROGRAM writes the entry again in a new record.
 
+por_n during a program clears it with every other flop. ``fuse_pgm_req`` is
+low while por_n is low and stays low after its release until the next
+PROGRAM, and the fuse load that follows the release reads the records as the
+array holds them (section 13.3), so a record whose COMMIT bit was not
+programmed reads as cut short. trst_n resets the TAP alone, so a program in
+progress goes on to its end, including one started from the TAP.
+
 14. Redundancy analysis
 =======================
 
