@@ -1090,14 +1090,16 @@ START and ABORT act only when byte lane 0 is enabled. The PORT value of the
 write that carries START applies to the whole run, and a later PORT write
 applies to the next run. A refused write leaves PORT unchanged. An accepted
 START clears TE_STATUS, TE_FAIL, TE_FAIL_ADDR and TE_QTIMED. ABORT
-while busy lets the word in flight finish through its restore and then ends
-the session and the run with DONE and ABORTED. A session that has not been
+while busy lets the word in flight finish through its restore, then ends the
+session, and ends the run with DONE and ABORTED once the last compare and
+record have finished (section 15.2.4). A session that has not been
 granted yet ends at once. The March registers (STATUS, QTIMED, SLOT_FAIL,
 FAIL_CNT) are never changed by an in-field run, and a core reset returns every
 TE register to 0 except TE_SHARE, which returns to its reset value.
 
 TE_SHARE holds the share: at most N test operations (1 to 16) in any W
-consecutive cycles (W from N to 1,023). Its reset value is 8 in 64.
+consecutive cycles (W from N to 1,023). Its reset value is 8 in 64. A share
+above the engine's peak rate is accepted and runs at the peak (section 15.3).
 
 The TE_STATUS bits are listed below.
 
@@ -1123,8 +1125,8 @@ The memories of TE_SLOTS are tested one at a time in increasing order, each in
 its own transparent session (sections 7.2 and 7.3). A memory whose owner does
 not acknowledge within QTIMEOUT is set in TE_QTIMED and skipped, and the
 others go on. Such a timeout raises no interrupt of its own. In a session the
-words 0 to ``N_m-1`` are taken in increasing
-order, and each word gets four operations on the engine's port:
+words 0 to ``N_m-1`` are taken in increasing order, and each word gets four
+operations on the engine's port:
 
 #. ARM reads the current value v and arms the record of the word in flight.
 #. CPL writes the complement of v to the logical word, with every data bit
@@ -1133,27 +1135,100 @@ order, and each word gets four operations on the engine's port:
 #. CHECK reads the word and compares its data bits with the complement of v.
 #. RESTORE writes the saved value (section 15.4).
 
-A CHECK that differs in a data bit sets the memory's TE_FAIL bit and TE_FAIL
+The engine takes these operations strictly in this order, word after word and
+across the sessions of a run, so at most one word is between its ARM and its
+RESTORE. An operation taken in cycle t is at the macro pins in cycle t+1, on
+the port that the word uses. Operations of a memory therefore reach its macro
+in the order taken, one per cycle at most, whatever the port. The RESTORE of
+word k reaches the macro before the ARM of word k+1, also when the two use
+different ports in the alternating mode. The value v of an ARM taken in cycle
+a returns to the engine in cycle a+4 (``SM_DIR_LAT``) at either read latency.
+
+15.2.1 Issue rules
+^^^^^^^^^^^^^^^^^^
+
+Each operation is taken in the first cycle in which the share of section 15.3
+allows a take, the collar's direct port is ready, and the rule of its row in
+the table below holds. Nothing else delays it. In particular mission traffic
+never delays the engine, because the engine's take has priority over the
+functional request of its port. In the table, a is the cycle the word's ARM
+was taken, c the cycle the CHECK of the previous word was taken, and k+1 the
+word whose ARM is taken.
+
+========= ===================================================================
+Operation Rule
+========= ===================================================================
+ARM       The session is granted (``sch_te_grant``), no hold
+          (``sch_te_hold``) is seen, no ABORT has been accepted before this
+          cycle, and words of the memory are left. The record rule below
+          holds.
+CPL       t >= a+5. The engine registers v before it forms the complement.
+CHECK     none beyond the share
+RESTORE   none beyond the share
+========= ===================================================================
+
+The first ARM of a session is taken no earlier than the cycle after the grant
+is first seen, and the first operation of a run also keeps the gap to the
+previous run (section 15.3).
+
+Record rule (two record registers). The compare of a CHECK taken in cycle c
+is pending from cycle c+1 up to and including cycle c+5, in which it
+finishes. A mismatch logged under MODE.LOG_EN gives a fail record, which
+waits for the fail FIFO from cycle c+6. ARM of word k+1 is not taken in a
+cycle in which an in-field record waits and either the compare of word k is
+still pending or the waiting record is word k's own. Word k+1 thus starts
+before word k's compare is known only while no record waits, so both words'
+records can be kept and no record is lost or overwritten while the FIFO is
+full. At most two records wait at any time.
+
+15.2.2 Word idle
+^^^^^^^^^^^^^^^^
+
+The engine's word-idle level ``te_word_idle`` is low in the cycle an ARM is
+taken and in every later cycle up to and including the macro cycle of the
+same word's RESTORE (the cycle after the RESTORE is taken). In every other
+cycle it is high, also while no run is busy and after a core reset. So the
+level rises only when no taken word's RESTORE is short of the macro. The
+session end, the release of tokens on a hold (section 7.3) and the end of a
+session on ABORT all wait for the level to be high.
+
+15.2.3 Fails and records
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A compare that differs in a data bit sets the memory's TE_FAIL bit and FAIL
 and TE_FAIL_ADDR in TE_STATUS, raises the TE_FAIL interrupt and
-``infield_alarm``, and with MODE.LOG_EN writes a fail record: word 0 holds the
-address, bit, multi-bit flag, memory, element 15 and the port, and word 1 has
-phase 2 and every other field 0. The word is restored all the same. The record
-is offered after the restore, and the engine starts no further word until the
-fail FIFO has taken it, so no record is lost while the FIFO is full. When the
-last memory is done the session ends, DONE is set and the TE_DONE interrupt is
-raised.
+``infield_alarm``, and with MODE.LOG_EN gives a fail record. These follow in
+the cycle after the compare finishes, and may come after the word's RESTORE
+has been taken. Word 0 of the record holds the address, bit, multi-bit flag,
+memory, element 15 and the port, and word 1 has phase 2 and every other field
+0. The word is restored all the same.
 
-The fail record enters the fail FIFO in a cycle in which no March record is
-taken. DONE is set only after the last record has entered the FIFO, and
-FIFO_CLR drops a record that waits.
+A record is offered to the fail FIFO from the cycle after the later of two
+events, its compare finishing and its word's RESTORE being taken. Records are
+offered in word order and enter the FIFO in a cycle in which no March record
+is taken. FIFO_CLR drops every in-field record that waits, and a record whose
+compare finishes in the same cycle.
 
-A word is started only while its session is granted and not held
-(``sch_te_hold``), and once its ARM has been taken it runs through its
-RESTORE. A word whose ARM has not been taken yet is dropped by ABORT, and by a
-hold, after which it starts again from its ARM. The engine
-issues each operation of a word at least ``SM_DIR_LAT + 1`` cycles after the
-previous one, and reports the word idle ``SM_DIR_LAT`` cycles after the
-RESTORE is taken, so the restore has reached the macro when the session ends.
+15.2.4 Sessions and run end
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A session ends (``te_sess_done``) once its last word's RESTORE has been
+taken and word idle is high, or on ABORT once word idle is high. Its quiesce
+request and tokens are then released (section 7.3). The last word's compare
+and record need not have finished by then.
+
+The run ends when the last session has ended, no compare is pending and no
+in-field record waits. DONE is then set (with ABORTED after an ABORT), BUSY
+is cleared and the TE_DONE interrupt is raised, all in one cycle that is at
+most 4 cycles after the last of these events. A fail of the last word is
+therefore always in TE_STATUS, TE_FAIL and TE_FAIL_ADDR, and its record in the
+FIFO, before DONE rises.
+
+A hold (``sch_te_hold``) or an accepted ABORT stops the engine from taking
+any further ARM. A word whose ARM has been taken runs through its RESTORE. A
+word whose ARM has not been taken is dropped, and after a hold it starts
+again from its ARM. An ARM taken in the cycle in which the ABORT write is
+accepted still runs through its RESTORE.
 
 15.3 Share of the port
 ----------------------
@@ -1162,9 +1237,44 @@ An operation of the engine takes its port for one macro cycle. In that cycle
 the port's functional ready is low. The engine never takes a port in two
 consecutive cycles, so a functional access waits at most one extra cycle, and
 it issues at most N operations in any W consecutive cycles, counted at the
-macro pins. The other port is never stalled by the engine. The share holds
-across runs as well, because the first operation of a run waits until the last
-operation of the previous run is W cycles old, W being the new run's window.
+macro pins. A take is allowed exactly when fewer than N takes lie in the
+previous W-1 cycles and no take was in the previous cycle. The other port is
+never stalled by the engine. The share holds across runs as well, because the
+first operation of a run waits until the last operation of the previous run is
+W cycles old, W being the new run's window.
+
+At its peak the engine takes a word every 11 cycles (ARM in cycle a, CPL in
+a+5, CHECK in a+7, RESTORE in a+9 and the next ARM in a+11). The peak rate is
+the same at read latency 1 and 2, because v returns ``SM_DIR_LAT`` cycles
+after the ARM at either latency, and mission traffic does not lower it. At
+the peak a 16,384-word memory takes 180,224 cycles. The table below gives the peak rate at each read latency.
+
+============ ============== ===============================
+Read latency Cycles a word  Operations in any 11 cycles
+============ ============== ===============================
+1            11             at most 4
+2            11             at most 4
+============ ============== ===============================
+
+The share slows the engine when N is below the number of operations that the
+peak pattern places in W consecutive cycles. That number is given below for
+some windows. TE_SHARE values at or above it are accepted and run at the
+peak. A lower share is reached exactly: in every window the engine takes as
+many operations as the share allows, except where a CPL waits for v or an ARM
+waits under the rules of section 15.2.1.
+
+========== ===== ===== ===== ===== ===== =====
+W          11    16    22    32    44    64
+========== ===== ===== ===== ===== ===== =====
+Peak ops   4     7     8     12    16    24
+========== ===== ===== ===== ===== ===== =====
+
+At the mission share of 8 in 64 the engine takes two words at the peak
+pattern and then waits for the window, 32 cycles a word on average. At 16 in
+64 it takes 16 cycles a word on average.
+
+With the collars ready, the RESTORE of a word is taken at most
+``max(W,5) + 2*max(W,2)`` cycles after its ARM.
 
 15.4 Word in flight
 -------------------
@@ -1186,6 +1296,14 @@ saved value and the bytes written while the read is outstanding), on por_n.
   is suppressed. The record clears after that edge.
 * CHECK expects the complement of the original v, whatever was merged.
 
+The record hands over from word k to word k+1 without a gap in service. The
+RESTORE of word k is at the macro in cycle r+1 and the record is free from
+cycle r+2. The ARM of word k+1 is taken in r+2 at the earliest and arms the
+record in its macro cycle, r+3 at the earliest. A functional access to word k
+in cycle r+2 or later goes to the array, which holds the restored value, and
+a functional access to word k+1 before its ARM's macro cycle is an ordinary
+access. This holds when RESTORE and ARM use different ports.
+
 Every word therefore ends with its current mission value, under any legal
 mission traffic, and no word is abandoned.
 
@@ -1206,6 +1324,13 @@ is never a test write in mission mode. That write goes to port A with the
 whole logical word enabled. A record whose v has not returned yet is dropped,
 as the array still holds the mission value with every functional write of the
 read window. por_n clears every record.
+
+These rules hold at every step of the word pipeline. An operation that has
+been taken but is not yet at the macro pins when the core reset is applied
+never reaches the macro. A CHECK whose compare is pending gives no fail
+status and no record. When CHECK and RESTORE are both between their take and
+the compare or the macro, the record still holds v, so the collar writes the
+saved value back as above.
 
 16. TAP
 =======
