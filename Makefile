@@ -9,6 +9,8 @@ JOBS         ?= $(shell nproc)
 # Wall-clock limit per test run, a guard only: the benches end a run by their
 # own cycle watchdogs. CI runs the regression beside the coverage build.
 TEST_TIMEOUT ?= 1200
+RTL_SOURCES  := $(sort $(wildcard rtl/*.v rtl/include/*.vh))
+FORMAT_FLAGS := rtl/lint/verible.flags
 
 include tools/tools.mk
 include syn/sg13g2.mk
@@ -18,12 +20,12 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
+.PHONY: all tools-check lint lint-verilator lint-slang lint-format format format-equiv elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
 
 all: lint test elab
 
 tools-check:
-	@for tool in verilator verilator_coverage slang eqy yosys sby $(SIM_BIN) $(SYN_BIN); do \
+	@for tool in verilator verilator_coverage slang verible-verilog-format eqy yosys sby $(SIM_BIN) $(SYN_BIN); do \
 	  command -v $$tool >/dev/null 2>&1 || { echo "$$tool is not installed" >&2; exit 1; }; \
 	done
 
@@ -41,6 +43,23 @@ lint-verilator:
 lint-slang:
 	slang -q --top $(TOP) -f $(RTL_FLIST) -Wextra -Werror --error-limit=0
 	@echo "lint: slang clean on $(RTL_FLIST)"
+
+lint-format:
+	rtl/lint/format_check.sh $(FORMAT_FLAGS) $(BUILD)/lint/format $(RTL_SOURCES)
+
+# ----------------------------------------------------------------------------
+# Formatting
+# ----------------------------------------------------------------------------
+# make format rewrites the RTL in place. make format-equiv then compares the
+# netlist of the work tree with that of FORMAT_BASE, which must be the same.
+FORMAT_BASE  ?= HEAD
+
+format:
+	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false --inplace \
+	  $(RTL_SOURCES)
+
+format-equiv:
+	rtl/lint/format_equiv.sh $(FORMAT_BASE) $(BUILD)/format-equiv
 
 # ----------------------------------------------------------------------------
 # Design read in synthesis
