@@ -51,15 +51,17 @@ lint-format:
 # Formatting
 # ----------------------------------------------------------------------------
 # make format rewrites the RTL in place. make format-equiv then compares the
-# netlist of the work tree with that of FORMAT_BASE, which must be the same.
-FORMAT_BASE  ?= HEAD
+# netlist of the work tree with that of FORMAT_BASE, which must be the same,
+# in the default build and with each define of FORMAT_DEFINES.
+FORMAT_BASE    ?= HEAD
+FORMAT_DEFINES ?=
 
 format:
 	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false --inplace \
 	  $(RTL_SOURCES)
 
 format-equiv:
-	rtl/lint/format_equiv.sh $(FORMAT_BASE) $(BUILD)/format-equiv
+	rtl/lint/format_equiv.sh $(FORMAT_BASE) $(BUILD)/format-equiv $(FORMAT_DEFINES)
 
 # ----------------------------------------------------------------------------
 # Design read in synthesis

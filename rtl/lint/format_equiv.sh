@@ -5,14 +5,16 @@
 set -uo pipefail
 
 usage() {
-  echo "usage: format_equiv.sh BASE DIR" >&2
-  echo "  compares rtl/ of git revision BASE with rtl/ of the work tree" >&2
+  echo "usage: format_equiv.sh BASE DIR [DEFINE...]" >&2
+  echo "  compares rtl/ of git revision BASE with rtl/ of the work tree, in the" >&2
+  echo "  default build and once more with each DEFINE set" >&2
   exit 2
 }
 
-[ $# -eq 2 ] || usage
+[ $# -ge 2 ] || usage
 base=$1
 dir=$2
+shift 2
 top=sm_top
 flist=rtl/sm_top.f
 
@@ -52,36 +54,39 @@ done
 # The design is elaborated and its processes turned into cells, and the
 # netlist is written without attributes, which would carry source lines.
 netlist() {
-  local side=$1
-  local files
+  local side=$1 name=$2 define=$3
+  local files option=""
   files=$(grep -v '^+' "$dir/$side/$flist" | tr '\n' ' ')
-  (cd "$dir/$side" && yosys -q -l yosys.log -p \
-    "read_slang -I rtl/include --top $top $files; hierarchy -check -top $top; proc; opt_clean; write_verilog -noattr netlist.v" \
+  [ -n "$define" ] && option="-D $define"
+  (cd "$dir/$side" && yosys -q -l "$name.log" -p \
+    "read_slang -I rtl/include $option --top $top $files; hierarchy -check -top $top; proc; opt_clean; write_verilog -noattr $name.v" \
     >/dev/null 2>&1)
 }
 
-netlist base & base_job=$!
-netlist work & work_job=$!
-wait "$base_job"; base_status=$?
-wait "$work_job"; work_status=$?
+files=$(grep -vc '^+' "$dir/work/$flist")
+for define in "" "$@"; do
+  name=netlist${define:+_$define}
+  label=${define:-default build}
+  netlist base "$name" "$define" & base_job=$!
+  netlist work "$name" "$define" & work_job=$!
+  wait "$base_job"; base_status=$?
+  wait "$work_job"; work_status=$?
 
-for side in base work; do
-  status_var=${side}_status
-  if [ "${!status_var}" -ne 0 ] || ! grep -q "^module $top" "$dir/$side/netlist.v" 2>/dev/null; then
-    tail -n 20 "$dir/$side/yosys.log" >&2 2>/dev/null
-    echo "format-equiv: the $side tree gave no netlist" >&2
-    exit 1
+  for side in base work; do
+    status_var=${side}_status
+    if [ "${!status_var}" -ne 0 ] || ! grep -q "^module $top" "$dir/$side/$name.v" 2>/dev/null; then
+      tail -n 20 "$dir/$side/$name.log" >&2 2>/dev/null
+      echo "format-equiv: the $side tree gave no netlist ($label)" >&2
+      exit 1
+    fi
+  done
+
+  if cmp -s "$dir/base/$name.v" "$dir/work/$name.v"; then
+    echo "format-equiv: rtl/ of $base and of the work tree give the same netlist ($label, $files files, $(wc -l <"$dir/work/$name.v") lines)"
+  else
+    diff "$dir/base/$name.v" "$dir/work/$name.v" | head -n 40 >&2
+    echo "format-equiv: the netlists of rtl/ of $base and of the work tree differ ($label)" >&2
+    status=1
   fi
 done
-
-# ----------------------------------------------------------------------------
-# Comparison
-# ----------------------------------------------------------------------------
-files=$(grep -vc '^+' "$dir/work/$flist")
-if cmp -s "$dir/base/netlist.v" "$dir/work/netlist.v"; then
-  echo "format-equiv: rtl/ of $base and of the work tree give the same netlist ($files files, $(wc -l <"$dir/work/netlist.v") lines)"
-  exit 0
-fi
-diff "$dir/base/netlist.v" "$dir/work/netlist.v" | head -n 40 >&2
-echo "format-equiv: the netlists of rtl/ of $base and of the work tree differ" >&2
-exit 1
+exit "$status"
