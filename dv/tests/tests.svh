@@ -16,6 +16,7 @@
 `include "tests_cov_infield.svh"
 `include "tests_cov.svh"
 `include "tests_audit.svh"
+`include "tests_pgm_reset.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -31,4 +32,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_repair_test(name, found);
   if (!found) run_cov_test(name, found);
   if (!found) run_audit_test(name, found);
+  if (!found) run_pgm_reset_test(name, found);
 endtask

@@ -708,18 +708,26 @@ module tb;
   // ==========================================================================
   int     rand_aging;
   int     rand_hold_limit[NODES];
+  int     rand_hold_slack[NODES];
   bit     rand_on;
   int     rand_runs[NODES];
+  int     rand_te_runs[NODES];
   int     rand_aborts[NODES];
   int     rand_stops[NODES];
   longint rand_longest_hold[NODES];
   longint rand_done_cycle[NODES];
   bit     rand_done_prev[NODES];
 
+  longint rand_te_done_cycle[NODES];
+  bit     rand_irq_prev[NODES];
+
+  // The in-field runs enable only the TE_DONE interrupt, so irq times their end
   always @(posedge clk)
     for (int n = 0; n < NODES; n++) begin
       if (run_done[n] === 1'b1 && !rand_done_prev[n]) rand_done_cycle[n] = longint'(cycle);
       rand_done_prev[n] = (run_done[n] === 1'b1);
+      if (irq[n] === 1'b1 && !rand_irq_prev[n]) rand_te_done_cycle[n] = longint'(cycle);
+      rand_irq_prev[n] = (irq[n] === 1'b1);
     end
 
   // Each wait and hold is checked while it lasts, once per request or grant
@@ -735,11 +743,13 @@ module tb;
           tb_error($sformatf("node %0d has waited %0d cycles for a grant, aging bound %0d", n,
                              edge_count - request_edge[n], rand_aging));
         end
-        if (held[n] > 0 && edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n]) + longint'(DRAIN) &&
+        if (held[n] > 0 &&
+            edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n] + rand_hold_slack[n]) &&
             rand_hold_flagged[n] != last_grant_edge[n]) begin
           rand_hold_flagged[n] = last_grant_edge[n];
-          tb_error($sformatf("node %0d holds its grant %0d cycles, HOLD_LIMIT %0d plus 16", n,
-                             edge_count - last_grant_edge[n], rand_hold_limit[n]));
+          tb_error($sformatf("node %0d holds its grant %0d cycles, HOLD_LIMIT %0d plus %0d", n,
+                             edge_count - last_grant_edge[n], rand_hold_limit[n],
+                             rand_hold_slack[n]));
         end
         if (held[n] > 0 && edge_count - last_grant_edge[n] > rand_longest_hold[n])
           rand_longest_hold[n] = edge_count - last_grant_edge[n];
@@ -747,118 +757,374 @@ module tb;
     end
   end
 
-  // One node: random set-ups started at random times, some aborted, some
-  // stopped on a stuck-at cell and resumed
+  // HOLD_LIMIT for the aging bound, given the node's own release slack, and
+  // at random lower down to 16
+  function automatic int rand_pick_hold_limit(int slack);
+    int limit;
+    limit = (rand_aging - GRANT) / (INSTANCES - 1) - slack - GRANT;
+    if ($urandom_range(99) < 60) limit = $urandom_range(limit, 16);
+    return limit;
+  endfunction
+
+  // Random weights, groups and enables of every slot under a random budget
+  task automatic rand_slot_cfg(int n, int pool, output int budget, output bit [15:0] enable,
+                               output int weight[S], input bit [15:0] te_slots = '0);
+    budget = $urandom_range(pool, 1);
+    enable = '0;
+    while (enable == '0) enable = 16'($urandom) & 16'($urandom);
+    enable |= te_slots;
+    for (int s = 0; s < S; s++) begin
+      weight[s] = $urandom_range(99) < 10 ? 0 : $urandom_range(budget < 15 ? budget + 1 : 15, 0);
+      if (te_slots[s] && weight[s] > budget) weight[s] = $urandom_range(budget, 0);
+      reg_write(n, slot_reg(SM_REG_SLOT_CFG, s), {23'd0, enable[s], 4'($urandom_range(3, 0)),
+                                                  4'(weight[s])});
+    end
+    reg_write(n, SM_REG_BUDGET, 32'(budget));
+    pwr.budget[n] = budget;
+  endtask
+
+  // One March run: random set-up, aborted at a random time or stopped on a
+  // stuck-at cell and resumed
+  task automatic rand_march_run(int n, int pool);
+    bit [15:0]   enable;
+    int          weight[S];
+    int          budget;
+    int          fault_slot;
+    int          stop_n;
+    int          abort_after;
+    bit          aborted;
+    longint      abort_cycle;
+    bit [15:0]   unsched;
+    bit [31:0]   status;
+    longint      start;
+    bit          err;
+    sm_mem_store store;
+
+    // set-up
+    rand_slot_cfg(n, pool, budget, enable, weight);
+    unsched = '0;
+    for (int s = 0; s < S; s++) if (enable[s] && weight[s] > budget) unsched[s] = 1'b1;
+    rand_hold_limit[n] = rand_pick_hold_limit(DRAIN);
+    rand_hold_slack[n] = DRAIN;
+    reg_write(n, SM_REG_MODE, {28'd0, 1'b0, ($urandom_range(1) != 0) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
+                               1'($urandom_range(1))});
+    reg_write(n, SM_REG_ADDR_LO, 32'd0);
+    reg_write(n, SM_REG_ADDR_HI, 32'($urandom_range(127, 15)));
+    reg_write(n, SM_REG_LOOPS, 32'($urandom_range(2, 1)));
+    reg_write(n, SM_REG_HOLD_LIMIT, 32'(rand_hold_limit[n]));
+
+    // a stuck-at-1 cell in one schedulable memory, stopping on every fail
+    fault_slot = -1;
+    stop_n     = 0;
+    if ($urandom_range(99) < 25) begin
+      for (int s = 0; s < S; s++) if (enable[s] && !unsched[s]) fault_slot = s;
+      if (fault_slot >= 0) begin
+        store = node_store(n, fault_slot);
+        store.clear_faults();
+        store.add_fault(stuck_at(fault_slot, $urandom_range(14, 0), 0, 1'b1));
+        stop_n = $urandom_range(2, 1);
+      end
+    end
+    reg_write(n, SM_REG_STOP_N, 32'(stop_n));
+
+    // run, abort at a random time or run to the end
+    abort_after = $urandom_range(99) < 30 ? $urandom_range(4000, 1) : 0;
+    aborted     = 1'b0;
+    start_run(n);
+    rand_runs[n]++;
+    start              = longint'(cycle);
+    rand_done_cycle[n] = -1;
+
+    // an in-field START while the March run is busy is refused
+    if ($urandom_range(99) < 20) begin
+      reg_write(n, SM_REG_TE_SLOTS, 32'(enable & ~unsched));
+      apb[n].write(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 4'hF, PROT_PRIV, err);
+      tb_check(err, $sformatf("node %0d in-field START taken while a March run is busy", n));
+    end
+
+    while (run_done[n] !== 1'b1 && longint'(cycle) - start < 150000) begin
+      wait_clk($urandom_range(40, 8));
+      if (abort_after > 0 && !aborted && longint'(cycle) - start >= longint'(abort_after) &&
+          run_done[n] !== 1'b1) begin
+        reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+        abort_cycle = longint'(cycle);
+        aborted     = 1'b1;
+        rand_aborts[n]++;
+      end
+      if (stop_n != 0 && !aborted) begin
+        reg_read(n, SM_REG_STATUS, status);
+        if (status[SM_ST_STOPPED]) begin
+          wait_clk($urandom_range(300, 0));
+          reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_RESUME);
+          rand_stops[n]++;
+        end
+      end
+    end
+
+    // end of run against the set-up
+    wait_clk(2);
+    reg_read(n, SM_REG_STATUS, status);
+    if (!(run_done[n] === 1'b1 && status[SM_ST_DONE] && !status[SM_ST_BUSY])) begin
+      tb_error($sformatf("node %0d run not done after 150000 cycles, STATUS 0x%03h", n,
+                         status));
+      return;
+    end
+    tb_check(!status[SM_ST_TOKENS] && held[n] == 0,
+             $sformatf("node %0d holds tokens after its run", n));
+
+    // an ABORT written after the run had ended has no effect
+    if (aborted && !status[SM_ST_ABORTED] && rand_done_cycle[n] >= 0 &&
+        rand_done_cycle[n] <= abort_cycle) begin
+      aborted = 1'b0;
+      rand_aborts[n]--;
+    end
+    tb_check(status[SM_ST_ABORTED] == aborted && !(aborted && status[SM_ST_PASS]),
+             $sformatf("node %0d STATUS 0x%03h, aborted %0d", n, status, aborted));
+    reg_check(n, SM_REG_UNSCHED, 32'(unsched), "UNSCHED");
+    reg_check(n, SM_REG_QTIMED, 32'd0, "QTIMED");
+    if (!aborted) begin
+      bit [15:0] tested = enable & ~unsched;
+      bit [15:0] failed = fault_slot >= 0 ? 16'h1 << fault_slot : '0;
+      reg_check(n, SM_REG_SLOT_DONE, 32'(tested), "SLOT_DONE");
+      reg_check(n, SM_REG_SLOT_FAIL, 32'(failed), "SLOT_FAIL");
+      tb_check(status[SM_ST_PASS] == (unsched == 0 && failed == 0),
+               $sformatf("node %0d STATUS 0x%03h, UNSCHED %04h, failed %04h", n, status, unsched,
+                         failed));
+    end
+    if (fault_slot >= 0) store.clear_faults();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // In-field runs
+  // --------------------------------------------------------------------------
+  // Memories small enough for a run inside the test's window
+  localparam int TE_CANDIDATES[5] = '{5, 7, 9, 12, 14};
+  localparam int TE_RUN_CYCLES    = 24000;
+
+  // A transparent session releases at most 4*W + 16 cycles after its limit
+  function automatic int te_hold_slack(int window);
+    return 4 * window + DRAIN;
+  endfunction
+
+  function automatic sm_owner node_owner(int n, int slot);
+    return n == A ? node_a.owners[slot] : node_b.owners[slot];
+  endfunction
+
+  // Mission view of each tested memory: the contents at the start with the
+  // owner's writes laid over
+  bit [SM_DATA_W-1:0] te_start_image[NODES][S][$];
+
+  task automatic te_take_image(int n, bit [15:0] slots);
+    for (int s = 0; s < S; s++) begin
+      sm_mem_store store;
+      sm_owner     owner;
+      te_start_image[n][s].delete();
+      if (!slots[s]) continue;
+      store = node_store(n, s);
+      owner = node_owner(n, s);
+      owner.forget();
+      for (int a = 0; a < slot_words(s); a++) begin
+        bit [SM_DATA_W-1:0] word;
+        word = store.peek(a)[SM_DATA_W-1:0] & slot_data_mask(s);
+        te_start_image[n][s].push_back(word);
+        owner.shadow[a] = word;
+        owner.known[a]  = slot_data_mask(s);
+      end
+    end
+  endtask
+
+  task automatic te_check_image(int n, bit [15:0] slots);
+    for (int s = 0; s < S; s++) begin
+      sm_mem_store store;
+      sm_owner     owner;
+      int          bad;
+      if (!slots[s]) continue;
+      store = node_store(n, s);
+      owner = node_owner(n, s);
+      bad   = 0;
+      for (int a = 0; a < slot_words(s); a++) begin
+        bit [SM_DATA_W-1:0] expected;
+        bit [SM_DATA_W-1:0] stored;
+        expected = te_start_image[n][s][a];
+        if (owner.shadow.exists(a))
+          expected = (expected & ~owner.known[a]) | (owner.shadow[a] & owner.known[a]);
+        stored = store.peek(a)[SM_DATA_W-1:0];
+        if (((stored ^ expected) & slot_data_mask(s)) != '0) begin
+          bad++;
+          if (bad <= 4)
+            tb_error($sformatf("node %0d mem%0d word %0d holds %h after the in-field run, mission value %h",
+                               n, s, a, stored & slot_data_mask(s),
+                               expected & slot_data_mask(s)));
+        end
+      end
+      if (bad > 4) tb_error($sformatf("node %0d mem%0d: %0d words off their mission value", n, s,
+                                      bad));
+    end
+  endtask
+
+  // One in-field run over a few small memories under random mission traffic,
+  // aborted at a random time
+  task automatic rand_te_run(int n, int pool);
+    bit [15:0] enable;
+    bit [15:0] te_slots;
+    int        weight[S];
+    int        budget;
+    int        share_n;
+    int        share_w;
+    int        window_max;
+    int        port;
+    int        per_word;
+    int        estimate;
+    int        order[$];
+    int        abort_after;
+    bit        aborted;
+    longint    abort_cycle;
+    longint    start;
+    bit [31:0] status;
+    bit [31:0] data;
+    bit        err;
+    int        grants_before;
+
+    // share: the window is bounded so that HOLD_LIMIT plus the slack of a
+    // transparent session still fits the aging bound
+    window_max = (rand_aging - 2 * GRANT - 2 * DRAIN) / 4;
+    if (window_max > 1023) window_max = 1023;
+    share_n = $urandom_range(SM_TE_SHARE_MAX, 1);
+    if (share_n > window_max) share_n = window_max;
+    share_w = $urandom_range(window_max < 16 * share_n ? window_max : 16 * share_n, share_n);
+    per_word = (4 * share_w + share_n - 1) / share_n;
+    if (per_word < 16) per_word = 16;
+
+    // memories in random order until the run would grow too long
+    foreach (TE_CANDIDATES[i]) order.push_back(TE_CANDIDATES[i]);
+    order.shuffle();
+    te_slots = '0;
+    estimate = 0;
+    foreach (order[i]) begin
+      int cost = slot_words(order[i]) * per_word;
+      if ((te_slots == '0 || $urandom_range(1)) && estimate + cost <= TE_RUN_CYCLES) begin
+        te_slots[order[i]] = 1'b1;
+        estimate += cost;
+      end
+    end
+    if (te_slots == '0) te_slots[12] = 1'b1;
+    port = $urandom_range(2, 0);
+
+    rand_slot_cfg(n, pool, budget, enable, weight, te_slots);
+    rand_hold_slack[n] = te_hold_slack(share_w);
+    rand_hold_limit[n] = rand_pick_hold_limit(rand_hold_slack[n]);
+    reg_write(n, SM_REG_HOLD_LIMIT, 32'(rand_hold_limit[n]));
+    reg_write(n, SM_REG_MODE, {28'd0, 1'($urandom_range(1)), SM_ALGO_MARCHC, 1'b0});
+    reg_write(n, SM_REG_TE_SHARE, (32'(share_w) << SM_TE_SHARE_W_LSB) |
+                                  (32'(share_n) << SM_TE_SHARE_N_LSB));
+    reg_write(n, SM_REG_TE_SLOTS, 32'(te_slots));
+    reg_write(n, SM_REG_INT_STATUS, 32'hFF);
+    reg_write(n, SM_REG_INT_EN, 32'h1 << SM_INT_TE_DONE);
+    rand_te_done_cycle[n] = -1;
+
+    // owners acknowledge in transparent mode and keep their traffic going
+    te_take_image(n, te_slots);
+    for (int s = 0; s < S; s++) begin
+      sm_owner owner;
+      if (!te_slots[s]) continue;
+      owner             = node_owner(n, s);
+      owner.expect_mode = 1'b1;
+      owner.rate_pct    = $urandom_range(60, 0);
+      owner.write_pct   = 50;
+      owner.addr_lo     = 0;
+      owner.addr_hi     = slot_words(s) - 1;
+      owner.reset_counters();
+      owner.traffic_en  = 1'b1;
+    end
+
+    abort_after = $urandom_range(99) < 30 ? $urandom_range(estimate, 1) : 0;
+    aborted     = 1'b0;
+    reg_write(n, SM_REG_TE_CTRL, (32'(port) << SM_TE_CTRL_PORT_LSB) | (32'h1 << SM_TE_CTRL_START));
+    rand_te_runs[n]++;
+    start         = longint'(cycle);
+    grants_before = grants[n];
+
+    // a March START while the in-field run is busy is refused
+    if ($urandom_range(99) < 20) begin
+      apb[n].write(SM_REG_CTRL, 32'h1 << SM_CMD_START, 4'hF, PROT_PRIV, err);
+      tb_check(err, $sformatf("node %0d March START taken while an in-field run is busy", n));
+    end
+
+    do begin
+      wait_clk($urandom_range(40, 8));
+      if (abort_after > 0 && !aborted && longint'(cycle) - start >= longint'(abort_after)) begin
+        reg_write(n, SM_REG_TE_CTRL, (32'(port) << SM_TE_CTRL_PORT_LSB) |
+                                     (32'h1 << SM_TE_CTRL_ABORT));
+        abort_cycle = longint'(cycle);
+        aborted     = 1'b1;
+      end
+      reg_read(n, SM_REG_TE_STATUS, status);
+    end while (!(status[SM_TST_DONE] && !status[SM_TST_BUSY]) &&
+               longint'(cycle) - start < 8 * longint'(estimate) + 20000);
+
+    for (int s = 0; s < S; s++) if (te_slots[s]) node_owner(n, s).traffic_en = 1'b0;
+    wait_clk(8);
+    if (!(status[SM_TST_DONE] && !status[SM_TST_BUSY])) begin
+      tb_error($sformatf("node %0d in-field run over %04h not done after %0d cycles, TE_STATUS %08h",
+                         n, te_slots, longint'(cycle) - start, status));
+      return;
+    end
+
+    // an ABORT read back as not aborted must have come after the end, which
+    // irq shows one or two cycles late
+    tb_check(rand_te_done_cycle[n] >= start, $sformatf("node %0d no TE_DONE interrupt", n));
+    if (aborted && !status[SM_TST_ABORTED]) begin
+      tb_check(rand_te_done_cycle[n] >= start && rand_te_done_cycle[n] <= abort_cycle + 2,
+               $sformatf("node %0d ABORT written at %0d lost, run ended at %0d", n, abort_cycle,
+                         rand_te_done_cycle[n]));
+      aborted = 1'b0;
+    end
+    if (aborted) rand_aborts[n]++;
+    tb_check(status[SM_TST_ABORTED] == aborted && !status[SM_TST_FAIL],
+             $sformatf("node %0d TE_STATUS %08h, aborted %0d", n, status, aborted));
+    tb_check(held[n] == 0, $sformatf("node %0d holds tokens after its in-field run", n));
+    reg_read(n, SM_REG_STATUS, data);
+    tb_check(!data[SM_ST_BUSY] && !data[SM_ST_TOKENS] && !data[SM_ST_SESSION],
+             $sformatf("node %0d STATUS %08h after the in-field run", n, data));
+    reg_check(n, SM_REG_TE_FAIL, 32'd0, "TE_FAIL");
+    reg_check(n, SM_REG_TE_QTIMED, 32'd0, "TE_QTIMED");
+    reg_read(n, SM_REG_INT_STATUS, data);
+    tb_check(data[SM_INT_TE_DONE] && !data[SM_INT_TE_FAIL],
+             $sformatf("node %0d INT_STATUS %02h after the in-field run", n, data[7:0]));
+
+    // owners quiet, contents and waits
+    for (int s = 0; s < S; s++) begin
+      sm_owner owner;
+      int      count;
+      if (!te_slots[s]) continue;
+      owner = node_owner(n, s);
+      count = 0;
+      while (!owner.idle() && count < 200) begin
+        wait_clk(1);
+        count++;
+      end
+      tb_check(owner.idle(), $sformatf("node %0d owner%0d did not drain", n, s));
+      tb_check((n == A ? quiesce_req_a[s] : quiesce_req_b[s]) === 1'b0,
+               $sformatf("node %0d quiesce request of mem%0d left high", n, s));
+      tb_check(owner.max_wait <= 1, $sformatf("node %0d owner%0d waited %0d cycles", n, s,
+                                              owner.max_wait));
+      owner.expect_mode = 1'b0;
+    end
+    te_check_image(n, te_slots);
+    tb_note($sformatf("node %0d in-field run over %04h, port %0d, share %0d in %0d, HOLD_LIMIT %0d: %0d cycles, %0d grants%s",
+                      n, te_slots, port, share_n, share_w, rand_hold_limit[n],
+                      rand_te_done_cycle[n] - start, grants[n] - grants_before,
+                      aborted ? ", aborted" : ""));
+    reg_write(n, SM_REG_INT_EN, 32'd0);
+    reg_write(n, SM_REG_INT_STATUS, 32'hFF);
+  endtask
+
+  // One node: March and in-field runs started at random times
   task automatic rand_node(int n, longint end_cycle, int pool);
     while (cycle < end_cycle) begin
-      bit [15:0]   enable;
-      int          weight[S];
-      int          budget;
-      int          fault_slot;
-      int          stop_n;
-      int          abort_after;
-      bit          aborted;
-      longint      abort_cycle;
-      bit [15:0]   unsched;
-      bit [31:0]   status;
-      longint      start;
-      sm_mem_store store;
-
       wait_clk($urandom_range(1500, 0));
-
-      // set-up
-      budget = $urandom_range(pool, 1);
-      enable = '0;
-      while (enable == '0) enable = 16'($urandom) & 16'($urandom);
-      unsched = '0;
-      for (int s = 0; s < S; s++) begin
-        weight[s] = $urandom_range(99) < 10 ? 0 : $urandom_range(budget < 15 ? budget + 1 : 15, 0);
-        if (enable[s] && weight[s] > budget) unsched[s] = 1'b1;
-        reg_write(n, slot_reg(SM_REG_SLOT_CFG, s), {23'd0, enable[s], 4'($urandom_range(3, 0)),
-                                                    4'(weight[s])});
-      end
-      rand_hold_limit[n] = (rand_aging - GRANT) / (INSTANCES - 1) - DRAIN - GRANT;
-      if ($urandom_range(99) < 60) rand_hold_limit[n] = $urandom_range(rand_hold_limit[n], 16);
-      reg_write(n, SM_REG_MODE, {28'd0, 1'b0, ($urandom_range(1) != 0) ? SM_ALGO_MARCHC : SM_ALGO_MATS,
-                                 1'($urandom_range(1))});
-      reg_write(n, SM_REG_BUDGET, 32'(budget));
-      reg_write(n, SM_REG_ADDR_LO, 32'd0);
-      reg_write(n, SM_REG_ADDR_HI, 32'($urandom_range(127, 15)));
-      reg_write(n, SM_REG_LOOPS, 32'($urandom_range(2, 1)));
-      reg_write(n, SM_REG_HOLD_LIMIT, 32'(rand_hold_limit[n]));
-      pwr.budget[n] = budget;
-
-      // a stuck-at-1 cell in one schedulable memory, stopping on every fail
-      fault_slot = -1;
-      stop_n     = 0;
-      if ($urandom_range(99) < 25) begin
-        for (int s = 0; s < S; s++) if (enable[s] && !unsched[s]) fault_slot = s;
-        if (fault_slot >= 0) begin
-          store = node_store(n, fault_slot);
-          store.clear_faults();
-          store.add_fault(stuck_at(fault_slot, $urandom_range(14, 0), 0, 1'b1));
-          stop_n = $urandom_range(2, 1);
-        end
-      end
-      reg_write(n, SM_REG_STOP_N, 32'(stop_n));
-
-      // run, abort at a random time or run to the end
-      abort_after = $urandom_range(99) < 30 ? $urandom_range(4000, 1) : 0;
-      aborted     = 1'b0;
-      start_run(n);
-      rand_runs[n]++;
-      start              = longint'(cycle);
-      rand_done_cycle[n] = -1;
-      while (run_done[n] !== 1'b1 && longint'(cycle) - start < 150000) begin
-        wait_clk($urandom_range(40, 8));
-        if (abort_after > 0 && !aborted && longint'(cycle) - start >= longint'(abort_after) &&
-            run_done[n] !== 1'b1) begin
-          reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
-          abort_cycle = longint'(cycle);
-          aborted     = 1'b1;
-          rand_aborts[n]++;
-        end
-        if (stop_n != 0 && !aborted) begin
-          reg_read(n, SM_REG_STATUS, status);
-          if (status[SM_ST_STOPPED]) begin
-            wait_clk($urandom_range(300, 0));
-            reg_write(n, SM_REG_CTRL, 32'h1 << SM_CMD_RESUME);
-            rand_stops[n]++;
-          end
-        end
-      end
-
-      // end of run against the set-up
-      wait_clk(2);
-      reg_read(n, SM_REG_STATUS, status);
-      if (!(run_done[n] === 1'b1 && status[SM_ST_DONE] && !status[SM_ST_BUSY])) begin
-        tb_error($sformatf("node %0d run not done after 150000 cycles, STATUS 0x%03h", n,
-                           status));
-        return;
-      end
-      tb_check(!status[SM_ST_TOKENS] && held[n] == 0,
-               $sformatf("node %0d holds tokens after its run", n));
-
-      // an ABORT written after the run had ended has no effect
-      if (aborted && !status[SM_ST_ABORTED] && rand_done_cycle[n] >= 0 &&
-          rand_done_cycle[n] <= abort_cycle) begin
-        aborted = 1'b0;
-        rand_aborts[n]--;
-      end
-      tb_check(status[SM_ST_ABORTED] == aborted && !(aborted && status[SM_ST_PASS]),
-               $sformatf("node %0d STATUS 0x%03h, aborted %0d", n, status, aborted));
-      reg_check(n, SM_REG_UNSCHED, 32'(unsched), "UNSCHED");
-      reg_check(n, SM_REG_QTIMED, 32'd0, "QTIMED");
-      if (!aborted) begin
-        bit [15:0] tested = enable & ~unsched;
-        bit [15:0] failed = fault_slot >= 0 ? 16'h1 << fault_slot : '0;
-        reg_check(n, SM_REG_SLOT_DONE, 32'(tested), "SLOT_DONE");
-        reg_check(n, SM_REG_SLOT_FAIL, 32'(failed), "SLOT_FAIL");
-        tb_check(status[SM_ST_PASS] == (unsched == 0 && failed == 0),
-                 $sformatf("node %0d STATUS 0x%03h, UNSCHED %04h, failed %04h", n, status, unsched,
-                           failed));
-      end
-      if (fault_slot >= 0) store.clear_faults();
+      if ($urandom_range(99) < 40) rand_te_run(n, pool);
+      else rand_march_run(n, pool);
     end
   endtask
 
@@ -869,9 +1135,11 @@ module tb;
     setup_pool(pool, 1, PM_LATENCY);
     foreach (rand_runs[n]) begin
       rand_runs[n]         = 0;
+      rand_te_runs[n]      = 0;
       rand_aborts[n]       = 0;
       rand_stops[n]        = 0;
       rand_longest_hold[n] = 0;
+      rand_hold_slack[n]   = DRAIN;
     end
     rand_on = 1'b1;
     fork
@@ -883,13 +1151,14 @@ module tb;
     for (int n = 0; n < NODES; n++) begin
       longint longest = 0;
       foreach (waits[n][i]) if (waits[n][i] > longest) longest = waits[n][i];
-      $display("dual_rand_pool: node %0d runs %0d aborts %0d resumes %0d grants %0d longest wait %0d longest hold %0d HOLD_LIMIT last %0d",
-               n, rand_runs[n], rand_aborts[n], rand_stops[n], grants[n], longest,
+      $display("dual_rand_pool: node %0d March runs %0d in-field runs %0d aborts %0d resumes %0d grants %0d longest wait %0d longest hold %0d HOLD_LIMIT last %0d",
+               n, rand_runs[n], rand_te_runs[n], rand_aborts[n], rand_stops[n], grants[n], longest,
                rand_longest_hold[n], rand_hold_limit[n]);
     end
     $display("dual_rand_pool: pool %0d, aging bound %0d, most tokens in use %0d, both held %0d",
              pool, rand_aging, max_in_use, both_held);
     tb_check(grants[A] > 0 && grants[B] > 0, "a node was never granted");
+    tb_check(rand_te_runs[A] + rand_te_runs[B] > 0, "no in-field run was started");
   endtask
 
   task automatic run_named_test(string name, output bit found);
