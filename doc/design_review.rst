@@ -33,8 +33,11 @@ R3    A reset of one clock domain alone lets the TAP serious  Sticky core-reset 
       crossing accept, repeat or corrupt an access.           core takes a request only after seeing its     ``tap_core_reset_mid``,
                                                               level low since its reset, trst_n keeps the    ``tap_both_reset_mid``, ``tap_por_mid``,
                                                               held address and data.                         and at the top ``tap_reset_trst``,
-                                                                                                             ``tap_reset_core``, ``tap_reset_por``.
-                                                                                                             Rule in interface section 16.3.
+                                                                                                             ``tap_reset_core``, ``tap_reset_por``,
+                                                                                                             ``reset_trst_in_program`` (trst_n just
+                                                                                                             after a TAP post of PROGRAM, which runs
+                                                                                                             exactly once). Rule in interface section
+                                                                                                             16.3.
 R4    A core reset alone reloads the fuses and drops serious  Repair registers and spare-word data are on    Repair unit bench: ``repair_load_reset``
       soft repair, so the port returns the faulty             por_n. The fuse load runs after por_n only.    (no reload), ``repair_merge`` (merged
       word.                                                                                                  entries kept). Top level:
@@ -45,15 +48,22 @@ R5    A session stopped on a fail keeps its tokens,  serious  A held session rel
       and another instance's token wait has no                operations drain and requests again before     ``sched_hold_limit``, scheduler unit
       bound.                                                  resuming. Grants are in request order and a    bench, request-order power manager model.
                                                               hold limit bounds the wait (see S5).           ``dual_stop_release``,
-                                                                                                             ``dual_hold_limit``.
-R6    At read latency 2 a spare-word read returns    serious  The spare hit and value are sampled at issue   ``repair_spare_read_write`` (March C-
-      data written after it.                                  and delayed by the read latency in both paths. re-test and a functional read then write
-                                                                                                             of spare words on latency-2 slots),
-                                                                                                             spare bench ``dv/unit/spare``.
+                                                                                                             ``dual_hold_limit``, ``dual_rand_pool``
+                                                                                                             (stops, loops and in-field sessions on
+                                                                                                             both instances, pool total, grant order
+                                                                                                             and aging bound checked every cycle).
+R6    At read latency 2 a spare-word read returns    serious  The spare hit and value are sampled at issue   ``repair_spare_read_write`` (March C- and
+      data written after it.                                  and delayed by the read latency in both paths. a functional read then write of spare
+                                                                                                             words loaded from fuses on latency-2
+                                                                                                             slots), ``repair_wafer_sort`` (re-test
+                                                                                                             after soft repair, latency-2 slots
+                                                                                                             included), spare bench ``dv/unit/spare``.
 R7    One quiesce request cannot tell the owner to   serious  A per-slot ``quiesce_mode`` output, stable     Owner model checks the mode on every
       stop or to keep running.                                while the request is high.                     request in all top-level tests,
                                                                                                              destructive in the March tests and
-                                                                                                             transparent in the ``te_*`` tests.
+                                                                                                             transparent in the ``te_*`` tests, and
+                                                                                                             both kinds on two instances in
+                                                                                                             ``dual_rand_pool``.
 R8    A complement sweep to the next power of two    serious  Each collar pairs step i with N_m-1-i of its   ``march_test_time``,
       breaks the test-time bound, and a smaller               own count; the engine runs ceil(N/2) steps of  ``march_corner_1000``,
       memory sees no complement pairs.                        the largest count.                             ``march_ucode_rand`` (per-slot access
@@ -85,24 +95,32 @@ Row   Failing case                                   Severity Fix               
 ===== ============================================== ======== ============================================== ==========================================
 S1    rst_n falls just before a clk edge while a     serious  rst_n is sampled by clk flops on por_n. The    ``reset_core_phases`` (rst_n at several
       write is at the macro inputs. Flops on rst_n            macro enables are blocked at the third edge    phases, macro pins checked), reset
-      change the macro pins and the retained state            and the core flops reset at the fourth, from a sequencer unit bench,
-      inside their setup window.                              flop, so nothing changes near an edge.         ``sm_reset_ctrl_chk``.
+      change the macro pins and the retained state            and the core flops reset at the fourth, from a sequencer bench run with the failure
+      inside their setup window.                              flop, so nothing changes near an edge.         capture bench (``fail_cap_seed1`` to
+                                                                                                             ``fail_cap_seed4``),
+                                                                                                             ``sm_reset_ctrl_chk``.
 S2    A fuse record cut short before its commit bit  serious  A record is free only if all its bits are      ``repair_load_errors``,
       reads as blank and is programmed again, so its          unprogrammed. A partial record is ignored at   ``repair_por_mid_program``,
       blown bits mix with the new ones.                       load but counted as used, and a record is      ``repair_core_reset_mid_program`` (a cut
-                                                              marked used before its first program request.  record is skipped by the next program).
-S3    A core reset while tokens are held or a        serious  The token keeper is on por_n. After a core     ``reset_core_token_wait``, scheduler unit
-      request is outstanding leaks tokens and blocks          reset it releases what it holds and releases a bench (core reset with tokens held and
-      every other instance.                                   late grant at once.                            with a request outstanding).
+                                                              marked used before its first program request.  record is skipped by the next program),
+                                                                                                             ``reset_por_in_program`` (por_n alone in
+                                                                                                             each of the four requests of a two-record
+                                                                                                             program, the cut record counted as used at
+                                                                                                             the load and skipped by the next program).
+S3    A core reset while tokens are held or a        serious  The token keeper is on por_n. After a core     ``reset_core_token_wait``,
+      request is outstanding leaks tokens and blocks          reset it releases what it holds and releases a ``dual_core_reset`` (tokens held by one
+      every other instance.                                   late grant at once.                            instance while the other waits), scheduler
+                                                                                                             unit bench (core reset with tokens held
+                                                                                                             and with a request outstanding).
 S4    A word written by the mission every 16 cycles  serious  A functional write is merged into the saved    ``te_write_every_16``.
       is abandoned on every attempt, so the in-field          value, the original complement is kept for the
       test never ends.                                        check, and the restore writes the latest
                                                               value.
 S5    The aging bound between instances is only      serious  HOLD_LIMIT: a session that has held its grant  ``sched_hold_limit``, scheduler unit
       reported. A 655,360-cycle session makes the             that long pauses, drains, releases and         bench, ``dual_hold_limit``,
-                                                                                                             ``dual_hold_none``.
-      other instance wait past a 200,000-cycle                requests again.
-      bound.
+      other instance wait past a 200,000-cycle                requests again.                                ``dual_hold_none``, ``dual_rand_pool``
+      bound.                                                                                                 (random HOLD_LIMIT under the aging bound,
+                                                                                                             March and transparent sessions).
 S6    Complement order r(i), r(j), w(i), w(j) lets a serious  All operations of the element go to address i  ``march_cpl_pair_coupling``, sequencer
       rising write to i force word j after j was              first and then to its pair, so the March       unit bench (issue order).
       read, and March C- misses the coupling fault.           order holds for each word.
@@ -130,8 +148,8 @@ B3    The first synthesis run missed the 64 MHz      serious  The oldest-head ch
 B4    The fuse read request was high while por_n was minor    The loader's reset state requests nothing, and Repair unit bench, ``sm_repair_chk`` (no
       applied, because the reset state was the read.          the first read follows por_n release by one    request in reset), ``repair_load_reset``.
                                                               cycle.
-B5    At read latency 2 a functional read taken in   serious  The read-valid stages and the served-read      ``te_core_reset_l2`` (seeds 1 to 4),
-      the last ready cycle before a core reset got            flags of the collar are on por_n. A taken read collar unit bench,
+B5    At read latency 2 a functional read taken in   serious  The read-valid stages and the served-read      ``te_core_reset_l2`` (40 reset points,
+      the last ready cycle before a core reset got            flags of the collar are on por_n. A taken read seed 1), collar unit bench,
       no read valid, so an owner waiting for it               always completes unless por_n intervenes       ``a_func_rvalid_latency``.
       would hang.                                             (interface 8.1).
 B6    A core reset after the word's value had        serious  The record is kept and written back once its   ``make formal`` (``p2_word_restored``),
@@ -182,9 +200,14 @@ T3    A port-A March pass misses a port-B defect,    serious  Every element carr
                                                               and A then B remain options.                   ``ports_modes``, ``ports_a_then_b_time``,
                                                                                                              ``march_test_time``.
 T4    After a core reset the pending restore runs in serious  A slot with a pending restore keeps both ports ``te_core_reset_l1``, ``te_core_reset_l2``
-      mission mode while port B is live, which                not ready until the collar has written the     (traffic on both ports from the first
-      returns or overwrites the complement.                   saved value.                                   cycle after the reset, mission-mode write
-                                                                                                             check).
+      mission mode while port B is live, which                not ready until the collar has written the     (rst_n at 40 points of a word, random
+      returns or overwrites the complement.                   saved value.                                   traffic on both ports through the reset,
+                                                                                                             mission-mode write check),
+                                                                                                             ``te_reset_first_access`` (rst_n at 20
+                                                                                                             points of a word, reads and a write of the
+                                                                                                             word in flight on both ports from the
+                                                                                                             first cycle after the reset, every read
+                                                                                                             against the mission value).
 T5    The in-field engine never uses port B, so a    serious  The engine port is chosen per run: A, B or     ``te_port_b_fault`` (port A, port B and
       port-B read-path fault raises no alarm.                 alternating per word.                          alternating runs against a port-B
                                                                                                              read-path fault).

@@ -1,5 +1,5 @@
 // ============================================================================
-// tests_pgm_reset.svh : por_n or trst_n alone during a fuse program
+// tests_pgm_reset.svh : resets alone during a fuse program or a word
 // ============================================================================
 
 localparam int PR_SLOT     = 12;
@@ -289,6 +289,79 @@ task automatic pr_trst_tap_case(int offset);
 endtask
 
 // ----------------------------------------------------------------------------
+// rst_n alone with a word in flight, both ports asking from the first cycle
+// ----------------------------------------------------------------------------
+// The word's restore is pending after the reset, so the requests wait for it
+// and every read must return the mission value, never the complement.
+function automatic owner_req_t pr_request(bit port_b, bit we, int addr);
+  owner_req_t r;
+  r.port_b  = port_b;
+  r.we      = we;
+  r.addr    = addr;
+  r.data    = random_data();
+  r.be      = 9'($urandom_range(511, 1));
+  r.anytime = 1'b0;
+  return r;
+endfunction
+
+task automatic pr_te_reset_case(int slot, int port, int offset);
+  string     what = $sformatf("mem%0d rst_n %0d cycles into word 3", slot, offset);
+  bit [15:0] slots = 16'h1 << slot;
+  bit [31:0] status;
+  int        addr;
+  int        count;
+
+  te_owners_default('1);
+  owner[slot].reset_counters();
+  te_mon_clear();
+  te_take_snapshot(slots);
+  te_program(slots, port, 8, 64, 1'b0);
+  te_mon_en = 1'b1;
+  te_start(port, 1'b0, {what, ": in-field START"});
+  count = 0;
+  while ((te_words_seen[slot] < 3 || te_step[slot] == 0) && count < 20000) begin
+    wait_clk(1);
+    count++;
+  end
+  tb_check(count < 20000, {what, ": engine never reached word 3"});
+  addr = te_word_addr[slot];
+  wait_clk(offset);
+  te_quiet_until = longint'(cycle) + 64;
+  pulse_rst(3, real'($urandom_range(1400, 100)) / 100.0, real'($urandom_range(1400, 100)) / 100.0);
+
+  // driven from the first edge after the release
+  owner[slot].directed.push_back(pr_request(1'b0, 1'b0, addr));
+  owner[slot].directed.push_back(pr_request(1'b1, 1'b0, addr));
+  owner[slot].directed.push_back(pr_request(1'b0, 1'b1, addr));
+  owner[slot].directed.push_back(pr_request(1'b1, 1'b0, addr));
+  owner[slot].directed.push_back(pr_request(1'b0, 1'b0, addr));
+  wait_clk(1);
+  #(1.0);
+  tb_check(func_req[slot] === 1'b1 && func_b_req[slot] === 1'b1,
+           {what, ": requests not present in the first cycle after the reset"});
+  owners_drain();
+  wait_clk(20);
+  te_mon_en = 1'b0;
+
+  reg_read(SM_REG_TE_STATUS, status);
+  tb_check(status == 0, $sformatf("%s: TE_STATUS %08h", what, status));
+  tb_check(owner[slot].mismatches == 0 && owner[slot].reads_compared >= 3,
+           $sformatf("%s: %0d read mismatches, %0d reads compared", what, owner[slot].mismatches,
+                     owner[slot].reads_compared));
+  te_check_contents(slots, what);
+  tb_note($sformatf("%s: %0d operations of the word at the macro when reset, %0d restores by the collar",
+                    what, te_step_at_reset[slot], te_post_restores[slot]));
+endtask
+
+task automatic test_te_reset_first_access();
+  for (int offset = 0; offset < 20; offset++) begin
+    pr_te_reset_case(9, SM_TE_PORT_A, offset);
+    pr_te_reset_case(11, SM_TE_PORT_B, offset);
+  end
+  te_owners_default('1);
+endtask
+
+// ----------------------------------------------------------------------------
 // Tests
 // ----------------------------------------------------------------------------
 task automatic test_reset_por_in_program();
@@ -306,6 +379,7 @@ task automatic run_pgm_reset_test(input string name, output bit found);
   case (name)
     "reset_por_in_program":  test_reset_por_in_program();
     "reset_trst_in_program": test_reset_trst_in_program();
+    "te_reset_first_access": test_te_reset_first_access();
     default:                 found = 1'b0;
   endcase
 endtask
