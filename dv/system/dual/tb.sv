@@ -744,7 +744,7 @@ module tb;
                              edge_count - request_edge[n], rand_aging));
         end
         if (held[n] > 0 &&
-            edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n] + rand_hold_slack[n]) &&
+            edge_count - last_grant_edge[n] > longint'(rand_hold_limit[n]) + longint'(rand_hold_slack[n]) &&
             rand_hold_flagged[n] != last_grant_edge[n]) begin
           rand_hold_flagged[n] = last_grant_edge[n];
           tb_error($sformatf("node %0d holds its grant %0d cycles, HOLD_LIMIT %0d plus %0d", n,
@@ -769,13 +769,15 @@ module tb;
   // Random weights, groups and enables of every slot under a random budget
   task automatic rand_slot_cfg(int n, int pool, output int budget, output bit [15:0] enable,
                                output int weight[S], input bit [15:0] te_slots = '0);
-    budget = $urandom_range(pool, 1);
+    // budgets above half the pool, so that sessions of the two nodes collide
+    budget = $urandom_range(pool, (pool + 1) / 2);
     enable = '0;
     while (enable == '0) enable = 16'($urandom) & 16'($urandom);
     enable |= te_slots;
     for (int s = 0; s < S; s++) begin
       weight[s] = $urandom_range(99) < 10 ? 0 : $urandom_range(budget < 15 ? budget + 1 : 15, 0);
-      if (te_slots[s] && weight[s] > budget) weight[s] = $urandom_range(budget, 0);
+      if (te_slots[s])
+        weight[s] = $urandom_range(99) < 10 ? 0 : $urandom_range(budget, (budget + 1) / 2);
       reg_write(n, slot_reg(SM_REG_SLOT_CFG, s), {23'd0, enable[s], 4'($urandom_range(3, 0)),
                                                   4'(weight[s])});
     end
@@ -837,7 +839,7 @@ module tb;
 
     // an in-field START while the March run is busy is refused
     if ($urandom_range(99) < 20) begin
-      reg_write(n, SM_REG_TE_SLOTS, 32'(enable & ~unsched));
+      reg_write(n, SM_REG_TE_SLOTS, {16'd0, enable & ~unsched});
       apb[n].write(SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START, 4'hF, PROT_PRIV, err);
       tb_check(err, $sformatf("node %0d in-field START taken while a March run is busy", n));
     end
@@ -1002,7 +1004,7 @@ module tb;
     estimate = 0;
     foreach (order[i]) begin
       int cost = slot_words(order[i]) * per_word;
-      if ((te_slots == '0 || $urandom_range(1)) && estimate + cost <= TE_RUN_CYCLES) begin
+      if ((te_slots == '0 || $urandom_range(1) != 0) && estimate + cost <= TE_RUN_CYCLES) begin
         te_slots[order[i]] = 1'b1;
         estimate += cost;
       end
