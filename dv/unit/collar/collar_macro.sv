@@ -29,9 +29,12 @@ module collar_macro #(
   logic [72:0] read_pipe_b;
   int          protocol_errors = 0;
 
-  function automatic logic [72:0] cell_read(int a);
+  // The stored word is passed in, not read here. A function that is not
+  // inlined hides its reads of the array from Verilator, which then split
+  // the block below and ran the write of an edge before its read.
+  function automatic logic [72:0] cell_read(int a, logic [72:0] stored);
     logic [72:0] v;
-    v = store[a];
+    v = stored;
     if (stuck_mask.exists(a)) v = (v & ~stuck_mask[a]) | (stuck_value[a] & stuck_mask[a]);
     return v;
   endfunction
@@ -43,8 +46,8 @@ module collar_macro #(
     if (!TWO_PORT && (mem_b_en || mem_b_we)) protocol_errors++;
     if ((mem_en && mem_addr >= WORDS) || (mem_b_en && mem_b_addr >= WORDS)) protocol_errors++;
     if (mem_en && mem_we && mem_b_en && mem_b_we && mem_addr == mem_b_addr) protocol_errors++;
-    ra = (mem_en && !mem_we && mem_addr < WORDS) ? cell_read(mem_addr) : 73'bx;
-    rb = (mem_b_en && !mem_b_we && mem_b_addr < WORDS) ? cell_read(mem_b_addr) : 73'bx;
+    ra = (mem_en && !mem_we && mem_addr < WORDS) ? cell_read(mem_addr, store[mem_addr]) : 73'bx;
+    rb = (mem_b_en && !mem_b_we && mem_b_addr < WORDS) ? cell_read(mem_b_addr, store[mem_b_addr]) : 73'bx;
     if (mem_en && mem_we && mem_addr < WORDS)
       store[mem_addr] = (store[mem_addr] & ~mem_wmask) | (mem_wdata & mem_wmask);
     if (mem_b_en && mem_b_we && mem_b_addr < WORDS)

@@ -650,13 +650,13 @@ module collar_slot_env #(
       if (a_take && !func_we) begin
         r                     = phys_read(func_addr, 1'b1);
         exp_func_rd[c+RD_LAT]   = gather(g, cut(), r);
-        exp_func_care[c+RD_LAT] = known_bits(exp_func_rd[c+RD_LAT]);
+        exp_func_care[c+RD_LAT] = '1;
         n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
         r_b                     = phys_read(func_b_addr, 1'b1);
         exp_port_b_rd[c+RD_LAT]   = gather(g, cut(), r_b);
-        exp_port_b_care[c+RD_LAT] = known_bits(exp_port_b_rd[c+RD_LAT]);
+        exp_port_b_care[c+RD_LAT] = '1;
         n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
       if (a_take && func_we) phys_write(func_addr, 1'b1, place(g, cut(), func_wdata), lanes);
@@ -673,35 +673,15 @@ module collar_slot_env #(
   // In transparent mode the owner's view is checked, not the pins: every
   // functional read returns the current mission value, whatever the engine
   // is doing to the word. The macro and spare models follow the pins.
-  // Stuck bits read as don't-care, since the array never took the writes
-  // there.
+  // Stuck bits are left out of the compare, since the array never took the
+  // writes there. The model holds no X, so its care mask names every bit
+  // that is not compared, and a two-state simulator checks the same bits.
   function automatic logic [71:0] mission_read(int a);
-    logic [71:0] v;
-    logic [71:0] ok;
-    if (!mission.exists(a)) return 'x;
-    v  = mission[a];
-    ok = fault_free(a);
-    for (int i = 0; i < 72; i++) if (!ok[i] && i < WIDTH) v[i] = 1'bx;
-    return v;
-  endfunction
-
-  // Bits of an expected read that are compared. The unknown bits of the
-  // model are named here rather than left as X for a wildcard compare,
-  // because a two-state simulator has no X.
-  function automatic logic [71:0] known_bits(logic [71:0] v);
-    logic [71:0] known;
-    for (int i = 0; i < 72; i++) known[i] = !$isunknown(v[i]);
-    return known;
+    return mission.exists(a) ? mission[a] : '0;
   endfunction
 
   function automatic logic [71:0] mission_care(int a);
-    logic [71:0] care;
-    logic [71:0] ok;
-    if (!mission.exists(a)) return '0;
-    care = known_bits(mission[a]);
-    ok   = fault_free(a);
-    for (int i = 0; i < WIDTH; i++) if (!ok[i]) care[i] = 1'b0;
-    return care;
+    return mission.exists(a) ? (fault_free(a) | ~dmask) : '0;
   endfunction
 
   task automatic transparent_cycle(int c);
@@ -784,16 +764,20 @@ module collar_slot_env #(
   // reset returns on time.
   task automatic check_func_reads(int c);
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
-    if (exp_func_rd.exists(c))
+    if (exp_func_rd.exists(c)) begin
+      check(!$isunknown(exp_func_rd[c] & exp_func_care[c]), tagline("model word of a functional read unknown"));
       check(((func_rdata ^ exp_func_rd[c]) & exp_func_care[c]) == '0, tagline(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
+    end
     exp_func_rd.delete(c);
     exp_func_care.delete(c);
 
     check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
-    if (exp_port_b_rd.exists(c))
+    if (exp_port_b_rd.exists(c)) begin
+      check(!$isunknown(exp_port_b_rd[c] & exp_port_b_care[c]), tagline("model word of a port B read unknown"));
       check(((func_b_rdata ^ exp_port_b_rd[c]) & exp_port_b_care[c]) == '0, tagline(
             $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
+    end
     if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
     exp_port_b_rd.delete(c);
     exp_port_b_care.delete(c);

@@ -216,13 +216,15 @@ module tb;
   // ==========================================================================
   // Address sweeps
   // ==========================================================================
-  function automatic string phase0_order(sm_ref_model m, int slot, int elem);
-    string text;
-    text = "";
+  // Phase-0 accesses of one element in issue order, as address*10 + pair
+  typedef int order_t[$];
+
+  function automatic order_t phase0_order(sm_ref_model m, int slot, int elem);
+    order_t order;
     foreach (m.trace[i])
       if (m.trace[i].slot == slot && m.trace[i].elem == elem && m.trace[i].phase == 0)
-        text = {text, $sformatf("%0d%s ", m.trace[i].addr, m.trace[i].pair ? "p" : "")};
-    return text;
+        order.push_back(m.trace[i].addr * 10 + m.trace[i].pair);
+    return order;
   endfunction
 
   task automatic test_sweeps();
@@ -231,7 +233,8 @@ module tb;
     bit [31:0]   prog[$];
     int          got[$];
     int          expected[$];
-    string       orders[4];
+    order_t      orders[4];
+    order_t      order;
 
     // Complement pairs, 5 and 3 words in one session (N = 5, three steps).
     // The 3-word memory skips step 2 and the pair half of step 1, and the
@@ -252,12 +255,17 @@ module tb;
     m.run(c);
     check(m.sessions.size() == 1 && m.sessions[0].members == 16'h0003 &&
           m.sessions[0].issue_cycles == 5 * 2 + 5, m.session_str(0));
-    orders = '{"0 4p 1 3p 2 ", "2 1 3p 0 4p ", "0 2p 1 ", "1 0 2p "};
+    orders[0] = '{0, 41, 10, 31, 20};
+    orders[1] = '{20, 10, 31, 0, 41};
+    orders[2] = '{0, 21, 10};
+    orders[3] = '{10, 0, 21};
     for (int s = 0; s < 2; s++)
-      for (int e = 0; e < 2; e++)
-        check(phase0_order(m, s, e) == orders[2 * s + e],
-              $sformatf("complement slot%0d element %0d order '%s', expected '%s'", s, e,
-                        phase0_order(m, s, e), orders[2 * s + e]));
+      for (int e = 0; e < 2; e++) begin
+        order = phase0_order(m, s, e);
+        check(order == orders[2 * s + e],
+              $sformatf("complement slot%0d element %0d order %p, expected %p", s, e, order,
+                        orders[2 * s + e]));
+      end
 
     // Cleared words fail every r1 of element 0 and none of element 1.
     // Records as memory*100 + address*10 + pair, memories ascending within
