@@ -45,7 +45,7 @@ lint-slang:
 	@echo "lint: slang clean on $(RTL_FLIST)"
 
 lint-format:
-	rtl/lint/format_check.sh $(FORMAT_FLAGS) $(BUILD)/lint/format $(RTL_SOURCES)
+	@rtl/lint/format_check.sh $(FORMAT_FLAGS) $(BUILD)/lint/format $(RTL_SOURCES)
 
 # ----------------------------------------------------------------------------
 # Formatting
