@@ -20,7 +20,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang lint-format format format-equiv elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
 
 all: lint test elab
 
@@ -55,6 +55,8 @@ lint-format:
 # in the default build and with each define of FORMAT_DEFINES.
 FORMAT_BASE    ?= HEAD
 FORMAT_DEFINES ?=
+
+.PHONY: lint-format format format-equiv
 
 format:
 	verible-verilog-format --flagfile=$(FORMAT_FLAGS) --failsafe_success=false --inplace \
