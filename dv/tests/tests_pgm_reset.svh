@@ -67,6 +67,14 @@ task automatic pr_check_requests(rr_pgm_t reqs[$], int first, int count, string 
                          reqs[i].addr, reqs[i].data));
 endtask
 
+// Every record of the program whole in the array, COMMIT included
+task automatic pr_check_records(rr_pgm_t reqs[$], string what);
+  for (int i = 1; i < reqs.size(); i += 2)
+    tb_check(fuse.cells[reqs[i].addr] == (reqs[i - 1].data | reqs[i].data),
+             $sformatf("%s: record %0d reads %08h, expected %08h", what, reqs[i].addr,
+                       fuse.cells[reqs[i].addr], reqs[i - 1].data | reqs[i].data));
+endtask
+
 // Final step of every case: the fused repair loads back and the memory passes
 task automatic pr_reload_pass(string what);
   rp_por_reload({what, ": reload"});
@@ -229,6 +237,7 @@ task automatic pr_trst_case(int cut);
   foreach (fuse.programs[i])
     if (i >= first && !fuse.programs[i].finished)
       tb_error($sformatf("%s: program request %0d ended without done", what, i - first));
+  pr_check_records(reqs, what);
   rp_expect_status(8'h12, 8'h7C, {what, ": program end"});
   rp_expect_irq({what, ": PROGRAM"});
   rp_check_block({what, ": after PROGRAM"});
@@ -280,6 +289,7 @@ task automatic pr_trst_tap_case(int offset);
   rp_wait_idle(what, 20000, cycles);
   tb_check(fuse.partial == 0, $sformatf("%s: %0d records cut", what, fuse.partial));
   pr_check_requests(reqs, first, reqs.size(), what);
+  pr_check_records(reqs, what);
   rp_expect_status(8'h12, 8'h7C, {what, ": program end"});
   rp_expect_irq({what, ": PROGRAM"});
   rp_check_block({what, ": after PROGRAM"});
