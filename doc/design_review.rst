@@ -203,11 +203,12 @@ T4    After a core reset the pending restore runs in serious  A slot with a pend
       mission mode while port B is live, which                not ready until the collar has written the     (rst_n at 40 points of a word, random
       returns or overwrites the complement.                   saved value.                                   traffic on both ports through the reset,
                                                                                                              mission-mode write check),
-                                                                                                             ``te_reset_first_access`` (rst_n at 20
-                                                                                                             points of a word, reads and a write of the
-                                                                                                             word in flight on both ports from the
-                                                                                                             first cycle after the reset, every read
-                                                                                                             against the mission value).
+                                                                                                             ``te_reset_first_access`` (rst_n at 28
+                                                                                                             points of a word at a share of 1 in 8,
+                                                                                                             reads and a write of the word in flight on
+                                                                                                             both ports from the first cycle after the
+                                                                                                             reset, every read against the mission
+                                                                                                             value).
 T5    The in-field engine never uses port B, so a    serious  The engine port is chosen per run: A, B or     ``te_port_b_fault`` (port A, port B and
       port-B read-path fault raises no alarm.                 alternating per word.                          alternating runs against a port-B
                                                                                                              read-path fault).

@@ -302,7 +302,9 @@ endtask
 // rst_n alone with a word in flight, both ports asking from the first cycle
 // ----------------------------------------------------------------------------
 // The word's restore is pending after the reset, so the requests wait for it
-// and every read must return the mission value, never the complement.
+// and every read must return the mission value, never the complement. A
+// share of 1 in 8 spreads the word over about 24 cycles whatever the
+// engine's own pace, so the reset points reach every step of it.
 function automatic owner_req_t pr_request(bit port_b, bit we, int addr);
   owner_req_t r;
   r.port_b  = port_b;
@@ -324,8 +326,11 @@ task automatic pr_te_reset_case(int slot, int port, int offset);
   te_owners_default('1);
   owner[slot].reset_counters();
   te_mon_clear();
+
+  // the pin monitor also counts the collar's own restore after the reset
+  te_win = new(2, 8);
   te_take_snapshot(slots);
-  te_program(slots, port, 8, 64, 1'b0);
+  te_program(slots, port, 1, 8, 1'b0);
   te_mon_en = 1'b1;
   te_start(port, 1'b0, {what, ": in-field START"});
   count = 0;
@@ -364,7 +369,7 @@ task automatic pr_te_reset_case(int slot, int port, int offset);
 endtask
 
 task automatic test_te_reset_first_access();
-  for (int offset = 0; offset < 20; offset++) begin
+  for (int offset = 0; offset < 28; offset++) begin
     pr_te_reset_case(9, SM_TE_PORT_A, offset);
     pr_te_reset_case(11, SM_TE_PORT_B, offset);
   end
