@@ -67,6 +67,14 @@ task automatic pr_check_requests(rr_pgm_t reqs[$], int first, int count, string 
                          reqs[i].addr, reqs[i].data));
 endtask
 
+// Every record of the program whole in the array, COMMIT included
+task automatic pr_check_records(rr_pgm_t reqs[$], string what);
+  for (int i = 1; i < reqs.size(); i += 2)
+    tb_check(fuse.cells[reqs[i].addr] == (reqs[i - 1].data | reqs[i].data),
+             $sformatf("%s: record %0d reads %08h, expected %08h", what, reqs[i].addr,
+                       fuse.cells[reqs[i].addr], reqs[i - 1].data | reqs[i].data));
+endtask
+
 // Final step of every case: the fused repair loads back and the memory passes
 task automatic pr_reload_pass(string what);
   rp_por_reload({what, ": reload"});
@@ -229,6 +237,7 @@ task automatic pr_trst_case(int cut);
   foreach (fuse.programs[i])
     if (i >= first && !fuse.programs[i].finished)
       tb_error($sformatf("%s: program request %0d ended without done", what, i - first));
+  pr_check_records(reqs, what);
   rp_expect_status(8'h12, 8'h7C, {what, ": program end"});
   rp_expect_irq({what, ": PROGRAM"});
   rp_check_block({what, ": after PROGRAM"});
@@ -280,6 +289,7 @@ task automatic pr_trst_tap_case(int offset);
   rp_wait_idle(what, 20000, cycles);
   tb_check(fuse.partial == 0, $sformatf("%s: %0d records cut", what, fuse.partial));
   pr_check_requests(reqs, first, reqs.size(), what);
+  pr_check_records(reqs, what);
   rp_expect_status(8'h12, 8'h7C, {what, ": program end"});
   rp_expect_irq({what, ": PROGRAM"});
   rp_check_block({what, ": after PROGRAM"});
@@ -292,7 +302,9 @@ endtask
 // rst_n alone with a word in flight, both ports asking from the first cycle
 // ----------------------------------------------------------------------------
 // The word's restore is pending after the reset, so the requests wait for it
-// and every read must return the mission value, never the complement.
+// and every read must return the mission value, never the complement. A
+// share of 1 in 8 spreads the word over about 24 cycles whatever the
+// engine's own pace, so the reset points reach every step of it.
 function automatic owner_req_t pr_request(bit port_b, bit we, int addr);
   owner_req_t r;
   r.port_b  = port_b;
@@ -314,8 +326,11 @@ task automatic pr_te_reset_case(int slot, int port, int offset);
   te_owners_default('1);
   owner[slot].reset_counters();
   te_mon_clear();
+
+  // the pin monitor also counts the collar's own restore after the reset
+  te_win = new(2, 8);
   te_take_snapshot(slots);
-  te_program(slots, port, 8, 64, 1'b0);
+  te_program(slots, port, 1, 8, 1'b0);
   te_mon_en = 1'b1;
   te_start(port, 1'b0, {what, ": in-field START"});
   count = 0;
@@ -354,7 +369,7 @@ task automatic pr_te_reset_case(int slot, int port, int offset);
 endtask
 
 task automatic test_te_reset_first_access();
-  for (int offset = 0; offset < 20; offset++) begin
+  for (int offset = 0; offset < 28; offset++) begin
     pr_te_reset_case(9, SM_TE_PORT_A, offset);
     pr_te_reset_case(11, SM_TE_PORT_B, offset);
   end
