@@ -86,11 +86,13 @@ module sm_collar_cmp (
       col_group_multi_s6 <= {GROUPS{1'b0}};
       col_group_first_s6 <= {(GROUPS * GROUP_IDX_W) {1'b0}};
     end else begin
-      fail_valid    <= |col_group_any_s5;
-      fail_vec      <= col_diff_s5;
-      col_group_any_s6   <= col_group_any_s5;
-      col_group_multi_s6 <= col_group_multi_s5;
-      col_group_first_s6 <= col_group_first_s5;
+      fail_valid <= |col_group_any_s5;
+      if (cmp_en) begin
+        fail_vec           <= col_diff_s5;
+        col_group_any_s6   <= col_group_any_s5;
+        col_group_multi_s6 <= col_group_multi_s5;
+        col_group_first_s6 <= col_group_first_s5;
+      end
     end
   end
 

@@ -229,11 +229,20 @@ module sm_collar_flight (
     end
   end
 
+  // The data registers load only with their flag, to save power.
   always @(posedge clk) begin
-    col_a_serve_data_q[0] <= col_saved;
-    col_a_serve_data_q[1] <= col_a_serve_data_q[0];
-    col_b_serve_data_q[0] <= col_saved;
-    col_b_serve_data_q[1] <= col_b_serve_data_q[0];
+    if (col_a_read) begin
+      col_a_serve_data_q[0] <= col_saved;
+    end
+    if (col_a_serve_q[0]) begin
+      col_a_serve_data_q[1] <= col_a_serve_data_q[0];
+    end
+    if (col_b_read) begin
+      col_b_serve_data_q[0] <= col_saved;
+    end
+    if (col_b_serve_q[0]) begin
+      col_b_serve_data_q[1] <= col_b_serve_data_q[0];
+    end
   end
 
   assign a_serve      = col_a_serve_q[RD_LAT-1];

@@ -206,8 +206,12 @@ module sm_collar_spare (
       end
 
       always @(posedge clk) begin
-        col_a_data_s2 <= col_a_data_s1;
-        col_b_data_s2 <= col_b_data_s1;
+        if (col_a_hit_s1) begin
+          col_a_data_s2 <= col_a_data_s1;
+        end
+        if (col_b_hit_s1) begin
+          col_b_data_s2 <= col_b_data_s1;
+        end
       end
 
       assign col_a_hit_out  = col_a_hit_s2;

@@ -54,10 +54,7 @@ module sm_tengine (
   // Sizes and states
   // ==========================================================================
   localparam S         = SM_SLOTS;
-  localparam WAIT_W    = 3;
   localparam BIT_CNT_W = SM_BIT_W;
-
-  localparam [WAIT_W-1:0] OP_WAIT = SM_DIR_LAT;
 
   localparam [2:0] ST_IDLE   = 3'd0;
   localparam [2:0] ST_PICK   = 3'd1;   // choose the next memory
@@ -66,10 +63,6 @@ module sm_tengine (
   localparam [2:0] ST_END    = 3'd4;   // session done pulse
   localparam [2:0] ST_FINISH = 3'd5;   // last record out, then DONE
 
-  localparam [1:0] OP_ARM     = 2'd0;
-  localparam [1:0] OP_CPL     = 2'd1;
-  localparam [1:0] OP_CHECK   = 2'd2;
-  localparam [1:0] OP_RESTORE = 2'd3;
 
   // ==========================================================================
   // Ports
@@ -116,7 +109,11 @@ module sm_tengine (
   output wire [SM_DATA_W-1:0]       dir_wdata;
   output wire [SM_BE_W-1:0]         dir_be;
   input  wire [S-1:0]               dir_ready;
+  // Read data follows its take by exactly SM_DIR_LAT cycles, so the engine
+  // times it from the take, and the valid is only checked by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  wire [S-1:0]               dir_rvalid;
+  /* verilator lint_on UNUSEDSIGNAL */
   input  wire [S*SM_DATA_W-1:0]     dir_rdata;
 
   // fail record to the fail FIFO
@@ -312,16 +309,6 @@ module sm_tengine (
   reg  [S-1:0]         te_left_q;
   reg  [1:0]           te_run_port_q;
   reg                  te_abort_q;
-  reg                  te_word_q;
-  reg  [1:0]           te_op_q;
-  reg                  te_op_wait_q;
-  reg  [WAIT_W-1:0]    te_wait_q;
-  reg  [SM_ADDR_W-1:0] te_addr_q;
-  reg                  te_last_word_q;
-  reg  [SM_DATA_W-1:0] te_value_q;
-  reg                  te_rec_hold_q;
-  reg                  te_rec_valid_q;
-  reg  [SM_REC_W-1:0]  te_rec_data_q;
 
   // lowest memory still to test
   reg                  te_left_any;
@@ -339,104 +326,84 @@ module sm_tengine (
     end
   end
 
-  // port of the current word
-  wire te_slot_two_port = te_two_port[te_slot_q];
-  wire te_word_port     = te_slot_two_port
-                        & ((te_run_port_q == SM_TE_PORT_B)
-                           | ((te_run_port_q == SM_TE_PORT_ALT) & te_addr_q[0]));
-
   // ==========================================================================
-  // Word operations
+  // Word pipeline
   // ==========================================================================
-  wire te_share_allow;
-  wire te_op_request = (te_state_q == ST_RUN) & te_word_q & ~te_op_wait_q & te_share_allow;
-  wire te_take       = te_op_request & dir_ready[te_slot_q];
-  wire te_op_read    = (te_op_q == OP_ARM) | (te_op_q == OP_CHECK);
-  wire te_op_last    = te_word_q & te_op_wait_q
-                     & (te_op_read ? dir_rvalid[te_slot_q] : (te_wait_q == {{(WAIT_W - 1) {1'b0}}, 1'b1}));
-
-  wire te_word_start = (te_state_q == ST_RUN) & ~te_word_q & ~te_last_word_q & ~te_abort_q
-                     & sess_grant & ~sess_hold & ~te_rec_valid_q;
-  wire te_word_end   = te_op_last & (te_op_q == OP_RESTORE);
-
-  // A word whose ARM has not been taken has not touched the memory, so ABORT
-  // or HOLD drops it at once instead of waiting for the port.
-  wire te_word_drop  = te_word_q & (te_op_q == OP_ARM) & ~te_op_wait_q & ~te_take
-                     & (te_abort_q | sess_hold);
-  wire te_sess_over  = (te_state_q == ST_RUN) & ~te_word_q & (te_last_word_q | te_abort_q);
-
-  sm_te_share u_share (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .clear  (te_start),
-      .share_n(te_share_n_q),
-      .share_w(te_share_w_q),
-      .take   (te_take),
-      .allow  (te_share_allow)
-  );
-
-  // ==========================================================================
-  // Check compare
-  // ==========================================================================
-  // A read ends with its data, SM_DIR_LAT cycles after the take, and a write
-  // ends after the same wait. The collars' two-stage compare registers the
-  // per-byte summary before the lowest failing bit is chosen, because the
-  // read data arrives late through the column steering, so the fail status
-  // and record follow the data by one cycle, well before the RESTORE ends.
-  wire [SM_DATA_W-1:0] te_rdata     = dir_rdata[te_slot_q*SM_DATA_W+:SM_DATA_W];
-  wire [SM_DATA_W-1:0] te_mask      = te_data_mask[te_slot_q];
-  wire                 te_check_end = te_op_last & (te_op_q == OP_CHECK);
-
+  wire                 te_word_idle;
+  wire                 te_last_word;
+  wire                 te_drained;
   wire                 te_mismatch;
+  wire [SM_ADDR_W-1:0] te_fail_word_addr;
+  wire                 te_fail_port;
   wire [BIT_CNT_W-1:0] te_fail_bit;
-  wire                 te_multi;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  sm_collar_cmp u_check (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .cmp_en     (te_check_end),
-      .rdata      ({1'b0, te_rdata}),
-      .expect_data({1'b0, ~te_value_q}),
-      .cmp_mask   ({1'b0, te_mask}),
-      .fail_valid (te_mismatch),
-      .fail_vec   (),
-      .fail_bit   (te_fail_bit),
-      .fail_multi (te_multi)
+  // An ARM not taken yet is dropped by ABORT or a hold, because it has not
+  // touched the memory. A taken word runs through its RESTORE.
+  wire te_arm_allow = (te_state_q == ST_RUN) & sess_grant & ~sess_hold & ~te_abort_q;
+
+  sm_te_word u_word (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .clear     (te_start),
+      .sess_begin(te_state_q == ST_PICK),
+      .arm_allow (te_arm_allow),
+      .slot      (te_slot_q),
+      .run_port  (te_run_port_q),
+      .two_port  (te_two_port[te_slot_q]),
+      .last_addr (te_last_addr[te_slot_q]),
+      .data_mask (te_data_mask[te_slot_q]),
+      .share_n   (te_share_n_q),
+      .share_w   (te_share_w_q),
+      .log_en    (log_en),
+      .fifo_clr  (fifo_clr),
+      .dir_req   (dir_req),
+      .dir_op    (dir_op),
+      .dir_port  (dir_port),
+      .dir_addr  (dir_addr),
+      .dir_wdata (dir_wdata),
+      .dir_be    (dir_be),
+      .dir_ready (dir_ready),
+      .dir_rdata (dir_rdata),
+      .rec_valid (rec_valid),
+      .rec_data  (rec_data),
+      .rec_ready (rec_ready),
+      .word_idle (te_word_idle),
+      .last_word (te_last_word),
+      .drained   (te_drained),
+      .fail_event(te_mismatch),
+      .fail_addr (te_fail_word_addr),
+      .fail_port (te_fail_port),
+      .fail_bit  (te_fail_bit)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  wire [31:0] te_fail_word0 = {1'b1, te_word_port, SM_TE_REC_ELEM, te_slot_q, te_multi, te_fail_bit,
-                               te_addr_q};
-  wire [SM_REC_W-33:0] te_fail_word1 = {{(SM_REC_W - 32 - SM_PHASE_W) {1'b0}}, SM_TE_REC_PHASE};
+  // The session ends once the last RESTORE has been at the macro pins. The
+  // last compare and record may still be under way, and the run waits for
+  // them.
+  wire te_sess_over = (te_state_q == ST_RUN) & te_word_idle & (te_last_word | te_abort_q);
 
   // ==========================================================================
   // Run state machine
   // ==========================================================================
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      te_state_q     <= ST_IDLE;
-      te_left_q      <= {S{1'b0}};
-      te_run_port_q  <= SM_TE_PORT_A;
-      te_abort_q     <= 1'b0;
-      te_busy_q      <= 1'b0;
-      te_done_q      <= 1'b0;
-      te_aborted_q   <= 1'b0;
-      te_slot_q      <= {SM_SLOT_W{1'b0}};
-      te_qtimed_q    <= {S{1'b0}};
-      te_addr_q      <= {SM_ADDR_W{1'b0}};
-      te_last_word_q <= 1'b0;
+      te_state_q    <= ST_IDLE;
+      te_left_q     <= {S{1'b0}};
+      te_run_port_q <= SM_TE_PORT_A;
+      te_abort_q    <= 1'b0;
+      te_busy_q     <= 1'b0;
+      te_done_q     <= 1'b0;
+      te_aborted_q  <= 1'b0;
+      te_slot_q     <= {SM_SLOT_W{1'b0}};
+      te_qtimed_q   <= {S{1'b0}};
     end else if (te_start) begin
-      te_state_q     <= ST_PICK;
-      te_left_q      <= te_slots_q;
-      te_run_port_q  <= te_new_port;
-      te_abort_q     <= 1'b0;
-      te_busy_q      <= 1'b1;
-      te_done_q      <= 1'b0;
-      te_aborted_q   <= 1'b0;
-      te_qtimed_q    <= {S{1'b0}};
-      te_addr_q      <= {SM_ADDR_W{1'b0}};
-      te_last_word_q <= 1'b0;
+      te_state_q    <= ST_PICK;
+      te_left_q     <= te_slots_q;
+      te_run_port_q <= te_new_port;
+      te_abort_q    <= 1'b0;
+      te_busy_q     <= 1'b1;
+      te_done_q     <= 1'b0;
+      te_aborted_q  <= 1'b0;
+      te_qtimed_q   <= {S{1'b0}};
     end else begin
       if (te_abort) begin
         te_abort_q <= 1'b1;
@@ -444,8 +411,6 @@ module sm_tengine (
 
       case (te_state_q)
         ST_PICK: begin
-          te_addr_q      <= {SM_ADDR_W{1'b0}};
-          te_last_word_q <= 1'b0;
           if (te_abort_q || !te_left_any) begin
             te_state_q <= ST_FINISH;
           end else begin
@@ -468,10 +433,6 @@ module sm_tengine (
         end
 
         ST_RUN: begin
-          if (te_word_end) begin
-            te_addr_q      <= te_addr_q + 1'b1;
-            te_last_word_q <= (te_addr_q == te_last_addr[te_slot_q]);
-          end
           if (te_sess_over) begin
             te_state_q <= ST_END;
           end
@@ -483,7 +444,7 @@ module sm_tengine (
         end
 
         ST_FINISH: begin
-          if (!te_rec_valid_q) begin
+          if (te_drained) begin
             te_state_q   <= ST_IDLE;
             te_busy_q    <= 1'b0;
             te_done_q    <= 1'b1;
@@ -497,84 +458,22 @@ module sm_tengine (
   end
 
   // ==========================================================================
-  // Word in flight
+  // Fail status
   // ==========================================================================
-  // Every operation waits SM_DIR_LAT cycles after its take, so one operation
-  // of the word is outstanding and the restore has reached the macro before
-  // the word counts as idle.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      te_word_q    <= 1'b0;
-      te_op_q      <= OP_ARM;
-      te_op_wait_q <= 1'b0;
-      te_wait_q    <= {WAIT_W{1'b0}};
-      te_value_q   <= {SM_DATA_W{1'b0}};
-    end else begin
-      if (te_word_start) begin
-        te_word_q    <= 1'b1;
-        te_op_q      <= OP_ARM;
-        te_op_wait_q <= 1'b0;
-      end else if (te_take) begin
-        te_op_wait_q <= 1'b1;
-        te_wait_q    <= OP_WAIT;
-      end else if (te_word_drop) begin
-        te_word_q <= 1'b0;
-      end else if (te_op_wait_q) begin
-        te_wait_q <= te_wait_q - 1'b1;
-        if (te_op_last) begin
-          te_op_wait_q <= 1'b0;
-          te_op_q      <= te_op_q + 1'b1;
-          if (te_op_q == OP_ARM) begin
-            te_value_q <= te_rdata & te_mask;
-          end
-          if (te_op_q == OP_RESTORE) begin
-            te_word_q <= 1'b0;
-          end
-        end
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Fail status and record
-  // ==========================================================================
-  // The record is kept back until the word's RESTORE has been issued, and is
-  // offered from then on until the fail FIFO takes it.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_failed_q    <= 1'b0;
       te_fail_q      <= {S{1'b0}};
       te_fail_addr_q <= 32'd0;
-      te_rec_hold_q  <= 1'b0;
-      te_rec_valid_q <= 1'b0;
-      te_rec_data_q  <= {SM_REC_W{1'b0}};
     end else if (te_start) begin
       te_failed_q    <= 1'b0;
       te_fail_q      <= {S{1'b0}};
       te_fail_addr_q <= 32'd0;
-      te_rec_hold_q  <= 1'b0;
-      te_rec_valid_q <= 1'b0;
-    end else if (fifo_clr) begin
-      te_rec_hold_q  <= 1'b0;
-      te_rec_valid_q <= 1'b0;
-    end else begin
-      if (rec_ready) begin
-        te_rec_valid_q <= 1'b0;
-      end
-      if (te_word_end && te_rec_hold_q) begin
-        te_rec_hold_q  <= 1'b0;
-        te_rec_valid_q <= 1'b1;
-      end
-      if (te_mismatch) begin
-        te_failed_q          <= 1'b1;
-        te_fail_q[te_slot_q] <= 1'b1;
-        if (!te_fail_addr_q[SM_TFA_VALID]) begin
-          te_fail_addr_q <= {1'b1, 5'd0, te_word_port, te_slot_q, te_fail_bit, te_addr_q};
-        end
-        if (log_en) begin
-          te_rec_hold_q <= 1'b1;
-          te_rec_data_q <= {te_fail_word1, te_fail_word0};
-        end
+    end else if (te_mismatch) begin
+      te_failed_q          <= 1'b1;
+      te_fail_q[te_slot_q] <= 1'b1;
+      if (!te_fail_addr_q[SM_TFA_VALID]) begin
+        te_fail_addr_q <= {1'b1, 5'd0, te_fail_port, te_slot_q, te_fail_bit, te_fail_word_addr};
       end
     end
   end
@@ -585,35 +484,7 @@ module sm_tengine (
   assign sess_req  = (te_state_q == ST_REQ) | (te_state_q == ST_RUN) | (te_state_q == ST_END);
   assign sess_slot = te_slot_q;
   assign sess_done = (te_state_q == ST_END);
-  assign word_idle = ~te_word_q;
-
-  generate
-    for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_dir
-      assign dir_req[slot_index] = te_op_request & (te_slot_q == slot_index);
-    end
-  endgenerate
-
-  reg [SM_DOP_W-1:0] te_dir_op;
-
-  always @(*) begin
-    case (te_op_q)
-      OP_ARM:   te_dir_op = SM_DOP_ARM;
-      OP_CPL:   te_dir_op = SM_DOP_CPL;
-      OP_CHECK: te_dir_op = SM_DOP_CHECK;
-      default:  te_dir_op = SM_DOP_RESTORE;
-    endcase
-  end
-
-  wire te_op_cpl = (te_op_q == OP_CPL);
-
-  assign dir_op    = te_dir_op;
-  assign dir_port  = te_word_port;
-  assign dir_addr  = te_addr_q;
-  assign dir_wdata = te_op_cpl ? ~te_value_q : {SM_DATA_W{1'b0}};
-  assign dir_be    = te_op_cpl ? {SM_BE_W{1'b1}} : {SM_BE_W{1'b0}};
-
-  assign rec_valid = te_rec_valid_q;
-  assign rec_data  = te_rec_data_q;
+  assign word_idle = te_word_idle;
 
   // the rise of DONE is the end of a run
   reg te_done_pulse_q;
@@ -622,7 +493,7 @@ module sm_tengine (
     if (!rst_n) begin
       te_done_pulse_q <= 1'b0;
     end else begin
-      te_done_pulse_q <= (te_state_q == ST_FINISH) & ~te_rec_valid_q;
+      te_done_pulse_q <= (te_state_q == ST_FINISH) & te_drained;
     end
   end
 

@@ -254,6 +254,40 @@ module sm_collar_chk (
   a_fix_is_pending :
   assert property (@(posedge clk) disable iff (!por_n) rec_fix |-> rec_pending);
 
+  // Engine operations reach the pins in word order on either port. The
+  // record is free when an ARM arrives, so the RESTORE of the last word has
+  // already been at the pins, and CPL and CHECK find v returned.
+  logic [SM_DOP_W-1:0] pin_next_op;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_next_op <= SM_DOP_ARM;
+    end else if (eng_a || eng_b) begin
+      pin_next_op <= (eng_op == SM_DOP_RESTORE) ? SM_DOP_ARM : eng_op + 1'b1;
+    end
+  end
+
+  a_pin_order :
+  assert property (@(posedge clk) disable iff (!rst_n) (eng_a || eng_b) |-> eng_op == pin_next_op)
+  else $error("collar %0d engine op %0d at the pins, expected %0d", SLOT, eng_op, pin_next_op);
+
+  a_pin_arm_record_free :
+  assert property (@(posedge clk) disable iff (!por_n)
+    (eng_a || eng_b) && eng_op == SM_DOP_ARM |-> !rec_pending);
+
+  a_pin_word_served :
+  assert property (@(posedge clk) disable iff (!por_n)
+    (eng_a || eng_b) && (eng_op == SM_DOP_CPL || eng_op == SM_DOP_CHECK || eng_op == SM_DOP_RESTORE)
+      |-> rec_serving && eng_addr == rec_addr);
+
+  c_pin_arm_after_restore :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    (eng_a || eng_b) && eng_op == SM_DOP_RESTORE ##2 (eng_a || eng_b) && eng_op == SM_DOP_ARM);
+
+  c_pin_arm_other_port :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    eng_a && eng_op == SM_DOP_RESTORE ##2 eng_b && eng_op == SM_DOP_ARM);
+
   // Saved value rebuilt from the ports alone: v as the port returns it, the
   // functional writes of the read window laid over it, and the writes merged
   // up to the restore. The restore must write exactly that word.

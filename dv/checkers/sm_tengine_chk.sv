@@ -25,6 +25,8 @@ module sm_tengine_chk (
     rec_data,
     rec_ready,
     fifo_clr,
+    log_en,
+    fail_event,
     busy
 );
 
@@ -59,6 +61,8 @@ module sm_tengine_chk (
   input logic [SM_REC_W-1:0]       rec_data;
   input logic                      rec_ready;
   input logic                      fifo_clr;
+  input logic                      log_en;
+  input logic                      fail_event;
   input logic                      busy;
 
   logic te_take;
@@ -122,10 +126,11 @@ module sm_tengine_chk (
   a_one_slot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(dir_req));
 
-  // an ARM not yet taken may be dropped on ABORT or HOLD
+  // An ARM not yet taken may be dropped, by ABORT, a hold, the grant or the
+  // record rule. Every other request waits for its take.
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n || run_start)
-    ((dir_req != '0) && !te_take && !(dir_op == SM_DOP_ARM && (aborting || sess_hold))) |=>
+    ((dir_req != '0) && !te_take && (dir_op != SM_DOP_ARM)) |=>
       (dir_req == $past(dir_req) && dir_op == $past(dir_op) && dir_port == $past(dir_port)
        && dir_addr == $past(dir_addr) && dir_wdata == $past(dir_wdata) && dir_be == $past(dir_be)));
 
@@ -173,9 +178,19 @@ module sm_tengine_chk (
     (te_take && te_open_q) |->
       (dir_addr == te_word_addr_q && dir_port == te_word_port_q && dir_req == te_word_slot_q));
 
-  a_one_outstanding :
+  // CPL waits for v, which returns SM_DIR_LAT cycles after the ARM and is
+  // registered once.
+  int te_since_arm_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) te_since_arm_q <= WIN_MAX;
+    else if (te_take && dir_op == SM_DOP_ARM) te_since_arm_q <= 1;
+    else if (te_since_arm_q < WIN_MAX) te_since_arm_q <= te_since_arm_q + 1;
+  end
+
+  a_cpl_after_value :
   assert property (@(posedge clk) disable iff (!rst_n)
-    te_take |-> (te_since_take_q > SM_DIR_LAT));
+    (te_take && dir_op == SM_DOP_CPL) |-> (te_since_arm_q > SM_DIR_LAT));
 
   a_cpl_full_word :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -186,23 +201,111 @@ module sm_tengine_chk (
     (te_take && (dir_op == SM_DOP_ARM || dir_op == SM_DOP_CHECK)) |->
       ##SM_DIR_LAT ((dir_rvalid & $past(dir_req, SM_DIR_LAT)) != '0));
 
-  // A word is never left without its RESTORE: an open word holds the engine
-  // busy and in its session, whatever ABORT, HOLD or the grant do.
-  a_open_not_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) te_open_q |-> !word_idle);
+  // ==========================================================================
+  // Word idle level
+  // ==========================================================================
+  // Low from the ARM take to the RESTORE's macro cycle, which is the cycle
+  // after its take, and high in every other cycle.
+  logic te_restore_s1_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) te_restore_s1_q <= 1'b0;
+    else te_restore_s1_q <= te_take && (dir_op == SM_DOP_RESTORE);
+  end
+
+  a_word_idle_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    word_idle == !(te_open_q || te_restore_s1_q || (te_take && dir_op == SM_DOP_ARM)));
 
   a_open_in_session :
   assert property (@(posedge clk) disable iff (!rst_n) te_open_q |-> (sess_req && !sess_done && busy));
 
-  // A word starts only while the session is granted and not held. Its ARM
-  // may wait for the share after that, and the word then runs to its end.
-  a_word_starts_granted :
+  // A word starts only while the session is granted and not held, and
+  // never after an ABORT has been accepted.
+  a_arm_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(word_idle) |-> $past(sess_grant && !sess_hold));
+    (te_take && dir_op == SM_DOP_ARM) |-> (sess_grant && !sess_hold && !aborting));
 
   a_hold_keeps_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sess_hold && word_idle) |=> (word_idle || !$past(sess_hold)));
+    (sess_hold && word_idle) |=> (word_idle || !sess_hold));
+
+  a_session_end_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sess_done |-> (word_idle && !te_open_q));
+
+  // ==========================================================================
+  // Compares and record registers
+  // ==========================================================================
+  // The model counts words by their ARM and tags each record with the word
+  // of its CHECK. A compare is pending for five cycles after the CHECK take.
+  int te_word_count_q;
+  int te_restore_count_q;
+  int te_check_word_q;
+  int te_since_check_q;
+  int te_compare_word_q;
+  int te_waiting_q [$];
+
+  wire te_compare_end = (te_since_check_q == SM_DIR_LAT + 1);
+  wire te_check_pending = (te_since_check_q >= 1) && (te_since_check_q <= SM_DIR_LAT + 1);
+  wire te_rec_push = fail_event && log_en && !fifo_clr;
+  wire te_rec_pop = rec_valid && rec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_word_count_q    <= 0;
+      te_restore_count_q <= 0;
+      te_check_word_q    <= 0;
+      te_since_check_q   <= WIN_MAX;
+      te_compare_word_q  <= 0;
+      te_waiting_q.delete();
+    end else begin
+      if (te_take && dir_op == SM_DOP_ARM) te_word_count_q <= te_word_count_q + 1;
+      if (te_take && dir_op == SM_DOP_RESTORE) te_restore_count_q <= te_restore_count_q + 1;
+      if (te_take && dir_op == SM_DOP_CHECK) begin
+        te_check_word_q  <= te_word_count_q;
+        te_since_check_q <= 1;
+      end else if (te_since_check_q < WIN_MAX) begin
+        te_since_check_q <= te_since_check_q + 1;
+      end
+      if (te_compare_end) te_compare_word_q <= te_check_word_q;
+
+      if (run_start || fifo_clr) begin
+        te_waiting_q.delete();
+      end else begin
+        if (te_rec_pop && te_waiting_q.size() > 0) void'(te_waiting_q.pop_front());
+        if (te_rec_push) te_waiting_q.push_back(te_check_word_q);
+      end
+    end
+  end
+
+  a_fail_at_compare :
+  assert property (@(posedge clk) disable iff (!rst_n) fail_event |-> te_compare_end);
+
+  a_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    te_rec_push |-> (te_waiting_q.size() - int'(te_rec_pop && te_waiting_q.size() > 0) < 2));
+
+  a_pop_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    te_rec_pop |-> (te_waiting_q.size() > 0));
+
+  a_record_after_restore :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    rec_valid |-> (te_waiting_q.size() > 0 && te_waiting_q[0] <= te_restore_count_q));
+
+  // Word k+1 starts before word k's compare is known only while no record
+  // waits, and never while word k's own record waits.
+  a_arm_record_rule :
+  assert property (@(posedge clk) disable iff (!rst_n || run_start)
+    (te_take && dir_op == SM_DOP_ARM) |->
+      !(te_waiting_q.size() > 0 &&
+        (te_check_pending || te_waiting_q[te_waiting_q.size() - 1] == te_compare_word_q)));
+
+  // A run ends only after its last compare and record.
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(busy) |-> (!te_check_pending && te_waiting_q.size() == 0 && word_idle && !te_open_q));
 
   // ==========================================================================
   // Session and record handshakes
@@ -246,5 +349,7 @@ bind sm_tengine sm_tengine_chk u_sm_tengine_chk (
     .rec_data  (rec_data),
     .rec_ready (rec_ready),
     .fifo_clr  (fifo_clr),
+    .log_en    (log_en),
+    .fail_event(fail_event),
     .busy      (busy)
 );

@@ -384,8 +384,9 @@ module collar_slot_env #(
   // ==========================================================================
   // In-field engine model
   // ==========================================================================
-  // Four operations per word on the direct port, each requested SM_DIR_LAT
-  // cycles after the take of the one before, as the engine issues them.
+  // Four operations per word on the direct port at the engine's peak: CPL
+  // once v is back, CHECK, RESTORE and the next ARM two cycles after the take
+  // before. The CHECK data is checked while the RESTORE goes out.
   logic [ 2:0] eng_op;
   logic [71:0] eng_v       [int];
   logic [71:0] arm_expect  [int];
@@ -399,9 +400,11 @@ module collar_slot_env #(
   // A core reset ends the word, as it resets the engine. The request falls
   // with the reset and the rest of the word is not issued.
   bit eng_reset_seen = 1'b0;
+  int eng_resets = 0;
 
   always @(negedge rst_n) begin
     eng_reset_seen = 1'b1;
+    eng_resets++;
     if (eng_on || eng_busy) dir_req <= 1'b0;
   end
 
@@ -418,8 +421,35 @@ module collar_slot_env #(
     while (!dir_ready && !eng_reset_seen) @(posedge clk);
     @(negedge clk);
     if (!eng_reset_seen) dir_req <= 1'b0;
-    repeat (SM_DIR_LAT - 1) @(negedge clk);
   endtask
+
+  // read data of the operation just taken, SM_DIR_LAT cycles after its take
+  task automatic eng_read(output logic [71:0] data);
+    repeat (SM_DIR_LAT - 1) @(negedge clk);
+    @(posedge clk);
+    data = dir_rdata;
+  endtask
+
+  // CHECK data, sampled SM_DIR_LAT clock edges after the operation's take
+  typedef struct {
+    int          wait_edges;
+    int          word;
+    logic [71:0] value;
+    int          resets;
+  } check_t;
+
+  check_t eng_checks[$];
+
+  always @(posedge clk) begin
+    foreach (eng_checks[k]) eng_checks[k].wait_edges--;
+    while (eng_checks.size() > 0 && eng_checks[0].wait_edges == 0) begin
+      automatic check_t pending = eng_checks.pop_front();
+      if (pending.resets == eng_resets && rst_n)
+        check(((dir_rdata ^ ~pending.value) & fault_free(pending.word)) == '0, tagline(
+              $sformatf("CHECK of %0d read %h, complement %h", pending.word, dir_rdata,
+                        ~pending.value & dmask)));
+    end
+  end
 
   function automatic logic [71:0] fault_free(int a);
     logic [72:0] stuck;
@@ -439,17 +469,14 @@ module collar_slot_env #(
           eng_busy       = 1'b1;
           eng_reset_seen = !rst_n;
           eng_issue(SM_DOP_ARM, port, w, '0, '0);
-          @(posedge clk);
-          v = dir_rdata;
+          eng_read(v);
           if (!eng_reset_seen)
             check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
                   $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
           eng_issue(SM_DOP_CPL, port, w, ~v, 9'h1FF);
           eng_issue(SM_DOP_CHECK, port, w, '0, '0);
-          @(posedge clk);
           if (!eng_reset_seen)
-            check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
-                  $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
+            eng_checks.push_back('{wait_edges: SM_DIR_LAT, word: w, value: v, resets: eng_resets});
           eng_issue(SM_DOP_RESTORE, port, w, '0, '0);
           eng_busy = 1'b0;
           if (eng_reset_seen) begin

@@ -3,6 +3,7 @@
 rtl/sm_collar_cmp.v
 rtl/sm_reg_target.v
 rtl/sm_te_share.v
+rtl/sm_te_word.v
 rtl/sm_tengine.v
 dv/checkers/sm_tengine_chk.sv
 dv/tb/sm_tb_clock.sv

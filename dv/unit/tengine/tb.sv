@@ -270,20 +270,30 @@ module tb;
   // Fail FIFO side and events
   // ==========================================================================
   int rec_pct;
-  bit rec_valid_seen;
+  int last_arm_slot = -1;
+  int last_arm_addr = -1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rec_ready <= 1'b0;
     end else begin
       if (rec_valid && rec_ready) records.push_back(rec_data);
-      if (rec_valid && (dir_req & dir_ready) != '0 && dir_op == SM_DOP_ARM)
-        fail("word started while a fail record waits");
-      if (rec_valid && !rec_valid_seen) begin
-        for (int s = 0; s < S; s++)
-          if (u_collar.next_op[s] != 0) fail($sformatf("record offered before the RESTORE of slot %0d", s));
+      // Records wait only for their own word's RESTORE, and the next word
+      // never starts while the previous word's record waits.
+      if (rec_valid) begin
+        automatic int rec_slot = int'(rec_data[25:22]);
+        automatic int rec_addr = int'(rec_data[13:0]);
+        if (u_collar.next_addr[rec_slot] <= rec_addr)
+          fail($sformatf("record of slot %0d word %0d offered before its RESTORE", rec_slot, rec_addr));
+        if ((dir_req & dir_ready) != '0 && dir_op == SM_DOP_ARM && rec_slot == last_arm_slot
+            && rec_addr == last_arm_addr)
+          fail($sformatf("word started while the record of slot %0d word %0d waits", rec_slot,
+                         rec_addr));
       end
-      rec_valid_seen = rec_valid;
+      if ((dir_req & dir_ready) != '0 && dir_op == SM_DOP_ARM) begin
+        for (int s = 0; s < S; s++) if (dir_req[s]) last_arm_slot = s;
+        last_arm_addr = int'(dir_addr);
+      end
       if (done_event) done_events++;
       if (fail_event) fail_events++;
       rec_ready <= ($urandom_range(0, 99) < rec_pct);

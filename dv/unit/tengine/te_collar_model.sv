@@ -67,6 +67,7 @@ module te_collar_model #(
 
   longint      cycle;
   longint      take_times [$];   // kept across runs, whose takes share no window
+  longint      arm_times  [$];   // ARM takes of the current run
   longint      exact_base;      // takes before this are left out of the exactness check
   longint      last_take;
   int          takes;
@@ -122,6 +123,7 @@ module te_collar_model #(
       words_done[s] = 0;
     end
     exact_base   = cycle;
+    arm_times.delete();
     last_take    = -10;
     takes        = 0;
     arm_takes    = 0;
@@ -228,6 +230,7 @@ module te_collar_model #(
               word_port[s] = dir_port;
               reply.data   = saved[s];
               arm_takes++;
+              arm_times.push_back(cycle);
             end
             SM_DOP_CPL: begin
               if ((dir_wdata & mask) !== (~saved[s] & mask))

@@ -405,6 +405,51 @@
     end
   endtask
 
+  // ==========================================================================
+  // Peak rate
+  // ==========================================================================
+  // One word every 11 cycles while the share allows it. At or above the peak
+  // every ARM follows the one before by 11 cycles. Below it, a window of W
+  // cycles holds as many words as the share has room for, N/4 of them.
+  task automatic test_peak();
+    int n_list [6] = '{16, 4, 8, 1, 8, 16};
+    int w_list [6] = '{16, 11, 22, 1, 64, 64};
+    int slot;
+    slot = 12;
+    for (int k = 0; k < 6; k++) begin
+      int step;
+      int span;
+      int bad;
+      bit at_peak;
+      at_peak = (k < 4);
+      step    = at_peak ? 1 : n_list[k] / 4;
+      span    = at_peak ? 11 : w_list[k];
+      grant_delay_min = 1;
+      grant_delay_max = 1;
+      prepare(0, n_list[k], w_list[k], 100);
+      start(S'(1) << slot, 0);
+      wait_idle(300000, "peak");
+      check_run(S'(1) << slot, '0, 1'b1, 1'b0, $sformatf("share %0d in %0d", n_list[k], w_list[k]));
+      if (u_collar.arm_times.size() != sm_cfg_words(slot))
+        fail($sformatf("share %0d in %0d: %0d ARMs for %0d words", n_list[k], w_list[k],
+                       u_collar.arm_times.size(), sm_cfg_words(slot)));
+      bad = 0;
+      for (int i = 0; i + step < u_collar.arm_times.size(); i++) begin
+        if (u_collar.arm_times[i+step] - u_collar.arm_times[i] != span) begin
+          bad++;
+          if (bad <= 3)
+            fail($sformatf("share %0d in %0d: ARM %0d at %0d, ARM %0d at %0d, expected %0d apart",
+                           n_list[k], w_list[k], i, u_collar.arm_times[i], i + step,
+                           u_collar.arm_times[i+step], span));
+        end
+      end
+      $display("share %0d in %0d: %0d words, first ARM to last ARM %0d cycles", n_list[k], w_list[k],
+               u_collar.arm_times.size(),
+               u_collar.arm_times[u_collar.arm_times.size()-1] - u_collar.arm_times[0]);
+    end
+    grant_delay_max = 8;
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "basic":         test_basic();
@@ -420,6 +465,7 @@
       "all_slots":     test_all_slots();
       "reset_run":     test_reset_run();
       "share_alone":   test_share_alone();
+      "peak":          test_peak();
       default:         fail($sformatf("no test %s", name));
     endcase
   endtask
