@@ -226,6 +226,10 @@ module sm_tengine_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     (te_take && dir_op == SM_DOP_ARM) |-> (sess_grant && !sess_hold && !aborting));
 
+  a_idle_falls_granted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $fell(word_idle) |-> (sess_grant && !sess_hold));
+
   a_hold_keeps_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     (sess_hold && word_idle) |=> (word_idle || !sess_hold));

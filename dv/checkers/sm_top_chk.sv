@@ -59,10 +59,10 @@ module sm_top_chk (
   // ==========================================================================
   // Restore bound
   // ==========================================================================
-  // A word's RESTORE is taken at most 3*W + 16 cycles after its ARM, so no
-  // word is left in flight. The bound needs the collars' direct ports, so it
-  // is checked here and not on the engine alone, whose unit bench stalls them
-  // at will.
+  // A word's RESTORE is taken at most max(W,5) + 2*max(W,2) cycles after
+  // its ARM, so no word is left in flight. The bound needs the collars'
+  // direct ports, so it is checked here and not on the engine alone, whose
+  // unit bench stalls them at will.
   logic [11:0] word_age;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -77,7 +77,10 @@ module sm_top_chk (
     end
   end
 
-  a_restore_bound : assert property (word_age <= 12'd3 * 12'(te_share_w) + 12'd16)
+  wire [11:0] share_w_cpl  = (te_share_w > 10'd5) ? 12'(te_share_w) : 12'd5;
+  wire [11:0] share_w_next = (te_share_w > 10'd2) ? 12'(te_share_w) : 12'd2;
+
+  a_restore_bound : assert property (word_age <= share_w_cpl + 12'd2 * share_w_next)
     else $error("word in flight for %0d cycles, window %0d", word_age, te_share_w);
 
 
