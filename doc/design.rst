@@ -63,7 +63,8 @@ Failure capture                      ``sm_fail_cap``
 Redundancy analyzer (per slot)       ``sm_bira``
 Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``,
                                      ``sm_repair_entry``
-Transparent in-field engine          ``sm_tengine``, ``sm_te_share``
+Transparent in-field engine          ``sm_tengine``, ``sm_te_word``,
+                                     ``sm_te_share``
 Reset sequencing                     ``sm_reset_ctrl``
 TAP and its crossing                 ``sm_tap``, ``sm_tap_cdc``
 Wrappers                             ``sm_sync``, ``sm_reset_sync``, ``sm_ram_2p``
@@ -240,6 +241,13 @@ because every write of its window reached the array. Once v has arrived the
 record may hold merged writes that the array never saw, so it is kept and
 marked due. Both ports then stay not ready, and in the first unblocked cycle
 the collar writes the saved value on port A, steered like a functional write.
+
+The engine's operations pass through one macro input register for both
+ports, so they reach the pins in the order taken, one per cycle at most. The
+RESTORE of a word clears the record after its macro cycle, and the ARM of the
+next word reaches the pins two cycles later at the earliest, on either port,
+so the one record per collar hands over with a free cycle between the words.
+The served-read data registers load only with their flags, to save power.
 
 The read-valid stages of both functional ports and the flags of reads served
 from the record are cleared by por_n only. The ports stay ready until the
@@ -460,7 +468,7 @@ Signal                       From      Meaning
 ``sch_te_qtimed``            scheduler one-cycle pulse, the owner timed out and
                                        the request is dropped
 ``sch_te_hold``              scheduler level, pause after the word in flight
-``te_word_idle``             engine    no word in flight, tokens may be released
+``te_word_idle``             engine    level, no taken word short of its RESTORE
 ``te_sess_done``             engine    one-cycle pulse, the session ends
 ``sch_slot_transparent`` [S] scheduler the memory is in transparent mode
 ``te_busy``                  engine    TE_STATUS.BUSY
@@ -606,20 +614,50 @@ its own status.
 12. In-field engine
 ===================
 
-``sm_tengine`` tests the memories of TE_SLOTS one at a time, each in a
-transparent session that it asks of the scheduler. A word takes four
-operations on the collar's direct-access port (ARM, CPL, CHECK and RESTORE),
-each issued only when ``sm_te_share`` allows it. The share module keeps a
-down-counter per allowed operation, loaded with the window length at each take,
-so an operation is allowed exactly when fewer than N takes lie within the last
-W cycles. The engine waits for the read data of an operation before it issues
-the next one, so operations are at least ``SM_DIR_LAT + 1`` cycles apart and a
-word takes at least 21 cycles.
+``sm_tengine`` holds the TE registers, picks the memories of TE_SLOTS one at
+a time and asks the scheduler for a transparent session for each. The word
+pipeline is ``sm_te_word``. It issues the four operations of a word (ARM,
+CPL, CHECK and RESTORE) on the collar's direct-access port in that order, each
+in the first cycle that ``sm_te_share`` allows and its own rule below permits.
+The share module keeps a down-counter per allowed operation, loaded with the
+window length at each take, so an operation is allowed exactly when fewer than
+N takes lie within the last W cycles and none in the cycle before.
+
+Read data returns ``SM_DIR_LAT`` cycles after the take at either read
+latency, so the word unit keeps a four-stage delay line of its ARM and CHECK
+takes instead of waiting for the valid. The rules of each operation are
+listed below.
+
+========= ==================================================================
+Operation Issued
+========= ==================================================================
+ARM       session granted, no hold, no ABORT, words left, record rule met
+CPL       once v has been registered, five cycles after the ARM at the
+          earliest, so the read path of the collars never feeds the CPL
+          write data in one cycle
+CHECK     at the share
+RESTORE   at the share
+========= ==================================================================
+
+At the peak a word takes 11 cycles, measured by the unit test ``peak``
+(``make test``, tengine bench) at shares of 16 in 16, 4 in 11, 8 in 22 and
+1 in 1.
 
 The CHECK data is compared with the complement of the value read by ARM in an
-instance of the collars' two-stage compare ``sm_collar_cmp``, which registers
-a per-byte summary before the lowest failing bit is chosen, because the read
-data arrives late through the collar's column steering. The fail status and
-record therefore follow the data by one cycle. The record is offered to the
-failure capture after the word's RESTORE, in a cycle without a March record,
-and the engine starts no further word until it has been taken.
+instance of the collars' two-stage compare ``sm_collar_cmp``, five cycles
+after the CHECK take. The compare therefore finishes after the RESTORE has
+been issued, and the value register is still valid because the next word's v
+loads four cycles after the CHECK data at the earliest. The address and port
+of the CHECK are held for the fail status and the record.
+
+Fail records wait in two record registers. A record is offered once its
+compare has finished and its word's RESTORE has been taken. The next ARM is
+held while a record waits and either the last compare is still pending or
+the waiting record is the last word's own, so at most two records ever wait
+and none is lost while the FIFO is full.
+
+The word-idle level is a register cleared by the ARM take and set at the end
+of the RESTORE's macro cycle, with the ARM take itself also pulling the
+output low. The session ends when the level is high and no further word
+is due. The run then waits in its finish state until no compare is pending
+and no record waits before it sets DONE and clears BUSY.
