@@ -189,35 +189,3 @@ T5    The in-field engine never uses port B, so a    serious  The engine port is
       port-B read-path fault raises no alarm.                 alternating per word.                          alternating runs against a port-B
                                                                                                              read-path fault).
 ===== ============================================== ======== ============================================== ==========================================
-
-6. Review of the in-field word pipeline
-=======================================
-
-One reviewer read the requirements, the changed plan for the in-field word
-pipeline and the in-field specification. Three findings held and changed the
-plan. The other cases traced (mission traffic to the word at every step,
-RESTORE and the next ARM on two ports, shares of 8 and 16 in 64, the hold
-bound and a core reset at each step) held. The findings are listed below.
-
-===== ============================================== ======== ============================================== ==========================================
-Row   Failing case                                   Severity Fix                                            Covered by
-===== ============================================== ======== ============================================== ==========================================
-W1    With LOG_EN set and the fail FIFO full, a      serious  Two record registers. The next ARM waits while ``te_w1_fifo_full`` (consecutive failing
-      stuck column fails every CHECK. Word k+1                a record waits and either the last compare is  words at full speed with the FIFO full,
-      starts before word k's compare is known, so             pending or the record is the last word's own   every record once and in order),
-      when both fail one record is lost or                    (interface 15.2.1).                            tengine unit ``fail_stall``,
-      overwritten.                                                                                           ``a_arm_record_rule`` and
-                                                                                                             ``a_record_room`` in ``sm_tengine_chk``.
-W2    The last word of a run fails CHECK at read     serious  The run ends only after the last compare has   ``te_w2_last_word`` (last-word mismatch
-      latency 2. DONE rises and BUSY clears before            finished and its record has entered the FIFO.  with and without LOG_EN, TE_STATUS polled,
-      TE_FAIL and the record, so a START in that              Tokens and quiesce may go at the last          ABORT between CHECK and RESTORE, START
-      gap clears the status and the old fail lands            RESTORE (interface 15.2.4).                    right after DONE), ``a_done_drained`` in
-      in the new run. ABORT between CHECK and                                                                ``sm_tengine_chk``.
-      RESTORE does the same.
-W3    RESTORE k is taken at r and ARM k+1 at r+2 as  serious  Word idle is a level that falls with any ARM   ``te_w3_hold_abort`` (hold and ABORT in
-      the hold limit expires or ABORT lands. The              take and rises only when no taken word's       every cycle from RESTORE k to the end of
-      word reads idle a fixed time after RESTORE k,           RESTORE is short of the macro. Session end,    word k+1), tengine unit ``hold``,
-      so tokens are released or the session ends              hold and token release use it (interface       ``a_word_idle_level`` and
-      while word k+1 runs.                                    15.2.2).                                       ``a_session_end_idle`` in
-                                                                                                             ``sm_tengine_chk``.
-===== ============================================== ======== ============================================== ==========================================
