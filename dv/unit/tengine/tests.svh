@@ -406,6 +406,27 @@
   endtask
 
   // ==========================================================================
+  // Record registers
+  // ==========================================================================
+  // Failing and passing words mixed at the peak while the FIFO takes nothing,
+  // so the next ARM must wait on both the pending compare and the last
+  // word's own record. Every record must still arrive once and in order.
+  task automatic test_record_rule();
+    int pattern [12] = '{10, 12, 13, 20, 21, 22, 30, 33, 34, 40, 42, 43};
+    u_collar.clear_faults();
+    foreach (pattern[k]) u_collar.add_fault(12, pattern[k], k % 7, 1'b1);
+    rec_pct = 0;
+    prepare(0, 16, 16, 100);
+    start(S'(1) << 12, 0);
+    repeat (3000) @(negedge clk);
+    if (!busy) fail("run ended while the FIFO took no record");
+    rec_pct = 3;
+    wait_idle(300000, "record rule");
+    check_run(S'(1) << 12, '0, 1'b1, 1'b0, "record rule");
+    rec_pct = 100;
+  endtask
+
+  // ==========================================================================
   // Peak rate
   // ==========================================================================
   // One word every 11 cycles while the share allows it. At or above the peak
@@ -466,6 +487,7 @@
       "reset_run":     test_reset_run();
       "share_alone":   test_share_alone();
       "peak":          test_peak();
+      "record_rule":   test_record_rule();
       default:         fail($sformatf("no test %s", name));
     endcase
   endtask
