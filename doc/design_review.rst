@@ -189,3 +189,41 @@ T5    The in-field engine never uses port B, so a    serious  The engine port is
       port-B read-path fault raises no alarm.                 alternating per word.                          alternating runs against a port-B
                                                                                                              read-path fault).
 ===== ============================================== ======== ============================================== ==========================================
+
+6. Review of the in-field word pipeline
+=======================================
+
+One reviewer read the requirements, the changed plan for the in-field word
+pipeline and the in-field specification as it then stood. The three findings
+below held and changed the plan. The other cases worked through held, among
+them mission traffic to the word at every step, RESTORE and the next ARM on
+two ports, the share at 8 in 64 and 16 in 64, the hold bound and a core reset
+at each step. The findings are listed below.
+
+===== ============================================== ======== ============================================== ==========================================
+Row   Failing case                                   Severity Fix                                            Covered by
+===== ============================================== ======== ============================================== ==========================================
+W1    With LOG_EN set and the fail FIFO full, a      serious  Word k+1 starts before word k's compare is     ``te_w1_fifo_full`` (a March run fills the
+      stuck column fails every CHECK. Word k+1                known only while no in-field record waits.     FIFO, then runs of stuck words at the full
+      starts before word k's compare is known                 Otherwise its ARM waits until that compare has share on latency 1 and 2, ports A, B and
+      because one record register is free, so word            passed or the record has entered the FIFO, so  alternating, records read one at a time
+      k+1's record is lost or overwrites word k's.            at most two records wait (interface 15.2.1).   and compared with the model, the engine
+                                                                                                             stopped with at most two failing words
+                                                                                                             short of the FIFO), ``cov_te_fifo_full``.
+W2    The last word of a run fails its CHECK at read serious  DONE, ABORTED, the clearing of BUSY and        ``te_w2_last_word`` (a failing last word
+      latency 2. The session ends on its RESTORE,             TE_DONE wait until the last compare has        with and without LOG_EN at latency 1 and
+      DONE rises before FAIL and the record, and a            finished and its record has entered the FIFO.  2, TE_STATUS read back to back, TE_DONE
+      START in that gap clears TE_STATUS so that the          Tokens and quiesce are released once the last  and infield_alarm watched every cycle,
+      old fail lands in the new run. An ABORT                 RESTORE is at the macro (interface 15.2.4).    ABORT swept from the failing word's CHECK
+      between CHECK and RESTORE does the same.                                                               to past its RESTORE, START written back to
+                                                                                                             back from the end of the previous run),
+                                                                                                             ``cov_te_last_record``.
+W3    RESTORE k is taken and ARM k+1 follows two     serious  Word idle is a level that falls when an ARM is ``te_w3_hold_abort`` (HOLD_LIMIT and ABORT
+      cycles later as the hold limit expires or an            taken and rises only after that word's RESTORE swept over every cycle from RESTORE k to
+      ABORT lands. Word idle, reported a fixed time           is at the macro. Session end, hold release and the end of word k+1 at latency 1 and 2,
+      after RESTORE k, lets the scheduler release             token release wait for it (interface 15.2.2).  tokens and transparent mode checked
+      the tokens or end the session, so word k+1                                                             against every engine operation and word),
+      runs without tokens or writes in mission mode.                                                         with the mission-write and power
+                                                                                                             assertions of ``sm_collar_chk`` and
+                                                                                                             ``sm_sched_chk`` bound in every run.
+===== ============================================== ======== ============================================== ==========================================

@@ -70,6 +70,74 @@ package sm_ref_te_pkg;
   endfunction
 
   // ==========================================================================
+  // Issue rules and peak rate
+  // ==========================================================================
+  // At the peak a word's operations are taken at a, a+5, a+7 and a+9, and the
+  // next ARM at a+11, at either read latency.
+  localparam int TE_PEAK_CYCLES = 11;
+  localparam int TE_CPL_DELAY   = 5;
+
+  function automatic bit te_peak_take(int offset);
+    int phase;
+    phase = offset % TE_PEAK_CYCLES;
+    return phase == 0 || phase == 5 || phase == 7 || phase == 9;
+  endfunction
+
+  // Most operations the peak pattern places in any w consecutive cycles
+  function automatic int te_peak_ops(int w);
+    int best;
+    best = 0;
+    for (int start = 0; start < TE_PEAK_CYCLES; start++) begin
+      int count;
+      count = 0;
+      for (int t = start; t < start + w; t++) if (te_peak_take(t)) count++;
+      if (count > best) best = count;
+    end
+    return best;
+  endfunction
+
+  function automatic bit te_share_above_peak(int n, int w);
+    return n >= te_peak_ops(w);
+  endfunction
+
+  // Longest ARM to RESTORE take distance with the collars ready
+  function automatic int te_restore_bound(int w);
+    return (w > 5 ? w : 5) + 2 * (w > 2 ? w : 2);
+  endfunction
+
+  // Earliest take of the engine's next operation from the takes before it:
+  // fewer than n takes in the previous w-1 cycles, none in the previous
+  // cycle, and a CPL no earlier than five cycles after its ARM
+  class sm_te_issue;
+    int     n;
+    int     w;
+    longint takes[$];
+    longint arm_take;
+
+    function new(int n, int w);
+      this.n   = n;
+      this.w   = w;
+      arm_take = 0;
+    endfunction
+
+    function longint earliest(int op);
+      longint e;
+      int     size;
+      size = takes.size();
+      e    = (size > 0) ? takes[size-1] + 2 : 0;
+      if (size >= n && takes[size-n] + w > e) e = takes[size-n] + w;
+      if (op == TE_CPL && arm_take + TE_CPL_DELAY > e) e = arm_take + TE_CPL_DELAY;
+      return e;
+    endfunction
+
+    function void take(int op, longint t);
+      if (op == TE_ARM) arm_take = t;
+      takes.push_back(t);
+      if (takes.size() > n + 1) void'(takes.pop_front());
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Run configuration
   // ==========================================================================
   class sm_ref_te_cfg;

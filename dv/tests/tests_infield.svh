@@ -68,6 +68,12 @@ bit            te_reset_seen[S];
 int            te_step_at_reset[S];
 int            te_post_restores[S];
 
+// records drained and START of the current run
+int            te_recs_seen;
+longint        te_start_t;
+
+`include "tests_infield_pipe.svh"
+
 function automatic string te_phase_name(int phase);
   case (phase)
     TE_PH_ARM:     return "ARM cycle";
@@ -86,6 +92,7 @@ endfunction
 task automatic te_mon_clear();
   te_win          = new(8, 64);
   te_back_to_back = 0;
+  te_grants       = 0;
   te_wait_long    = 0;
   te_quiet_until  = 0;
   te_rst_low      = 1'b0;
@@ -97,12 +104,17 @@ task automatic te_mon_clear();
     te_reset_seen[s]    = 1'b0;
     te_restore_due[s]   = 1'b0;
     te_post_restores[s] = 0;
+    tp_next_acc[s].delete();
+    tp_last_restore[s]  = -100;
     for (int p = 0; p < 2; p++) begin
       te_last_op[s][p]  = -10;
       te_wait_now[s][p] = 0;
       te_wait_max[s][p] = 0;
     end
   end
+endtask
+
+task automatic te_cover_clear();
   foreach (te_cover[l, a, b, c, d]) te_cover[l][a][b][c][d] = 0;
   foreach (te_gaps[l, a]) te_gaps[l][a] = 0;
 endtask
@@ -186,6 +198,8 @@ function automatic void te_engine_op(int s, bit port, bit we, int addr, march_wo
   // word in flight: ARM read, CPL write, CHECK read, RESTORE write
   if (te_step[s] == 0) begin
     if (we) tb_error($sformatf("mem%0d engine word starts with a write at %0d", s, addr));
+    if (te_words_seen[s] > 0 && addr == te_word_addr[s] + 1) tp_classify_next(s, addr, o.t, port);
+    tp_armed_now[s] = 1'b1;
     te_word_addr[s] = addr;
     te_word_port[s] = port;
     te_word_acc[s].delete();
@@ -201,6 +215,7 @@ function automatic void te_engine_op(int s, bit port, bit we, int addr, march_wo
   end
   te_word_t[s][te_step[s]] = o.t;
   if (te_step[s] == 3) begin
+    tp_last_restore[s] = o.t;
     te_classify(s);
     te_words_seen[s]++;
     te_step[s] = 0;
@@ -218,12 +233,12 @@ always @(posedge clk) begin
   if (te_mon_en && por_n === 1'b1) begin
     int ops;
     ops = 0;
+    tp_sample();
     for (int s = 0; s < S; s++) begin
       bit take[2];
       bit req[2];
       bit en[2];
       bit first_b;
-      int step_before;
 
       // Once the core reset is over, a word whose read value had returned
       // before the macro block has its restore pending, and a word armed
@@ -251,9 +266,10 @@ always @(posedge clk) begin
       en[1]   = mem_b_en[s] === 1'b1;
 
       // functional accesses to the word in flight, or to a word armed in
-      // this very cycle
+      // this very cycle, and to the word after it
       if (te_step[s] != 0) te_note_access(s, take);
-      step_before = te_step[s];
+      tp_note_next(s, take, req);
+      tp_armed_now[s] = 1'b0;
 
       // engine operations, the one of the current word first when a
       // restore and the next word's ARM meet on the two ports
@@ -272,7 +288,7 @@ always @(posedge clk) begin
         ops++;
       end
 
-      if (step_before == 0 && te_step[s] == 1) te_note_access(s, take);
+      if (tp_armed_now[s] && te_step[s] == 1) te_note_access(s, take);
 
       // functional wait per request, outside resets and test mode
       for (int p = 0; p < 2; p++) begin
@@ -442,7 +458,6 @@ task automatic te_check_ops(te_model_t m, bit [15:0] slots);
 endtask
 
 // Fail records of the in-field run, drained while it runs
-int te_recs_seen;
 
 task automatic te_drain(te_model_t m);
   bit [31:0] w0;
@@ -475,8 +490,9 @@ task automatic te_run(te_model_t m, bit [15:0] slots, int port, int share_n, int
   te_win       = new(share_n, share_w);
   errors_before = errors;
   te_start(port, 1'b0, "in-field START");
-  t0    = longint'(cycle);
-  limit = te_run_limit(slots, share_n, share_w);
+  t0         = longint'(cycle);
+  te_start_t = t0;
+  limit      = te_run_limit(slots, share_n, share_w);
   ok    = 1'b0;
 
   // a refused start has been reported, nothing to wait for
@@ -539,6 +555,11 @@ task automatic te_check_end(te_model_t m, bit [31:0] status, bit [15:0] qtimed =
   tb_check(quiesce_req === '0, $sformatf("quiesce requests left high: %04h", quiesce_req));
   if (te_back_to_back != 0)
     tb_error($sformatf("engine took a port in consecutive cycles %0d times", te_back_to_back));
+
+  // issue rules, with every ARM exact where nothing may hold one back: one
+  // grant a session, so no hold, and no record to wait for
+  te_check_issue(te_win.limit, te_win.width, te_grants == m.order.size() && m.recs.size() == 0,
+                 "issue rules");
 endtask
 
 // Owners of the tested memories back to their defaults
@@ -650,10 +671,19 @@ endfunction
 // Traffic that follows the word in flight, on both ports, every phase
 task automatic te_inflight();
   bit [15:0] slots = 16'h4A00;   // slots 9 (latency 1), 11 (latency 2), 14
-  for (int port = 0; port < 3; port++) begin
+  int        shares[2][2] = '{'{8, 64}, '{16, 16}};
+  tp_cover_clear();
+  te_cover_clear();
+  for (int run = 0; run < 6; run++) begin
     te_model_t m;
     te_cfg_t   c;
     bit [31:0] status;
+    int        port;
+    int        share_n;
+    int        share_w;
+    port    = run % 3;
+    share_n = shares[run / 3][0];
+    share_w = shares[run / 3][1];
     m = new();
     c = new();
     c.slots = slots;
@@ -672,21 +702,24 @@ task automatic te_inflight();
     end
     te_mon_clear();
     te_take_snapshot(slots);
-    te_program(slots, port, 8, 64, 1'b0);
+    te_program(slots, port, share_n, share_w, 1'b0);
     owners_traffic(slots, 1'b1);
     te_mon_en = 1'b1;
-    te_run(m, slots, port, 8, 64, 1'b0, status);
+    te_run(m, slots, port, share_n, share_w, 1'b0, status);
     wait_clk(8);
     te_mon_en = 1'b0;
     owners_traffic(slots, 1'b0);
     owners_drain();
     te_check_end(m, status);
-    te_check_contents(slots, $sformatf("word in flight, port %0d", port));
+    te_check_contents(slots, $sformatf("word in flight, port %0d at %0d in %0d", port, share_n,
+                                       share_w));
     for (int s = 0; s < S; s++)
       if (slots[s] && owner[s].mismatches != 0) tb_error($sformatf("owner%0d read mismatches", s));
-    $display("word in flight, port %0d: longest functional wait %0d", port, te_max_wait(slots));
+    $display("word in flight, port %0d at %0d in %0d: longest functional wait %0d", port, share_n,
+             share_w, te_max_wait(slots));
   end
   te_cover_report();
+  tp_cover_report();
   te_owners_default('1);
 endtask
 
@@ -850,7 +883,7 @@ endtask
 // The run is started on one memory, rst_n falls a swept number of cycles
 // after the ARM of word 3, and port B keeps issuing from the first cycle
 // after the reset. Afterwards every word must hold its mission value.
-task automatic te_core_reset(int slot, int port);
+task automatic te_core_reset(int slot, int port, int share_n, int share_w);
   for (int offset = 0; offset < 40; offset++) begin
     bit [15:0] slots;
     bit [31:0] status;
@@ -862,8 +895,9 @@ task automatic te_core_reset(int slot, int port);
     owner[slot].addr_lo   = 0;
     owner[slot].addr_hi   = 7;
     te_mon_clear();
+    te_win = new(share_n, share_w);
     te_take_snapshot(slots);
-    te_program(slots, port, 8, 64, 1'b0);
+    te_program(slots, port, share_n, share_w, 1'b0);
     owners_traffic(slots, 1'b1);
     te_mon_en = 1'b1;
     te_start(port, 1'b0, "in-field START");
@@ -885,10 +919,11 @@ task automatic te_core_reset(int slot, int port);
     owners_drain();
     reg_read(SM_REG_TE_STATUS, status);
     tb_check(status == 0, $sformatf("offset %0d: TE_STATUS %08h after a core reset", offset, status));
-    tb_note($sformatf("core reset %0d cycles into word 3: %0d operations of the word at the macro, ARM to CPL %0d cycles, %0d restores by the collar",
-                      offset, te_step_at_reset[slot], te_word_t[slot][1] - te_word_t[slot][0],
+    tb_note($sformatf("port %0d at %0d in %0d, core reset %0d cycles into word 3: %0d operations of the word at the macro, ARM to CPL %0d cycles, %0d restores by the collar",
+                      port, share_n, share_w, offset, te_step_at_reset[slot], te_word_t[slot][1] - te_word_t[slot][0],
                       te_post_restores[slot]));
-    te_check_contents(slots, $sformatf("core reset %0d cycles after ARM of word 3", offset));
+    te_check_contents(slots, $sformatf("port %0d at %0d in %0d, core reset %0d cycles after ARM of word 3",
+                                       port, share_n, share_w, offset));
     if (owner[slot].mismatches != 0) tb_error($sformatf("owner%0d read mismatches", slot));
   end
   te_owners_default('1);
@@ -1015,9 +1050,15 @@ task automatic run_infield_test(input string name, output bit found);
     "te_write_every_16": te_write_every_16();
     "te_qtimeout":       te_qtimeout();
     "te_port_b_fault":   te_port_b_fault();
-    "te_core_reset_l1":  te_core_reset(9, SM_TE_PORT_A);
-    "te_core_reset_l2":  te_core_reset(11, SM_TE_PORT_B);
+    "te_core_reset_l1": begin
+      te_core_reset(9, SM_TE_PORT_A, 8, 64);
+      te_core_reset(9, SM_TE_PORT_ALT, 16, 16);
+    end
+    "te_core_reset_l2": begin
+      te_core_reset(11, SM_TE_PORT_B, 8, 64);
+      te_core_reset(11, SM_TE_PORT_ALT, 16, 16);
+    end
     "te_errors":         te_errors();
-    default:             found = 1'b0;
+    default:             run_infield_pipe_test(name, found);
   endcase
 endtask
