@@ -209,7 +209,9 @@ W1    With LOG_EN set and the fail FIFO full, a      serious  Word k+1 starts be
       because one record register is free, so word            passed or the record has entered the FIFO, so  alternating, records read one at a time
       k+1's record is lost or overwrites word k's.            at most two records wait (interface 15.2.1).   and compared with the model, the engine
                                                                                                              stopped with at most two failing words
-                                                                                                             short of the FIFO), ``cov_te_fifo_full``.
+                                                                                                             short of the FIFO), ``cov_te_fifo_full``,
+                                                                                                             engine unit test ``fail_stall``,
+                                                                                                             ``a_arm_record_rule``, ``a_record_room``.
 W2    The last word of a run fails its CHECK at read serious  DONE, ABORTED, the clearing of BUSY and        ``te_w2_last_word`` (a failing last word
       latency 2. The session ends on its RESTORE,             TE_DONE wait until the last compare has        with and without LOG_EN at latency 1 and
       DONE rises before FAIL and the record, and a            finished and its record has entered the FIFO.  2, TE_STATUS read back to back, TE_DONE
@@ -217,13 +219,18 @@ W2    The last word of a run fails its CHECK at read serious  DONE, ABORTED, the
       old fail lands in the new run. An ABORT                 RESTORE is at the macro (interface 15.2.4).    ABORT swept from the failing word's CHECK
       between CHECK and RESTORE does the same.                                                               to past its RESTORE, START written back to
                                                                                                              back from the end of the previous run),
-                                                                                                             ``cov_te_last_record``.
+                                                                                                             ``cov_te_last_record``,
+                                                                                                             ``a_done_drained``.
 W3    RESTORE k is taken and ARM k+1 follows two     serious  Word idle is a level that falls when an ARM is ``te_w3_hold_abort`` (HOLD_LIMIT and ABORT
       cycles later as the hold limit expires or an            taken and rises only after that word's RESTORE swept over every cycle from RESTORE k to
       ABORT lands. Word idle, reported a fixed time           is at the macro. Session end, hold release and the end of word k+1 at latency 1 and 2,
       after RESTORE k, lets the scheduler release             token release wait for it (interface 15.2.2).  tokens and transparent mode checked
       the tokens or end the session, so word k+1                                                             against every engine operation and word),
-      runs without tokens or writes in mission mode.                                                         with the mission-write and power
-                                                                                                             assertions of ``sm_collar_chk`` and
-                                                                                                             ``sm_sched_chk`` bound in every run.
+      runs without tokens or writes in mission mode.                                                         engine unit test ``hold``,
+                                                                                                             ``a_word_idle_level``,
+                                                                                                             ``a_session_end_idle``,
+                                                                                                             ``a_idle_falls_granted``, with the
+                                                                                                             mission-write and power assertions of
+                                                                                                             ``sm_collar_chk`` and ``sm_sched_chk``
+                                                                                                             bound in every run.
 ===== ============================================== ======== ============================================== ==========================================

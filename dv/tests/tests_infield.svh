@@ -882,9 +882,11 @@ endtask
 // ----------------------------------------------------------------------------
 // The run is started on one memory, rst_n falls a swept number of cycles
 // after the ARM of word 3, and port B keeps issuing from the first cycle
-// after the reset. Afterwards every word must hold its mission value.
+// after the reset. The sweep spans the share window, or 40 cycles at the
+// full share, so it reaches the ARM of a later word and the hand-over
+// between two words. Afterwards every word must hold its mission value.
 task automatic te_core_reset(int slot, int port, int share_n, int share_w);
-  for (int offset = 0; offset < 40; offset++) begin
+  for (int offset = 0; offset < (share_w > 40 ? share_w : 40); offset++) begin
     bit [15:0] slots;
     bit [31:0] status;
     int        count;

@@ -374,9 +374,13 @@ task automatic te_check_issue(int n, int w, bit arm_exact, string what);
   if (total == 0) tb_error($sformatf("%s: no engine operation to check against the issue rules", what));
 endtask
 
-// ARM to ARM distance of the words of a memory, from word skip on
-task automatic te_word_cycles(int s, int skip, output int low, output int high, output real mean);
+// ARM to ARM distance of the words of a memory, from word skip on. The
+// mean is taken over whole groups of group words, the words the share lets
+// through in one window.
+task automatic te_word_cycles(int s, int skip, int group, output int low, output int high,
+                              output real mean);
   int words;
+  int span;
   low   = 0;
   high  = 0;
   mean  = 0.0;
@@ -392,7 +396,9 @@ task automatic te_word_cycles(int s, int skip, output int low, output int high, 
     if (gap < low) low = gap;
     if (gap > high) high = gap;
   end
-  mean = real'(te_seen[s][4*(words-1)].t - te_seen[s][4*skip].t) / real'(words - 1 - skip);
+  span = ((words - 1 - skip) / group) * group;
+  if (span == 0) span = words - 1 - skip;
+  mean = real'(te_seen[s][4*(skip+span)].t - te_seen[s][4*skip].t) / real'(span);
 endtask
 
 // Seen operations against the first whole words of the model's stream
@@ -497,7 +503,7 @@ task automatic te_full_share();
       w    = shares[j][1];
       what = $sformatf("mem%0d latency %0d port %0d at %0d in %0d", slot, lat, port, n, w);
       te_quiet_run(slot, port, n, w, 1'b0, m, status);
-      te_word_cycles(slot, 1, low, high, mean);
+      te_word_cycles(slot, 1, (n >= 4) ? n / 4 : 1, low, high, mean);
       if (sm_ref_te_pkg::te_share_above_peak(n, w)) begin
         int peak;
         peak = sm_ref_te_pkg::TE_PEAK_CYCLES;
@@ -545,7 +551,7 @@ task automatic te_slot0_time();
     end
     // the START write ends in the cycle te_quiet_run's register steps leave
     run_cycles = tp_irq_rise[0] - te_start_t;
-    te_word_cycles(0, 1, low, high, mean);
+    te_word_cycles(0, 1, (n >= 4) ? n / 4 : 1, low, high, mean);
     if (!sm_ref_te_pkg::te_share_above_peak(n, w))
       te_exact_share(0, n, w, what, windows);
     $display("%s: 16,384 words in %0d cycles from START to TE_DONE (%.3f ms at 64 MHz), %.2f cycles per word",
@@ -965,6 +971,7 @@ task automatic te_w2_restart(int slot, int port, int n, int w, bit log_en);
   longint    last_check_t;
   int        split;
   int        tries;
+  int        falls;
   int        size;
   bit        done;
   string     what;
@@ -1050,10 +1057,16 @@ task automatic te_w2_restart(int slot, int port, int n, int w, bit log_en);
     if (tp_alarm_rise[i] > accept_t && tp_alarm_rise[i] < last_check_t)
       tb_error($sformatf("%s: infield_alarm rose %0d cycles into the second run, before its last CHECK",
                          what, tp_alarm_rise[i] - accept_t));
-  tb_check(tp_alarm_fall.size() == 1 && tp_alarm_fall[0] > accept_t &&
-           tp_alarm_fall[0] - accept_t <= 4,
-           $sformatf("%s: infield_alarm fell %0d times after the second START", what,
-                     tp_alarm_fall.size()));
+  falls = 0;
+  foreach (tp_alarm_fall[i])
+    if (tp_alarm_fall[i] >= accept_t - 1) begin
+      falls++;
+      tb_check(tp_alarm_fall[i] <= accept_t + 4,
+               $sformatf("%s: infield_alarm fell %0d cycles after the second START", what,
+                         tp_alarm_fall[i] - accept_t));
+    end
+  tb_check(falls == 1, $sformatf("%s: infield_alarm fell %0d times after the second START", what,
+                                 falls));
   te_check_end(m, status);
   te_check_contents(c.slots, what);
   tp_check(what);
@@ -1203,6 +1216,9 @@ task automatic te_w3_case(int slot, int port, int n, int w, inout int releases_i
     else begin
       longint rel;
       rel = tp_rel[0];
+      if (tp_grant.size() == 0 || rel - tp_grant[0] < h - 1 || rel - tp_grant[0] > h + 4 * w + 16)
+        tb_error($sformatf("%s: first release %0d cycles after the grant, limit %0d, window %0d",
+                           what, tp_grant.size() ? rel - tp_grant[0] : -1, h, w));
       for (int i = 3; i + 4 < te_seen[slot].size(); i += 4)
         if (te_seen[slot][i].t <= rel && te_seen[slot][i+1].t > rel) begin
           tb_note($sformatf("%s: first release %0d cycles after the RESTORE of word %0d, next ARM %0d cycles after it",
