@@ -1115,11 +1115,11 @@ endtask
 // ============================================================================
 // W3: hold and ABORT from the RESTORE of word k to the end of word k+1
 // ============================================================================
-// A quiet run without a hold gives the cycles of word k's RESTORE and word
-// k+1's RESTORE from the grant, and of word k's CHECK. The hold limit is then
-// swept across that stretch and past both ends, and ABORT is written a swept
-// number of cycles after word k's CHECK. Every run checks tokens and
-// transparent mode against every engine operation and word (tp_check).
+// A quiet run without a hold gives the cycles of word k's ARM and RESTORE
+// and word k+1's RESTORE from the grant. The hold limit is then swept across
+// that stretch and past both ends, and ABORT is written a swept number of
+// cycles after word k's ARM. Every run checks tokens and transparent mode
+// against every engine operation and word (tp_check).
 localparam int TE_W3_WORD  = 2;
 localparam int TE_W3_STOP  = 10;     // words before a held run is aborted
 
@@ -1154,6 +1154,8 @@ task automatic te_w3_case(int slot, int port, int n, int w, inout int releases_i
   longint    restore_k;
   longint    restore_next;
   longint    check_k;
+  longint    arm_k;
+  bit        hit[longint];
   int        k;
   string     base;
   k    = TE_W3_WORD;
@@ -1168,6 +1170,7 @@ task automatic te_w3_case(int slot, int port, int n, int w, inout int releases_i
     return;
   end
   grant        = tp_grant[0];
+  arm_k        = te_seen[slot][4*k].t - grant;
   check_k      = te_seen[slot][4*k+2].t - grant;
   restore_k    = te_seen[slot][4*k+3].t - grant;
   restore_next = te_seen[slot][4*k+7].t - grant;
@@ -1230,13 +1233,16 @@ task automatic te_w3_case(int slot, int port, int n, int w, inout int releases_i
   end
   reg_write(SM_REG_HOLD_LIMIT, 32'd0);
 
-  // ABORT across the stretch
-  for (int d = 0; d <= restore_next - check_k + 4; d++) begin
+  // ABORT across the stretch, counted from ARM k at the macro. Every
+  // offset of the write's end from RESTORE k, from that cycle to RESTORE
+  // k+1, must be met.
+  hit.delete();
+  for (int d = 0; d <= restore_next - arm_k + 4; d++) begin
     te_cfg_t c;
     string   what;
     int      count;
     longint  abort_t;
-    what = $sformatf("%s ABORT %0d after CHECK %0d", base, d, k);
+    what = $sformatf("%s ABORT %0d after ARM %0d", base, d, k);
     m = new();
     c = new();
     c.slots   = 16'h1 << slot;
@@ -1255,7 +1261,7 @@ task automatic te_w3_case(int slot, int port, int n, int w, inout int releases_i
     te_win    = new(n, w);
     te_start(port, 1'b0, "in-field START");
     count = 0;
-    while (te_seen[slot].size() < 4 * k + 3 && count < 60000) begin
+    while (te_seen[slot].size() < 4 * k + 1 && count < 60000) begin
       wait_clk(1);
       count++;
     end
@@ -1274,8 +1280,13 @@ task automatic te_w3_case(int slot, int port, int n, int w, inout int releases_i
                         what, abort_t - r, k, te_seen[slot].size() / 4));
       if (abort_t >= r && te_seen[slot].size() >= 4 * k + 8 && abort_t <= te_seen[slot][4*k+7].t)
         aborts_in++;
+      hit[abort_t - r] = 1'b1;
     end
   end
+  for (longint d = 0; d <= restore_next - restore_k; d++)
+    if (!hit.exists(d))
+      tb_error($sformatf("%s: no ABORT write ended %0d cycles after RESTORE %0d at the macro", base,
+                         d, k));
 endtask
 
 task automatic te_w3_hold_abort();
