@@ -268,7 +268,7 @@ always @(posedge clk) begin
       // functional accesses to the word in flight, or to a word armed in
       // this very cycle, and to the word after it
       if (te_step[s] != 0) te_note_access(s, take);
-      tp_note_next(s, take, req);
+      tp_note_next(s, take);
       tp_armed_now[s] = 1'b0;
 
       // engine operations, the one of the current word first when a

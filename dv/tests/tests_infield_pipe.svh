@@ -19,6 +19,7 @@ bit     tp_irq_alarm[$];      // infield_alarm in the cycle irq rose
 longint tp_alarm_rise[$];
 longint tp_alarm_fall[$];
 bit     tp_mode_prev;
+bit     tp_mode_init;         // transparent mode when the watch began
 bit     tp_irq_prev;
 bit     tp_alarm_prev;
 
@@ -59,6 +60,7 @@ function automatic void tp_clear(int slot);
   tp_alarm_rise.delete();
   tp_alarm_fall.delete();
   tp_mode_prev  = quiesce_req[slot] === 1'b1 && quiesce_ack[slot] === 1'b1;
+  tp_mode_init  = tp_mode_prev;
   tp_irq_prev   = irq === 1'b1;
   tp_alarm_prev = infield_alarm === 1'b1;
 endfunction
@@ -111,7 +113,7 @@ function automatic bit tp_mode_at(longint t);
   longint last;
   last = -1;
   foreach (tp_mode_rise[i]) if (tp_mode_rise[i] <= t && tp_mode_rise[i] > last) last = tp_mode_rise[i];
-  if (last < 0) return tp_mode_prev && tp_mode_rise.size() == 0 && tp_mode_fall.size() == 0;
+  if (last < 0 && !tp_mode_init) return 1'b0;
   foreach (tp_mode_fall[i]) if (tp_mode_fall[i] > last && tp_mode_fall[i] <= t) return 1'b0;
   return 1'b1;
 endfunction
@@ -169,7 +171,7 @@ endtask
 // Called from the monitor before the engine operations of the cycle are
 // taken in. While word k is in flight its successor is watched, and between
 // RESTORE k and ARM k+1 both words are.
-function automatic void tp_note_next(int s, bit take[2], bit req[2]);
+function automatic void tp_note_next(int s, bit take[2]);
   int ahead;
   if (te_step[s] == 0 && te_words_seen[s] == 0) return;
   ahead = te_word_addr[s];
@@ -639,7 +641,7 @@ task automatic te_w1_case(int slot, int port, int first, int count, int gap);
   // nothing read until the engine has stopped on the full FIFO
   while (te_seen[slot].size() < 4 * first + 3 && longint'(cycle) - t0 < 100000) wait_clk(1);
   wait_clk(100);
-  te_w1_stall_check(m, slot, 0, what, stalls);
+  te_w1_stall_check(m, slot, 0, 1'b1, what, stalls);
   stalls = 0;
   forever begin
     reg_read(SM_REG_FIFO_STAT, fs);
@@ -672,7 +674,7 @@ task automatic te_w1_case(int slot, int port, int first, int count, int gap);
     end
     wait_clk(gap);
     if (te_recs_seen < m.recs.size() && stalls < 8 && gap >= 200)
-      te_w1_stall_check(m, slot, 64 - march_left + te_recs_seen, what, stalls);
+      te_w1_stall_check(m, slot, 64 - march_left + te_recs_seen, 1'b0, what, stalls);
   end
   wait_clk(8);
   te_mon_en = 1'b0;
@@ -683,6 +685,9 @@ task automatic te_w1_case(int slot, int port, int first, int count, int gap);
            $sformatf("%s: %0d in-field records read, model has %0d", what, te_recs_seen,
                      m.recs.size()));
   tb_check(march_left == 0, $sformatf("%s: %0d March records never read", what, march_left));
+  if (gap >= 200)
+    tb_check(stalls >= 4, $sformatf("%s: the engine was seen stopped on a full FIFO only %0d times",
+                                    what, stalls));
   te_check_ops(m, c.slots);
   te_check_end(m, status);
   te_check_contents(c.slots, what);
@@ -694,15 +699,20 @@ endtask
 // CHECK reached the macro are at most two ahead of the in-field records the
 // FIFO has taken. The FIFO started full of March records, so after reads
 // records in all it has taken exactly that many in-field records.
-task automatic te_w1_stall_check(te_model_t m, int slot, int reads, string what,
-                                 inout int stalls);
+task automatic te_w1_stall_check(te_model_t m, int slot, int reads, bit must_be_full,
+                                 string what, inout int stalls);
   int        ops_then;
   int        failing;
   bit [31:0] fs;
   ops_then = te_seen[slot].size();
   wait_clk(300);
   reg_read(SM_REG_FIFO_STAT, fs);
-  if (!fs[9]) return;
+  if (!fs[9]) begin
+    if (must_be_full)
+      tb_error($sformatf("%s: FIFO_STAT %08h, the FIFO is not full at the first stuck word", what,
+                         fs));
+    return;
+  end
   stalls++;
   if (te_seen[slot].size() != ops_then)
     tb_error($sformatf("%s: %0d engine operations in 300 cycles with the fail FIFO full", what,
