@@ -29,9 +29,10 @@ module sm_reset_ctrl_chk (
   assert property (@(posedge clk) disable iff (!por_seen) $fell(core_block) |-> $past(core_rst_n));
 
   // A falling edge of the power-on reset resets the sequencer at once. A
-  // flop whose reset net starts low from a random start sees no edge and
-  // takes the reset at the first clock edge, so only that case is checked
-  // one edge late.
+  // flop whose reset net starts low with no edge takes the reset at the
+  // first clock edge, so only that case is checked one edge late. Verilator
+  // starts every variable at zero unless the start is random, and a random
+  // start gets its edges from sm_reset_start.
   bit por_fell;
 
   always @(negedge por_rst_n) por_fell <= 1'b1;
