@@ -286,8 +286,8 @@ module tb;
   // ==========================================================================
   initial begin
     int seed_cycles;
-    por_n          = 1'b0;
-    rst_n          = 1'b0;
+    por_n          = 1'b1;
+    rst_n          = 1'b1;
     core_block     = 1'b1;
     sel            = '0;
     test_mode      = '0;
@@ -321,6 +321,11 @@ module tb;
     e_r1w0 = '{'{op: 2'd1, pol: 1'b1}, '{op: 2'd0, pol: 1'b0}};
     e_r0   = '{'{op: 2'd1, pol: 1'b0}, '{op: 2'd2, pol: 1'b1}};
 
+    // The resets fall 1 ns after time 0, so that flops started from random
+    // values see a falling edge
+    #1;
+    por_n = 1'b0;
+    rst_n = 1'b0;
     repeat (3) @(negedge clk);
     por_n = 1'b1;
     rst_n = 1'b1;
