@@ -36,8 +36,9 @@ task automatic pr_prepare(string what, output rr_pgm_t reqs[$]);
 
   // requests of the program to come; the model's entries are fused by this
   void'(fuse_program(rp_block, reqs));
-  tb_check(reqs.size() == 4, $sformatf("%s: %0d program requests expected, the case needs 4",
-                                       what, reqs.size()));
+  tb_check(reqs.size() == 4,
+           $sformatf("%s: the model expects %0d program requests, the case needs 4", what,
+                     reqs.size()));
   fuse.pgm_min = PR_PGM_TIME;
   fuse.pgm_max = PR_PGM_TIME;
   reg_write(SM_REG_INT_STATUS, 32'hFF);
