@@ -238,9 +238,10 @@ module fv_mission #(
     end
   end
 
-  // M1 a mode that took a direct operation stays until the access is done,
-  // unless the core reset blocks the macro first
-  wire fv_dir_open = (fv_dir_age_q < SM_DIR_LAT[2:0]) && !fv_core_block;
+  // M1 a mode that took a direct operation stays in the cycle the operation
+  // reaches the macro, unless the core reset blocks the macro first. Reads
+  // still returning their data need no mode, because P1 is about writes.
+  wire fv_dir_open = (fv_dir_age_q == 3'd0) && !fv_core_block;
 
   always @* begin
     if (fv_dir_open && fv_dir_test_q) assume (test_mode);

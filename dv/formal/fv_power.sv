@@ -72,6 +72,9 @@ module fv_power #(
   wire                  pwr_rel;
   wire [SM_TOK_W-1:0]   pwr_rel_count;
   wire                  te_grant;
+  wire                  te_hold;
+  wire [S-1:0]          quiesce_req;
+  wire [S-1:0]          quiesce_mode;
 
   sm_sched u_sched (
       .clk             (clk),
@@ -105,8 +108,8 @@ module fv_power #(
       .seq_idle        (seq_idle),
       .slot_sel        (slot_sel),
       .slot_test       (),
-      .quiesce_req     (),
-      .quiesce_mode    (),
+      .quiesce_req     (quiesce_req),
+      .quiesce_mode    (quiesce_mode),
       .quiesce_ack     (quiesce_ack),
       .pwr_req         (pwr_req),
       .pwr_req_count   (pwr_req_count),
@@ -126,7 +129,7 @@ module fv_power #(
       .te_word_idle    (te_word_idle),
       .te_grant        (te_grant),
       .te_qtimed       (),
-      .te_hold         (),
+      .te_hold         (te_hold),
       .slot_transparent()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -173,8 +176,10 @@ module fv_power #(
   reg [SM_SLOT_W-1:0]     fv_te_slot_q;
   reg                     fv_te_busy_q;
   reg                     fv_te_end_q;
+  reg                     fv_word_idle_q;
 
   always @(posedge clk) begin
+    fv_word_idle_q <= te_word_idle;
     fv_te_end_q  <= te_sess_done || u_sched.te_qtimed;
     fv_te_busy_q <= te_busy;
     fv_budget_q  <= budget;
@@ -222,7 +227,16 @@ module fv_power #(
     if (fv_started_q && fv_te_end_q) assume (!te_sess_req);
 
     // T6 the units on the core reset are idle while it is applied
-    if (!fv_core_rst_n) assume (!te_busy && !cmd_start && !loop_begin);
+    if (!fv_core_rst_n) assume (!te_busy && !cmd_start && !loop_begin && te_word_idle);
+
+    // T7 the word idle level falls only when an ARM is taken, which needs a
+    // granted session that is not held, and stays high while the engine is
+    // not busy
+    if (fv_started_q && fv_word_idle_q && !te_word_idle) assume (te_grant && !te_hold);
+    if (!te_busy) assume (te_word_idle);
+
+    // T8 the engine ends a session only while its word is idle
+    if (te_sess_done) assume (te_word_idle);
   end
 
   // ==========================================================================
@@ -235,6 +249,8 @@ module fv_power #(
                                                    (pwr_rel ? {2'd0, pwr_rel_count} : 10'd0)));
       p3_march_within_held : assert (!issue_ok || (fv_held && (fv_march_weight <= fv_held_count)));
       p3_te_within_held : assert (!te_grant || (fv_held && ({4'd0, fv_te_weight} <= fv_held_count)));
+      p3_word_granted : assert (te_word_idle || te_grant);
+      p3_word_quiesced : assert (te_word_idle || (quiesce_req[te_sess_slot] && quiesce_mode[te_sess_slot]));
     end
   end
 
@@ -312,6 +328,10 @@ module fv_power #(
       l_te_count : assert (!fv_te_active || (u_sched.u_slot.te_tok_count == {4'd0, fv_te_weight}));
       l_te_busy_idle : assert (!te_busy || (fv_sch_state == 4'd0));
       l_te_active_req : assert (!fv_te_active || te_sess_req);
+      l_te_slot : assert (!fv_te_active || (u_sched.u_slot.sch_te_slot_q == te_sess_slot));
+      l_te_quiesce : assert (!(u_sched.u_slot.sch_te_state_q >= 3'd2) || u_sched.u_slot.sch_te_req_q);
+      l_word_live : assert (te_word_idle || (u_sched.u_slot.sch_te_state_q >= 3'd4 &&
+                                             u_sched.u_slot.sch_te_state_q <= 3'd6));
       l_te_alone : assert (!(fv_te_active && (fv_march_busy || fv_sch_state == 4'd1)));
       l_cur_fits : assert (!fv_march_busy || (fv_cur_weight <= fv_budget9));
       l_sum2 : assert (!(fv_sch_state == 4'd5) || (fv_part_sum == fv_cur_weight));
