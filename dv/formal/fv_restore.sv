@@ -55,10 +55,12 @@ module fv_restore #(
   // ==========================================================================
   // In-field engine as specified
   // ==========================================================================
-  // One word at a time: ARM, CPL, CHECK and RESTORE on the word's port, each
-  // issued when op_go allows it and at least SM_DIR_LAT + 1 cycles after the
-  // previous one. CPL writes the complement of the value ARM read. Once ARM
-  // is taken the word runs through its RESTORE.
+  // ARM, CPL, CHECK and RESTORE of one word, then the next word's ARM, each
+  // in any cycle that op_go allows, which covers every share, hold and
+  // record wait. The collar's ready keeps two takes apart. CPL waits for v,
+  // which returns SM_DIR_LAT cycles after the ARM and is registered first.
+  // The port and address of each word are free, so the alternating-port
+  // mode is covered.
   localparam [1:0] OP_ARM     = 2'd0;
   localparam [1:0] OP_CPL     = 2'd1;
   localparam [1:0] OP_CHECK   = 2'd2;
@@ -66,18 +68,28 @@ module fv_restore #(
 
   reg                  fv_word_q;
   reg  [1:0]           fv_op_q;
-  reg  [2:0]           fv_wait_q;
+  reg  [2:0]           fv_vwait_q;
   reg  [SM_ADDR_W-1:0] fv_addr_q;
   reg                  fv_port_q;
   reg  [WIDTH-1:0]     fv_value_q;
+  reg                  fv_mac_q;
+  reg  [1:0]           fv_mac_op_q;
 
   wire                 col_dir_ready;
   wire                 col_dir_rvalid;
   wire [SM_DATA_W-1:0] col_dir_rdata;
 
-  wire                 dir_req  = fv_word_q && (fv_wait_q == 3'd0) && op_go;
-  wire                 fv_take  = dir_req && col_dir_ready;
-  wire                 word_idle = !fv_word_q;
+  // v is on the read data in the cycle fv_vwait_q is 1
+  wire                 fv_v_back = (fv_vwait_q == 3'd1);
+
+  wire                 dir_req = fv_word_q && op_go && ((fv_op_q != OP_CPL) || (fv_vwait_q == 3'd0));
+  wire                 fv_take = dir_req && col_dir_ready;
+  wire                 fv_arm_take = fv_take && (fv_op_q == OP_ARM);
+
+  // Word idle is low from the cycle an ARM is taken up to the macro cycle
+  // of the word's RESTORE.
+  wire                 word_idle = !fv_arm_take && !(fv_word_q && (fv_op_q != OP_ARM)) &&
+                                   !(fv_mac_q && (fv_mac_op_q == OP_RESTORE));
 
   reg  [SM_DOP_W-1:0]  dir_op;
 
@@ -96,28 +108,39 @@ module fv_restore #(
 
   always @(posedge clk or negedge fv_core_rst_n) begin
     if (!fv_core_rst_n) begin
-      fv_word_q  <= 1'b0;
-      fv_op_q    <= OP_ARM;
-      fv_wait_q  <= 3'd0;
-      fv_addr_q  <= {SM_ADDR_W{1'b0}};
-      fv_port_q  <= 1'b0;
-      fv_value_q <= {WIDTH{1'b0}};
-    end else if (!fv_word_q) begin
-      if (word_start) begin
-        fv_word_q <= 1'b1;
-        fv_op_q   <= OP_ARM;
-        fv_addr_q <= word_addr;
-        fv_port_q <= word_port && (TWO_PORT != 0);
+      fv_word_q   <= 1'b0;
+      fv_op_q     <= OP_ARM;
+      fv_vwait_q  <= 3'd0;
+      fv_addr_q   <= {SM_ADDR_W{1'b0}};
+      fv_port_q   <= 1'b0;
+      fv_value_q  <= {WIDTH{1'b0}};
+      fv_mac_q    <= 1'b0;
+      fv_mac_op_q <= OP_ARM;
+    end else begin
+      fv_mac_q <= fv_take;
+      if (fv_take) begin
+        fv_mac_op_q <= fv_op_q;
       end
-    end else if (fv_take) begin
-      fv_wait_q <= SM_DIR_LAT[2:0];
-    end else if (fv_wait_q != 3'd0) begin
-      fv_wait_q <= fv_wait_q - 3'd1;
-      if (fv_wait_q == 3'd1) begin
-        fv_op_q <= fv_op_q + 2'd1;
-        if (fv_op_q == OP_ARM) begin
-          fv_value_q <= col_dir_rdata[WIDTH-1:0];
+
+      if (fv_v_back) begin
+        fv_value_q <= col_dir_rdata[WIDTH-1:0];
+      end
+
+      if (fv_arm_take) begin
+        fv_vwait_q <= SM_DIR_LAT[2:0];
+      end else if (fv_vwait_q != 3'd0) begin
+        fv_vwait_q <= fv_vwait_q - 3'd1;
+      end
+
+      if (!fv_word_q) begin
+        if (word_start) begin
+          fv_word_q <= 1'b1;
+          fv_op_q   <= OP_ARM;
+          fv_addr_q <= word_addr;
+          fv_port_q <= word_port && (TWO_PORT != 0);
         end
+      end else if (fv_take) begin
+        fv_op_q <= fv_op_q + 2'd1;
         if (fv_op_q == OP_RESTORE) begin
           fv_word_q <= 1'b0;
         end
@@ -388,6 +411,48 @@ module fv_restore #(
   endgenerate
 
   // ==========================================================================
+  // Reach of the engine model
+  // ==========================================================================
+  // Every cover must be reached, to show that the proofs above do not hold
+  // only because the model never gets that far.
+  reg [2:0] fv_since_restore_q;
+  reg       fv_restore_port_q;
+  reg       fv_v_back_q;
+
+  always @(posedge clk or negedge fv_core_rst_n) begin
+    if (!fv_core_rst_n) begin
+      fv_since_restore_q <= 3'd7;
+      fv_restore_port_q  <= 1'b0;
+      fv_v_back_q        <= 1'b0;
+    end else begin
+      fv_v_back_q <= fv_v_back;
+      if (fv_take && (fv_op_q == OP_RESTORE)) begin
+        fv_since_restore_q <= 3'd1;
+        fv_restore_port_q  <= fv_port_q;
+      end else if (fv_since_restore_q != 3'd7) begin
+        fv_since_restore_q <= fv_since_restore_q + 3'd1;
+      end
+    end
+  end
+
+  wire fv_watched = (fv_addr_q == watch);
+
+  generate
+    if (CHECK == 2) begin : g_reach
+      always @* begin
+        if (fv_started_q) begin
+          c_cpl_first : cover (fv_take && (fv_op_q == OP_CPL) && fv_v_back_q && fv_watched);
+          c_restore_merge : cover (fv_mac_q && (fv_mac_op_q == OP_RESTORE) && fv_watched && (fv_own_a || fv_own_b));
+          c_next_arm_other_port : cover (fv_arm_take && fv_watched && (fv_since_restore_q == 3'd2) &&
+                                         (fv_restore_port_q != fv_port_q));
+          c_served_read : cover (fv_fr_clean && fv_flight && fv_fr_b_q[RD_LAT-1] && func_b_rvalid);
+          c_fix_write : cover (u_collar.u_flight.fix_now && (u_collar.u_flight.col_addr_q == watch));
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
   // Lemmas
   // ==========================================================================
   // Invariants that tie the engine, the macro input register, the record and
@@ -402,30 +467,40 @@ module fv_restore #(
   wire                 fv_mac_op = u_collar.u_test.mac_en && u_collar.u_test.mac_dir;
   wire [2:0]           fv_rst_state = {u_reset.rst_leave_q, u_reset.rst_block_q, u_reset.rst_core_q};
 
-  // engine phases: the ARM at the macro, its read window, and a word whose
-  // record stands until the RESTORE reaches the macro
-  wire fv_at_macro  = fv_word_q && (fv_wait_q == SM_DIR_LAT[2:0]);
-  wire fv_recorded  = fv_word_q && !(fv_op_q == OP_ARM && (fv_wait_q == 3'd0 || fv_wait_q == SM_DIR_LAT[2:0])) &&
-                      !(fv_op_q == OP_RESTORE && fv_wait_q != 3'd0 && fv_wait_q != SM_DIR_LAT[2:0]);
-  wire fv_returned  = fv_recorded && !(fv_op_q == OP_ARM && (fv_wait_q > 3'd3 - RD_LAT[2:0]));
+  // engine phases: an operation at the macro, a word whose record stands
+  // until its RESTORE has reached the macro, and a record holding v
+  wire fv_recorded = (fv_word_q && (fv_op_q != OP_ARM) && !(fv_mac_q && (fv_mac_op_q == OP_ARM))) ||
+                     (fv_mac_q && (fv_mac_op_q == OP_RESTORE));
+  wire fv_returned = fv_recorded && !((fv_op_q == OP_CPL) && (fv_vwait_q > 3'd3 - RD_LAT[2:0]));
+  wire [SM_DOP_W-1:0] fv_mac_dop = (fv_mac_op_q == OP_ARM)   ? SM_DOP_ARM :
+                                   (fv_mac_op_q == OP_CPL)   ? SM_DOP_CPL :
+                                   (fv_mac_op_q == OP_CHECK) ? SM_DOP_CHECK : SM_DOP_RESTORE;
 
   always @* begin
     if (fv_started_q && LEMMAS != 0) begin
       l_reset_state : assert (fv_rst_state == 3'b001 || fv_rst_state == 3'b011 || fv_rst_state == 3'b010 ||
                               fv_rst_state == 3'b111);
-      l_engine_state : assert ((fv_wait_q <= SM_DIR_LAT[2:0]) &&
-                               (fv_word_q || (fv_wait_q == 3'd0 && fv_op_q == OP_ARM)));
+      l_engine_state : assert ((fv_vwait_q <= SM_DIR_LAT[2:0]) &&
+                               ((fv_vwait_q == 3'd0) || (fv_word_q && (fv_op_q == OP_CPL))) &&
+                               (fv_word_q || (fv_op_q == OP_ARM)));
+      l_engine_macro : assert (!fv_mac_q ||
+                               ((fv_mac_op_q == OP_ARM) && fv_word_q && (fv_op_q == OP_CPL) &&
+                                (fv_vwait_q == SM_DIR_LAT[2:0])) ||
+                               ((fv_mac_op_q == OP_CPL) && fv_word_q && (fv_op_q == OP_CHECK)) ||
+                               ((fv_mac_op_q == OP_CHECK) && fv_word_q && (fv_op_q == OP_RESTORE)) ||
+                               ((fv_mac_op_q == OP_RESTORE) && !fv_word_q));
       l_have_pend : assert (!fv_have || fv_pend);
       l_record_width : assert ((u_collar.u_flight.col_data_q >> WIDTH) == {SM_DATA_W{1'b0}});
-      l_mac_engine : assert (!fv_mac_op || (fv_at_macro && (u_collar.u_test.mac_op == dir_op) &&
+      l_mac_engine : assert (!fv_mac_op || (fv_mac_q && (u_collar.u_test.mac_op == fv_mac_dop) &&
                                             (u_collar.u_test.mac_addr == fv_addr_q) &&
                                             (u_collar.u_test.mac_port == fv_port_q)));
-      l_engine_mac : assert (!(fv_at_macro && fv_core_rst_n) || fv_mac_op);
+      l_engine_mac : assert (!(fv_mac_q && fv_core_rst_n) || fv_mac_op);
+      l_v_back : assert (!fv_v_back || col_dir_rvalid);
       l_engine_record : assert (!fv_recorded || (fv_pend && !fv_fix && (fv_raddr == fv_addr_q) &&
                                                  (fv_rport == fv_port_q)));
       l_record_engine : assert (!(fv_pend && !fv_fix) || fv_recorded);
       l_engine_returned : assert (!fv_returned || fv_have);
-      l_fix_idle : assert (!fv_fix || (!fv_recorded && !fv_at_macro && fv_pend && fv_have &&
+      l_fix_idle : assert (!fv_fix || (!fv_recorded && !fv_mac_q && fv_pend && fv_have &&
                                        (fv_core_block || fv_block_q)));
       l_saved_owner : assert (!(fv_pend && fv_have && (fv_raddr == watch)) || (fv_rdata == fv_owner_q));
       l_window_owner : assert (!(fv_pend && !fv_have && (fv_raddr == watch)) || (fv_macro_q == fv_owner_q));

@@ -73,6 +73,9 @@ def write_sby(job, folder, rtl_dir):
     if job["engine"] == "bmc":
         options = f"mode bmc\ndepth {job['depth']}\n"
         engine = "abc bmc3"
+    elif job["engine"] == "cover":
+        options = f"mode cover\ndepth {job['depth']}\n"
+        engine = "smtbmc yices"
     elif job["engine"].startswith("smtbmc"):
         options = f"mode prove\ndepth {job['depth']}\n"
         engine = job["engine"]
@@ -119,12 +122,15 @@ def run_job(job, folder, rtl_dir):
     elif match:
         status = match.group(1)
     failed = sorted(set(re.findall(r"failed assertion \S+?\.(\w+) at", output)))
+    failed += sorted(set(re.findall(r"Unreached cover statement at \S+ (?:\S+\.)?(\w+)$", output, re.M)))
     return status, seconds, failed
 
 
 def proof_kind(job):
     if job["engine"] == "bmc":
         return f"bounded, depth {job['depth']}"
+    if job["engine"] == "cover":
+        return f"cover, depth {job['depth']}"
     if job["engine"].startswith("smtbmc"):
         return f"unbounded ({job['depth']}-induction, {job['engine'].split()[1]})"
     return f"unbounded ({job['engine']})"
@@ -212,7 +218,8 @@ def main():
                       f"{proof_kind(job)}, {seconds:.0f} s: {reason}")
             elif fault is None:
                 ok = status == "PASS"
-                print(f"formal: {job['job']:<10} {status:<7} {proof_kind(job)}, {seconds:.0f} s")
+                missed = f" ({', '.join(failed)})" if failed else ""
+                print(f"formal: {job['job']:<10} {status:<7} {proof_kind(job)}, {seconds:.0f} s{missed}")
             else:
                 ok = status == "FAIL" and fault["property"] in failed
                 found = ", ".join(failed) if failed else "nothing"
