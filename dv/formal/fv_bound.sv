@@ -3,6 +3,7 @@
 // ============================================================================
 module fv_bound #(
     parameter SLOT   = 14,
+    parameter CHECK  = 0,
     parameter LEMMAS = 1
 ) (
     input wire        clk,
@@ -51,6 +52,7 @@ module fv_bound #(
   wire                 sess_req;
   wire [SM_SLOT_W-1:0] sess_slot;
   wire                 word_idle;
+  wire                 sess_done;
   wire [S-1:0]         dir_req;
   wire [SM_DOP_W-1:0]  dir_op;
   wire                 col_dir_rvalid;
@@ -86,7 +88,7 @@ module fv_bound #(
       .sess_qtimed   (sess_qtimed),
       .sess_hold     (sess_hold),
       .word_idle     (word_idle),
-      .sess_done     (),
+      .sess_done     (sess_done),
       .dir_req       (dir_req),
       .dir_op        (dir_op),
       .dir_port      (),
@@ -113,6 +115,8 @@ module fv_bound #(
   // collar returns it.
   wire                  fv_take = dir_req[SLOT] && col_dir_ready;
   wire                  fv_read = (dir_op == SM_DOP_ARM) || (dir_op == SM_DOP_CHECK);
+  wire                  fv_arm_take = fv_take && (dir_op == SM_DOP_ARM);
+  wire                  fv_restore_take = fv_take && (dir_op == SM_DOP_RESTORE);
   reg  [SM_DIR_LAT-1:0] fv_read_q;
   reg                   fv_started_q = 1'b0;
   reg                   fv_take_q;
@@ -173,83 +177,144 @@ module fv_bound #(
   end
 
   // ==========================================================================
-  // Property
+  // Word in flight, as seen at the port
   // ==========================================================================
-  // A word's RESTORE is taken at most 3*W + 16 cycles after its ARM, W being
-  // the share window of the run, unless a core reset blocks the macro.
+  // fv_open_q is set from the cycle after an ARM take to the cycle of its
+  // RESTORE take. fv_age_q counts the cycles since that ARM, fv_since_q
+  // those since the engine's last take.
+  reg         fv_open_q;
+  reg         fv_restore_q;
   reg  [11:0] fv_age_q;
+  reg  [11:0] fv_since_q;
 
   always @(posedge clk or negedge fv_core_rst_n) begin
     if (!fv_core_rst_n) begin
-      fv_age_q <= 12'd0;
-    end else if (fv_core_block) begin
-      fv_age_q <= 12'd0;
-    end else if (fv_take && (dir_op == SM_DOP_ARM)) begin
-      fv_age_q <= 12'd1;
-    end else if (fv_take && (dir_op == SM_DOP_RESTORE)) begin
-      fv_age_q <= 12'd0;
-    end else if ((fv_age_q != 12'd0) && (fv_age_q != 12'hFFF)) begin
-      fv_age_q <= fv_age_q + 12'd1;
-    end
-  end
+      fv_open_q    <= 1'b0;
+      fv_restore_q <= 1'b0;
+      fv_age_q     <= 12'd0;
+      fv_since_q   <= 12'hFFF;
+    end else begin
+      fv_restore_q <= fv_restore_take;
+      if (fv_arm_take) begin
+        fv_open_q <= 1'b1;
+      end else if (fv_restore_take) begin
+        fv_open_q <= 1'b0;
+      end
 
-  wire [11:0] fv_bound = 12'd3 * {2'd0, u_engine.te_share_w_q} + 12'd16;
+      if (fv_arm_take) begin
+        fv_age_q <= 12'd1;
+      end else if (fv_restore_take) begin
+        fv_age_q <= 12'd0;
+      end else if ((fv_age_q != 12'd0) && (fv_age_q != 12'hFFF)) begin
+        fv_age_q <= fv_age_q + 12'd1;
+      end
 
-  always @* begin
-    if (fv_started_q) begin
-      p2_restore_bound : assert (fv_age_q <= fv_bound);
+      if (fv_take) begin
+        fv_since_q <= 12'd1;
+      end else if (fv_since_q != 12'hFFF) begin
+        fv_since_q <= fv_since_q + 12'd1;
+      end
     end
   end
 
   // ==========================================================================
-  // Lemmas
+  // Properties
   // ==========================================================================
-  // Each operation of a word is taken at most W + 4 cycles after the
-  // previous one: four cycles of waiting for its data, then at most W - 1
-  // cycles until the share timer it waits for runs out.
-  wire [13:0] fv_w       = {4'd0, u_engine.te_share_w_q};
-  wire        fv_word    = u_engine.te_word_q;
-  wire [1:0]  fv_op      = u_engine.te_op_q;
-  wire        fv_waiting = u_engine.te_op_wait_q;
-  wire [13:0] fv_wait    = {11'd0, u_engine.te_wait_q};
-  wire [3:0]  fv_ptr     = u_engine.u_share.te_ptr_q;
-  wire [13:0] fv_timer   = {4'd0, u_engine.u_share.te_timer_q[fv_ptr]};
-  wire [13:0] fv_gap     = fv_w + 14'd4;
-  wire [13:0] fv_age     = {2'd0, fv_age_q};
+  // The RESTORE of a word is taken at most max(W,5) + 2*max(W,2) cycles
+  // after its ARM, W being the share window of the run.
+  wire [13:0] fv_w      = {4'd0, u_engine.te_share_w_q};
+  wire [13:0] fv_w2     = (fv_w < 14'd2) ? 14'd2 : fv_w;
+  wire [13:0] fv_w5     = (fv_w < 14'd5) ? 14'd5 : fv_w;
+  wire [13:0] fv_bound  = fv_w5 + fv_w2 + fv_w2;
+  wire [13:0] fv_age    = {2'd0, fv_age_q};
+  wire [13:0] fv_since  = {2'd0, fv_since_q};
 
-  genvar timer_index;
   generate
-    for (timer_index = 0; timer_index < SM_TE_SHARE_MAX; timer_index = timer_index + 1) begin : g_timer
+    if (CHECK == 0) begin : g_bound
       always @* begin
-        if (fv_started_q && LEMMAS != 0 && u_engine.te_busy_q) begin
-          l_timer_window : assert (u_engine.u_share.te_timer_q[timer_index] < u_engine.te_share_w_q);
+        if (fv_started_q && !fv_core_block) begin
+          p2_restore_bound : assert (fv_age <= fv_bound);
         end
       end
     end
   endgenerate
 
+  // The word-idle level is low from the cycle an ARM is taken to the macro
+  // cycle of the word's RESTORE, and high otherwise. It falls only when the
+  // session is granted and not held, and a session ends only while it is
+  // high.
+  generate
+    if (CHECK == 1) begin : g_idle
+      always @* begin
+        if (fv_started_q) begin
+          p3_idle_level : assert (word_idle == !(fv_arm_take || fv_open_q || fv_restore_q));
+          p3_idle_fall : assert (!(fv_word_idle_q && !word_idle) || (sess_grant && !sess_hold));
+          p3_idle_done : assert (!sess_done || word_idle);
+        end
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Lemmas
+  // ==========================================================================
+  // The share timers of the takes so far expire at most W cycles after the
+  // last take. CPL waits for v and then for the share, CHECK and RESTORE for
+  // the share alone.
+  wire [1:0]  fv_op       = u_engine.u_word.te_op_q;
+  wire [3:0]  fv_ptr      = u_engine.u_word.u_share.te_ptr_q;
+  wire [3:0]  fv_arm_pipe = u_engine.u_word.te_arm_pipe_q;
+  wire [13:0] fv_cpl_age  = fv_age - fv_since;
+
+  wire        fv_run = u_engine.te_busy_q && (u_engine.te_state_q == 3'd3);
+  wire [2:0]  fv_rst_state = {u_reset.rst_leave_q, u_reset.rst_block_q, u_reset.rst_core_q};
+
   always @* begin
     if (fv_started_q && LEMMAS != 0) begin
-      l_window_set : assert (!u_engine.te_busy_q || (u_engine.te_share_w_q != 10'd0));
+      l_reset_state : assert (fv_rst_state == 3'b001 || fv_rst_state == 3'b011 || fv_rst_state == 3'b010 ||
+                              fv_rst_state == 3'b111);
+      l_leave_closed : assert (!u_reset.rst_leave_q || !(fv_open_q || fv_restore_q));
       l_state_busy : assert ((u_engine.te_state_q != 3'd0) == u_engine.te_busy_q);
-      l_run_taken : assert (!(fv_word && (fv_op != 2'd0 || fv_waiting)) || !u_engine.u_share.te_fresh_q);
-      l_word_busy : assert (!fv_word || (u_engine.te_busy_q && (u_engine.te_state_q == 3'd3)));
-      l_wait_range : assert (!fv_waiting || (fv_word && (u_engine.te_slot_q == SLOT) && (fv_wait >= 14'd1) &&
-                                             (fv_wait <= 14'd4)));
-      l_read_data : assert (fv_read_q == ((fv_waiting && u_engine.te_op_read) ?
-                                          (4'd1 << (3'd4 - u_engine.te_wait_q)) : 4'd0));
-      l_idle_age : assert (fv_word || (fv_age_q == 12'd0));
-      l_arm_age : assert (!(fv_word && fv_op == 2'd0) || (fv_waiting ? (fv_age + fv_wait == 14'd5) :
-                                                                        (fv_age_q == 12'd0)));
-      l_cpl_age : assert (!(fv_word && fv_op == 2'd1) ||
-                          (fv_waiting ? (fv_age + fv_wait <= fv_gap + 14'd5) : (fv_age + fv_timer <= fv_gap)));
-      l_check_age : assert (!(fv_word && fv_op == 2'd2) ||
-                            (fv_waiting ? (fv_age + fv_wait <= 14'd2 * fv_gap + 14'd5) :
-                                          (fv_age + fv_timer <= 14'd2 * fv_gap)));
-      l_restore_age : assert (!(fv_word && fv_op == 2'd3) ||
-                              (fv_waiting ? (fv_age_q == 12'd0) : (fv_age + fv_timer <= 14'd3 * fv_gap)));
-      l_armed_open : assert (!(fv_word && fv_age_q != 12'd0 && !fv_core_block) || transparent);
+      l_open_op : assert (fv_open_q == (fv_op != 2'd0));
+      l_open_run : assert (!(fv_open_q || fv_restore_q) || fv_run);
+      l_idle_reg : assert (u_engine.u_word.te_idle_q == !(fv_open_q || fv_restore_q));
+      l_restore_reg : assert (u_engine.u_word.te_restore_s1_q == fv_restore_q);
     end
   end
+
+  genvar timer_index;
+  generate
+    if (CHECK == 0) begin : g_bound_lemmas
+      for (timer_index = 0; timer_index < SM_TE_SHARE_MAX; timer_index = timer_index + 1) begin : g_timer
+        wire [13:0] fv_timer = {4'd0, u_engine.u_word.u_share.te_timer_q[timer_index]};
+
+        always @* begin
+          if (fv_started_q && LEMMAS != 0 && u_engine.te_busy_q) begin
+            l_timer_since : assert ((fv_timer == 14'd0) || (fv_timer + fv_since <= fv_w));
+          end
+        end
+      end
+
+      always @* begin
+        if (fv_started_q && LEMMAS != 0) begin
+          l_window_set : assert (!u_engine.te_busy_q || (u_engine.te_share_w_q != 10'd0));
+          l_open_slot : assert (!fv_open_q || ((u_engine.te_slot_q == SLOT) && !u_engine.u_word.u_share.te_fresh_q));
+          l_take_since : assert (fv_take_q == (fv_since_q == 12'd1));
+          l_last_take : assert (!u_engine.u_word.u_share.te_last_take_q || (fv_since_q == 12'd1));
+          l_read_data : assert (fv_read_q == (fv_arm_pipe | u_engine.u_word.te_check_pipe_q));
+          l_arm_pipe : assert (fv_arm_pipe == (((fv_op == 2'd1) && (fv_age >= 14'd1) && (fv_age <= 14'd4)) ?
+                                               (4'd1 << (fv_age_q[1:0] - 2'd1)) : 4'd0));
+          l_v_ready : assert (u_engine.u_word.te_v_ready_q == ((fv_op == 2'd1) && (fv_age >= 14'd5)));
+          l_idle_age : assert (fv_open_q || (fv_age_q == 12'd0));
+          l_cpl_age : assert (!(fv_op == 2'd1) || ((fv_age == fv_since) && (fv_age <= fv_w5)));
+          l_check_age : assert (!(fv_op == 2'd2) || ((fv_age > fv_since) && (fv_cpl_age >= 14'd5) &&
+                                                     (fv_cpl_age <= fv_w5) && (fv_since <= fv_w2)));
+          l_restore_age : assert (!(fv_op == 2'd3) || ((fv_age > fv_since) && (fv_cpl_age <= fv_w5 + fv_w2) &&
+                                                       (fv_since <= fv_w2)));
+          l_armed_open : assert (!(fv_open_q && !fv_core_block) || (transparent && sess_grant));
+        end
+      end
+    end
+  endgenerate
 
 endmodule

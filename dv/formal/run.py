@@ -54,7 +54,7 @@ def rtl_files(rtl_dir):
     # every source of the shipped file list except the top, whose size the
     # harnesses never need
     files = []
-    with open(os.path.join(ROOT, "rtl", "sm_top.f")) as handle:
+    with open(os.path.join(rtl_dir, "sm_top.f")) as handle:
         for line in handle:
             name = line.strip()
             if name.endswith(".v") and os.path.basename(name) != "sm_top.v":
@@ -139,11 +139,11 @@ def proof_kind(job):
 # ----------------------------------------------------------------------------
 # Planted faults
 # ----------------------------------------------------------------------------
-def plant(fault, folder):
+def plant(fault, folder, rtl_dir):
     rtl_copy = os.path.join(folder, "rtl")
     if os.path.exists(rtl_copy):
         shutil.rmtree(rtl_copy)
-    shutil.copytree(os.path.join(ROOT, "rtl"), rtl_copy)
+    shutil.copytree(rtl_dir, rtl_copy)
     path = os.path.join(rtl_copy, fault["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -194,7 +194,7 @@ def main():
             with open(os.path.join(HERE, job["harness"])) as handle:
                 if "parameter LEMMAS" in handle.read():
                     job["params"] = ",".join(pair for pair in (job["params"], "LEMMAS=0") if pair)
-            tasks.append((fault, job, folder, plant(fault, folder)))
+            tasks.append((fault, job, folder, plant(fault, folder, os.path.abspath(args.rtl))))
     else:
         for job in (slow if args.slow else quick):
             if args.only and job["job"] not in args.only:
