@@ -167,7 +167,7 @@ def main():
     parser.add_argument("--bmc", type=int, default=0)
     args = parser.parse_args()
 
-    for tool in ("sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"):
+    for tool in ("sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla"):
         if shutil.which(tool) is None:
             raise SystemExit(f"formal: {tool} is not installed")
 
