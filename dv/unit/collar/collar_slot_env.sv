@@ -384,8 +384,9 @@ module collar_slot_env #(
   // ==========================================================================
   // In-field engine model
   // ==========================================================================
-  // Four operations per word on the direct port, each requested SM_DIR_LAT
-  // cycles after the take of the one before, as the engine issues them.
+  // Four operations per word on the direct port at the engine's peak: CPL
+  // once v is back, CHECK, RESTORE and the next ARM two cycles after the take
+  // before. The CHECK data is checked while the RESTORE goes out.
   logic [ 2:0] eng_op;
   logic [71:0] eng_v       [int];
   logic [71:0] arm_expect  [int];
@@ -399,9 +400,11 @@ module collar_slot_env #(
   // A core reset ends the word, as it resets the engine. The request falls
   // with the reset and the rest of the word is not issued.
   bit eng_reset_seen = 1'b0;
+  int eng_resets = 0;
 
   always @(negedge rst_n) begin
     eng_reset_seen = 1'b1;
+    eng_resets++;
     if (eng_on || eng_busy) dir_req <= 1'b0;
   end
 
@@ -418,8 +421,35 @@ module collar_slot_env #(
     while (!dir_ready && !eng_reset_seen) @(posedge clk);
     @(negedge clk);
     if (!eng_reset_seen) dir_req <= 1'b0;
-    repeat (SM_DIR_LAT - 1) @(negedge clk);
   endtask
+
+  // read data of the operation just taken, SM_DIR_LAT cycles after its take
+  task automatic eng_read(output logic [71:0] data);
+    repeat (SM_DIR_LAT - 1) @(negedge clk);
+    @(posedge clk);
+    data = dir_rdata;
+  endtask
+
+  // CHECK data, sampled SM_DIR_LAT clock edges after the operation's take
+  typedef struct {
+    int          wait_edges;
+    int          word;
+    logic [71:0] value;
+    int          resets;
+  } check_t;
+
+  check_t eng_checks[$];
+
+  always @(posedge clk) begin
+    foreach (eng_checks[k]) eng_checks[k].wait_edges--;
+    while (eng_checks.size() > 0 && eng_checks[0].wait_edges == 0) begin
+      automatic check_t pending = eng_checks.pop_front();
+      if (pending.resets == eng_resets && rst_n)
+        check(((dir_rdata ^ ~pending.value) & fault_free(pending.word)) == '0, tagline(
+              $sformatf("CHECK of %0d read %h, complement %h", pending.word, dir_rdata,
+                        ~pending.value & dmask)));
+    end
+  end
 
   function automatic logic [71:0] fault_free(int a);
     logic [72:0] stuck;
@@ -439,17 +469,14 @@ module collar_slot_env #(
           eng_busy       = 1'b1;
           eng_reset_seen = !rst_n;
           eng_issue(SM_DOP_ARM, port, w, '0, '0);
-          @(posedge clk);
-          v = dir_rdata;
+          eng_read(v);
           if (!eng_reset_seen)
             check(((v ^ arm_expect[w]) & fault_free(w)) == '0, tagline(
                   $sformatf("ARM of %0d read %h, mission value %h", w, v, arm_expect[w])));
           eng_issue(SM_DOP_CPL, port, w, ~v, 9'h1FF);
           eng_issue(SM_DOP_CHECK, port, w, '0, '0);
-          @(posedge clk);
           if (!eng_reset_seen)
-            check(((dir_rdata ^ ~v) & fault_free(w)) == '0, tagline(
-                  $sformatf("CHECK of %0d read %h, complement %h", w, dir_rdata, ~v & dmask)));
+            eng_checks.push_back('{wait_edges: SM_DIR_LAT, word: w, value: v, resets: eng_resets});
           eng_issue(SM_DOP_RESTORE, port, w, '0, '0);
           eng_busy = 1'b0;
           if (eng_reset_seen) begin
@@ -650,13 +677,13 @@ module collar_slot_env #(
       if (a_take && !func_we) begin
         r                     = phys_read(func_addr, 1'b1);
         exp_func_rd[c+RD_LAT]   = gather(g, cut(), r);
-        exp_func_care[c+RD_LAT] = known_bits(exp_func_rd[c+RD_LAT]);
+        exp_func_care[c+RD_LAT] = '1;
         n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
         r_b                     = phys_read(func_b_addr, 1'b1);
         exp_port_b_rd[c+RD_LAT]   = gather(g, cut(), r_b);
-        exp_port_b_care[c+RD_LAT] = known_bits(exp_port_b_rd[c+RD_LAT]);
+        exp_port_b_care[c+RD_LAT] = '1;
         n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
       if (a_take && func_we) phys_write(func_addr, 1'b1, place(g, cut(), func_wdata), lanes);
@@ -673,35 +700,15 @@ module collar_slot_env #(
   // In transparent mode the owner's view is checked, not the pins: every
   // functional read returns the current mission value, whatever the engine
   // is doing to the word. The macro and spare models follow the pins.
-  // Stuck bits read as don't-care, since the array never took the writes
-  // there.
+  // Stuck bits are left out of the compare, since the array never took the
+  // writes there. The model holds no X, so its care mask names every bit
+  // that is not compared, and a two-state simulator checks the same bits.
   function automatic logic [71:0] mission_read(int a);
-    logic [71:0] v;
-    logic [71:0] ok;
-    if (!mission.exists(a)) return 'x;
-    v  = mission[a];
-    ok = fault_free(a);
-    for (int i = 0; i < 72; i++) if (!ok[i] && i < WIDTH) v[i] = 1'bx;
-    return v;
-  endfunction
-
-  // Bits of an expected read that are compared. The unknown bits of the
-  // model are named here rather than left as X for a wildcard compare,
-  // because a two-state simulator has no X.
-  function automatic logic [71:0] known_bits(logic [71:0] v);
-    logic [71:0] known;
-    for (int i = 0; i < 72; i++) known[i] = !$isunknown(v[i]);
-    return known;
+    return mission.exists(a) ? mission[a] : '0;
   endfunction
 
   function automatic logic [71:0] mission_care(int a);
-    logic [71:0] care;
-    logic [71:0] ok;
-    if (!mission.exists(a)) return '0;
-    care = known_bits(mission[a]);
-    ok   = fault_free(a);
-    for (int i = 0; i < WIDTH; i++) if (!ok[i]) care[i] = 1'b0;
-    return care;
+    return mission.exists(a) ? (fault_free(a) | ~dmask) : '0;
   endfunction
 
   task automatic transparent_cycle(int c);
@@ -784,16 +791,20 @@ module collar_slot_env #(
   // reset returns on time.
   task automatic check_func_reads(int c);
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
-    if (exp_func_rd.exists(c))
+    if (exp_func_rd.exists(c)) begin
+      check(!$isunknown(exp_func_rd[c] & exp_func_care[c]), tagline("model word of a functional read unknown"));
       check(((func_rdata ^ exp_func_rd[c]) & exp_func_care[c]) == '0, tagline(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
+    end
     exp_func_rd.delete(c);
     exp_func_care.delete(c);
 
     check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
-    if (exp_port_b_rd.exists(c))
+    if (exp_port_b_rd.exists(c)) begin
+      check(!$isunknown(exp_port_b_rd[c] & exp_port_b_care[c]), tagline("model word of a port B read unknown"));
       check(((func_b_rdata ^ exp_port_b_rd[c]) & exp_port_b_care[c]) == '0, tagline(
             $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
+    end
     if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
     exp_port_b_rd.delete(c);
     exp_port_b_care.delete(c);

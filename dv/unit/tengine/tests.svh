@@ -405,6 +405,72 @@
     end
   endtask
 
+  // ==========================================================================
+  // Record registers
+  // ==========================================================================
+  // Failing and passing words mixed at the peak while the FIFO takes nothing,
+  // so the next ARM must wait on both the pending compare and the last
+  // word's own record. Every record must still arrive once and in order.
+  task automatic test_record_rule();
+    int pattern [12] = '{10, 12, 13, 20, 21, 22, 30, 33, 34, 40, 42, 43};
+    u_collar.clear_faults();
+    foreach (pattern[k]) u_collar.add_fault(12, pattern[k], k % 7, 1'b1);
+    rec_pct = 0;
+    prepare(0, 16, 16, 100);
+    start(S'(1) << 12, 0);
+    repeat (3000) @(negedge clk);
+    if (!busy) fail("run ended while the FIFO took no record");
+    rec_pct = 3;
+    wait_idle(300000, "record rule");
+    check_run(S'(1) << 12, '0, 1'b1, 1'b0, "record rule");
+    rec_pct = 100;
+  endtask
+
+  // ==========================================================================
+  // Peak rate
+  // ==========================================================================
+  // One word every 11 cycles while the share allows it. At or above the peak
+  // every ARM follows the one before by 11 cycles. Below it, a window of W
+  // cycles holds as many words as the share has room for, N/4 of them.
+  task automatic test_peak();
+    int n_list [6] = '{16, 4, 8, 1, 8, 16};
+    int w_list [6] = '{16, 11, 22, 1, 64, 64};
+    int slot;
+    slot = 12;
+    for (int k = 0; k < 6; k++) begin
+      int step;
+      int span;
+      int bad;
+      bit at_peak;
+      at_peak = (k < 4);
+      step    = at_peak ? 1 : n_list[k] / 4;
+      span    = at_peak ? 11 : w_list[k];
+      grant_delay_min = 1;
+      grant_delay_max = 1;
+      prepare(0, n_list[k], w_list[k], 100);
+      start(S'(1) << slot, 0);
+      wait_idle(300000, "peak");
+      check_run(S'(1) << slot, '0, 1'b1, 1'b0, $sformatf("share %0d in %0d", n_list[k], w_list[k]));
+      if (u_collar.arm_times.size() != sm_cfg_words(slot))
+        fail($sformatf("share %0d in %0d: %0d ARMs for %0d words", n_list[k], w_list[k],
+                       u_collar.arm_times.size(), sm_cfg_words(slot)));
+      bad = 0;
+      for (int i = 0; i + step < u_collar.arm_times.size(); i++) begin
+        if (u_collar.arm_times[i+step] - u_collar.arm_times[i] != span) begin
+          bad++;
+          if (bad <= 3)
+            fail($sformatf("share %0d in %0d: ARM %0d at %0d, ARM %0d at %0d, expected %0d apart",
+                           n_list[k], w_list[k], i, u_collar.arm_times[i], i + step,
+                           u_collar.arm_times[i+step], span));
+        end
+      end
+      $display("share %0d in %0d: %0d words, first ARM to last ARM %0d cycles", n_list[k], w_list[k],
+               u_collar.arm_times.size(),
+               u_collar.arm_times[u_collar.arm_times.size()-1] - u_collar.arm_times[0]);
+    end
+    grant_delay_max = 8;
+  endtask
+
   task automatic run_test(input string name);
     case (name)
       "basic":         test_basic();
@@ -420,6 +486,8 @@
       "all_slots":     test_all_slots();
       "reset_run":     test_reset_run();
       "share_alone":   test_share_alone();
+      "peak":          test_peak();
+      "record_rule":   test_record_rule();
       default:         fail($sformatf("no test %s", name));
     endcase
   endtask
