@@ -483,7 +483,8 @@ typedef struct {
 
 task automatic te_full_share();
   te_slot_port_t cases[5] = '{'{12, 0}, '{5, 0}, '{14, 1}, '{11, 2}, '{14, 2}};
-  int            shares[4][2] = '{'{8, 64}, '{16, 64}, '{16, 16}, '{16, 20}};
+  int            shares[7][2] = '{'{8, 64}, '{16, 64}, '{16, 16}, '{16, 20}, '{7, 16}, '{4, 11},
+                                  '{6, 16}};
   foreach (cases[i]) begin
     int slot;
     int port;
@@ -514,10 +515,14 @@ task automatic te_full_share();
         if (low != peak || high != peak)
           tb_error($sformatf("%s: words take %0d to %0d cycles, peak rate is %0d", what, low,
                              high, peak));
-      end else begin
+      end else if (w == 64) begin
         te_exact_share(slot, n, w, what, windows);
         $display("%s: %.2f cycles per word, ARM to ARM %0d to %0d, %0d windows all at %0d",
                  what, mean, low, high, windows, n);
+      end else begin
+        // a short window below the peak: the issue rules alone decide
+        $display("%s (below the peak): %.2f cycles per word, ARM to ARM %0d to %0d", what, mean,
+                 low, high);
       end
     end
   end
