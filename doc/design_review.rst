@@ -228,22 +228,25 @@ at each step. The findings are listed below.
 Row   Failing case                                   Severity Fix                                            Covered by
 ===== ============================================== ======== ============================================== ==========================================
 W1    With LOG_EN set and the fail FIFO full, a      serious  Word k+1 starts before word k's compare is     ``te_w1_fifo_full`` (a March run fills the
-      stuck column fails every CHECK. Word k+1                known only while no in-field record waits.     FIFO, then runs of stuck words at the full
-      starts before word k's compare is known                 Otherwise its ARM waits until that compare has share on latency 1 and 2, ports A, B and
-      because one record register is free, so word            passed or the record has entered the FIFO, so  alternating, records read one at a time
-      k+1's record is lost or overwrites word k's.            at most two records wait (interface 15.2.1).   and compared with the model, the engine
-                                                                                                             stopped with at most two failing words
-                                                                                                             short of the FIFO), ``cov_te_fifo_full``,
-                                                                                                             engine unit test ``fail_stall``,
+      stuck column fails every CHECK. Word k+1                known only while no in-field record waits.     FIFO, then stuck words at the full share
+      starts before word k's compare is known                 Otherwise its ARM waits until that compare has on latency 1 and 2, ports A, B and
+      because one record register is free, so word            passed or the record has entered the FIFO, so  alternating, in runs and in a fail, pass,
+      k+1's record is lost or overwrites word k's.            at most two records wait (interface 15.2.1).   fail, fail pattern, records read one at a
+                                                                                                             time and compared with the model, the
+                                                                                                             engine stopped with at most two failing
+                                                                                                             words short of the FIFO),
+                                                                                                             ``cov_te_fifo_full``, engine unit tests
+                                                                                                             ``fail_stall`` and ``record_rule``,
                                                                                                              ``a_arm_record_rule``, ``a_record_room``.
 W2    The last word of a run fails its CHECK at read serious  DONE, ABORTED, the clearing of BUSY and        ``te_w2_last_word`` (a failing last word
       latency 2. The session ends on its RESTORE,             TE_DONE wait until the last compare has        with and without LOG_EN at latency 1 and
-      DONE rises before FAIL and the record, and a            finished and its record has entered the FIFO.  2, TE_STATUS read back to back, TE_DONE
-      START in that gap clears TE_STATUS so that the          Tokens and quiesce are released once the last  and infield_alarm watched every cycle,
-      old fail lands in the new run. An ABORT                 RESTORE is at the macro (interface 15.2.4).    ABORT swept from the failing word's CHECK
-      between CHECK and RESTORE does the same.                                                               to past its RESTORE, START written back to
-                                                                                                             back from the end of the previous run),
-                                                                                                             ``cov_te_last_record``,
+      DONE rises before FAIL and the record, and a            finished and its record has entered the FIFO.  2, also with the FIFO full so that its
+      START in that gap clears TE_STATUS so that the          Tokens and quiesce are released once the last  record waits, TE_STATUS read back to back,
+      old fail lands in the new run. An ABORT                 RESTORE is at the macro (interface 15.2.4).    TE_DONE and infield_alarm watched every
+      between CHECK and RESTORE does the same.                                                               cycle, ABORT swept from the failing word's
+                                                                                                             CHECK to past its RESTORE, START written
+                                                                                                             back to back from the end of the previous
+                                                                                                             run), ``cov_te_last_record``,
                                                                                                              ``a_done_drained``.
 W3    RESTORE k is taken and ARM k+1 follows two     serious  Word idle is a level that falls when an ARM is ``te_w3_hold_abort`` (HOLD_LIMIT and ABORT
       cycles later as the hold limit expires or an            taken and rises only after that word's RESTORE swept over every cycle from RESTORE k to

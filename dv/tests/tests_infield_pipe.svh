@@ -595,7 +595,10 @@ task automatic te_fill_fifo();
   set_window(0, 16'h3FFF);
 endtask
 
-task automatic te_w1_case(int slot, int port, int first, int count, int gap);
+// With gapped set, the words of the range fail in the pattern fail, pass,
+// fail, fail. A passing word lets the next ARM go while an older record
+// waits, so the ARM after it must wait for the compare of the word between.
+task automatic te_w1_case(int slot, int port, int first, int count, int gap, bit gapped = 1'b0);
   te_model_t m;
   te_cfg_t   c;
   bit [31:0] status;
@@ -607,7 +610,7 @@ task automatic te_w1_case(int slot, int port, int first, int count, int gap);
   int        stalls;
   longint    t0;
   string     what;
-  what    = $sformatf("W1 mem%0d port %0d gap %0d", slot, port, gap);
+  what    = $sformatf("W1 mem%0d port %0d gap %0d%s", slot, port, gap, gapped ? " fail-pass-fail-fail" : "");
   bit_idx = $urandom_range(slot_width(slot) - 1);
   m = new();
   c = new();
@@ -620,14 +623,15 @@ task automatic te_w1_case(int slot, int port, int first, int count, int gap);
   te_load(m, c.slots, $urandom);
   for (int a = first; a < first + count; a++) begin
     fault_t f;
+    if (gapped && (a - first) % 4 == 1) continue;
     f = make_fault(FK_SAF, slot, a, bit_idx, .value(1'($urandom)));
     mem[slot].add_fault(f);
     m.mem[slot].add_fault(f);
   end
   m.run(c);
-  if (m.recs.size() != count)
-    tb_error($sformatf("%s: model gives %0d records for %0d stuck words", what, m.recs.size(),
-                       count));
+  if (m.recs.size() != (gapped ? count - (count + 2) / 4 : count))
+    tb_error($sformatf("%s: model gives %0d records for a range of %0d words", what,
+                       m.recs.size(), count));
 
   te_owners_default('1);
   te_mon_clear();
@@ -684,7 +688,7 @@ task automatic te_w1_case(int slot, int port, int first, int count, int gap);
   wait_clk(8);
   te_mon_en = 1'b0;
   tp_en     = 1'b0;
-  $display("%s: %0d records from %0d stuck words, %0d read, %0d engine operations",
+  $display("%s: %0d records from a range of %0d words, %0d read, %0d engine operations",
            what, m.recs.size(), count, te_recs_seen, te_seen[slot].size());
   tb_check(te_recs_seen == m.recs.size(),
            $sformatf("%s: %0d in-field records read, model has %0d", what, te_recs_seen,
@@ -735,6 +739,9 @@ task automatic te_w1_fifo_full();
   te_w1_case(5, SM_TE_PORT_A, 100, 40, 300);
   te_w1_case(11, SM_TE_PORT_ALT, 20, 40, 300);
   te_w1_case(14, SM_TE_PORT_B, 0, 128, 6);
+  te_w1_case(12, SM_TE_PORT_A, 5, 40, 300, 1'b1);
+  te_w1_case(5, SM_TE_PORT_A, 100, 40, 300, 1'b1);
+  te_w1_case(11, SM_TE_PORT_ALT, 21, 40, 300, 1'b1);
   te_owners_default('1);
 endtask
 
@@ -865,6 +872,107 @@ task automatic te_w2_last_case(int slot, int port, int n, int w, bit log_en);
              $sformatf("%s: TE_DONE %0d cycles after the last CHECK at the macro, from 5 to %0d expected",
                        what, tp_irq_rise[0] - check_t, bound - check_t));
   end
+  mem[slot].clear_faults();
+  reg_write(SM_REG_INT_EN, 32'h0);
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+endtask
+
+// The last word fails with the fail FIFO full of March records, so its
+// record must wait. The run must stay busy without DONE until software has
+// read one record and the in-field record has entered the FIFO, which is
+// then full again when DONE is first seen.
+task automatic te_w2_full_case(int slot, int port);
+  te_model_t m;
+  te_cfg_t   c;
+  bit [31:0] status;
+  bit [31:0] data;
+  bit [31:0] w0;
+  bit [31:0] w1;
+  longint    t0;
+  longint    pop_t;
+  int        polls;
+  bit        done;
+  string     what;
+  what = $sformatf("W2 last word, FIFO full, mem%0d port %0d", slot, port);
+  m = new();
+  c = new();
+  c.slots   = 16'h1 << slot;
+  c.port    = port;
+  c.share_n = 16;
+  c.share_w = 16;
+  c.log_en  = 1'b1;
+  te_fill_fifo();
+  te_load(m, c.slots, $urandom);
+  te_w2_stuck_word(m, slot, slot_words(slot) - 1);
+  m.run(c);
+
+  te_owners_default('1);
+  te_mon_clear();
+  te_take_snapshot(c.slots);
+  te_program(c.slots, port, 16, 16, 1'b1);
+  reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_TE_DONE);
+  reg_write(SM_REG_INT_STATUS, 32'hFF);
+  tp_clear(slot);
+  tp_en     = 1'b1;
+  te_mon_en = 1'b1;
+  te_win    = new(16, 16);
+  te_start(port, 1'b0, "in-field START");
+  t0 = longint'(cycle);
+  while (te_seen[slot].size() < 4 * slot_words(slot) && longint'(cycle) - t0 < 100000) wait_clk(1);
+  wait_clk(40);
+
+  // the record waits: busy, FAIL set, no DONE
+  polls = 0;
+  repeat (100) begin
+    reg_read(SM_REG_TE_STATUS, status);
+    polls++;
+    if (!status[sm_ref_te_pkg::TE_ST_BUSY] || status[sm_ref_te_pkg::TE_ST_DONE] ||
+        !status[sm_ref_te_pkg::TE_ST_FAIL]) begin
+      tb_error($sformatf("%s: TE_STATUS %08h while the last record waits for the FIFO", what,
+                         status));
+      break;
+    end
+  end
+  tb_check(tp_irq_rise.size() == 0, $sformatf("%s: TE_DONE raised while the record waits", what));
+
+  // one record read, then DONE with the FIFO full again
+  reg_read(SM_REG_FIFO_DATA0, w0);
+  reg_read(SM_REG_FIFO_DATA1, w1);
+  pop_t = longint'(cycle);
+  done  = 1'b0;
+  while (!done && longint'(cycle) - pop_t < 200) begin
+    reg_read(SM_REG_TE_STATUS, status);
+    if (status[sm_ref_te_pkg::TE_ST_DONE]) begin
+      done = 1'b1;
+      reg_read(SM_REG_FIFO_STAT, data);
+      tb_check(data[9] && data[6:0] == 7'd64,
+               $sformatf("%s: FIFO_STAT %08h when DONE is first seen, the record must be in", what,
+                         data));
+    end
+  end
+  tb_check(done, $sformatf("%s: no DONE within 200 cycles of the read", what));
+  wait_clk(8);
+  te_mon_en = 1'b0;
+  tp_en     = 1'b0;
+  te_check_ops(m, c.slots);
+  te_check_end(m, status);
+  te_check_contents(c.slots, what);
+  tp_check(what);
+  if (tp_irq_rise.size() != 1 || tp_irq_rise[0] < pop_t - 2)
+    tb_error($sformatf("%s: TE_DONE rose %0d times, or before the read that made room", what,
+                       tp_irq_rise.size()));
+
+  // 63 March records, then the in-field one
+  for (int i = 0; i < 63; i++) begin
+    reg_read(SM_REG_FIFO_DATA0, w0);
+    reg_read(SM_REG_FIFO_DATA1, w1);
+    if (w0[29:26] == sm_ref_te_pkg::TE_REC_ELEM)
+      tb_error($sformatf("%s: in-field record %s ahead of March record %0d", what,
+                         sm_ref_pkg::rec_fields(w0, w1), i));
+  end
+  te_w2_records(m, 1, what);
+  $display("%s: busy through %0d polls with the record waiting, TE_DONE %0d cycles after the read",
+           what, polls, tp_irq_rise.size() ? tp_irq_rise[0] - pop_t : -1);
   mem[slot].clear_faults();
   reg_write(SM_REG_INT_EN, 32'h0);
   reg_write(SM_REG_INT_STATUS, 32'hFF);
@@ -1106,6 +1214,11 @@ task automatic te_w2_last_word();
     te_w2_last_case(11, SM_TE_PORT_B, 16, 16, 1'(log_en));
     te_w2_last_case(11, SM_TE_PORT_ALT, 16, 16, 1'(log_en));
   end
+
+  // last word's record held back by a full FIFO
+  te_w2_full_case(12, SM_TE_PORT_A);
+  te_w2_full_case(5, SM_TE_PORT_A);
+  te_w2_full_case(11, SM_TE_PORT_ALT);
 
   // ABORT from the CHECK to past the RESTORE of a failing word
   early = 0;
