@@ -986,6 +986,11 @@ module tb;
     bit [31:0] data;
     bit        err;
     int        grants_before;
+    int        fault_slot;
+    int        fault_bit;
+    bit        fault_port;
+    bit        failed;
+    bit [31:0] fail_addr;
 
     // share: the window is bounded so that HOLD_LIMIT plus the slack of a
     // transparent session still fits the aging bound
@@ -1024,6 +1029,19 @@ module tb;
     reg_write(n, SM_REG_INT_EN, 32'h1 << SM_INT_TE_DONE);
     rand_te_done_cycle[n] = -1;
 
+    // a stuck-at-1 cell in the last word of one tested memory, which the
+    // owner leaves alone, so only that word's CHECK fails
+    fault_slot = -1;
+    if ($urandom_range(99) < 30) begin
+      foreach (order[i]) if (te_slots[order[i]]) fault_slot = order[i];
+      fault_bit  = $urandom_range(slot_width(fault_slot) - 1, 0);
+      fault_port = slot_two_port(fault_slot) != 0 &&
+                   (port == 1 || (port == 2 && (slot_words(fault_slot) - 1) % 2 == 1));
+      node_store(n, fault_slot).clear_faults();
+      node_store(n, fault_slot).add_fault(stuck_at(fault_slot, slot_words(fault_slot) - 1,
+                                                   fault_bit, 1'b1));
+    end
+
     // owners acknowledge in transparent mode and keep their traffic going
     te_take_image(n, te_slots);
     for (int s = 0; s < S; s++) begin
@@ -1034,7 +1052,7 @@ module tb;
       owner.rate_pct    = $urandom_range(60, 0);
       owner.write_pct   = 50;
       owner.addr_lo     = 0;
-      owner.addr_hi     = slot_words(s) - 1;
+      owner.addr_hi     = slot_words(s) - (s == fault_slot ? 2 : 1);
       owner.reset_counters();
       owner.traffic_en  = 1'b1;
     end
@@ -1082,16 +1100,27 @@ module tb;
       aborted = 1'b0;
     end
     if (aborted) rand_aborts[n]++;
-    tb_check(status[SM_TST_ABORTED] == aborted && !status[SM_TST_FAIL],
-             $sformatf("node %0d TE_STATUS %08h, aborted %0d", n, status, aborted));
+
+    // the faulty word fails its CHECK unless an ABORT came before it
+    failed    = status[SM_TST_FAIL];
+    fail_addr = '0;
+    if (fault_slot >= 0)
+      fail_addr = (32'h1 << SM_TFA_VALID) | (32'(fault_port) << SM_TFA_PORT) |
+                  (32'(fault_slot) << SM_TFA_SLOT_LSB) | (32'(fault_bit) << SM_TFA_BIT_LSB) |
+                  32'(slot_words(fault_slot) - 1);
+    tb_check(status[SM_TST_ABORTED] == aborted &&
+             (fault_slot >= 0 ? (failed || aborted) : !failed),
+             $sformatf("node %0d TE_STATUS %08h, aborted %0d, stuck cell in mem%0d", n, status,
+                       aborted, fault_slot));
     tb_check(held[n] == 0, $sformatf("node %0d holds tokens after its in-field run", n));
     reg_read(n, SM_REG_STATUS, data);
     tb_check(!data[SM_ST_BUSY] && !data[SM_ST_TOKENS] && !data[SM_ST_SESSION],
              $sformatf("node %0d STATUS %08h after the in-field run", n, data));
-    reg_check(n, SM_REG_TE_FAIL, 32'd0, "TE_FAIL");
+    reg_check(n, SM_REG_TE_FAIL, failed ? 32'h1 << fault_slot : 32'd0, "TE_FAIL");
+    reg_check(n, SM_REG_TE_FAIL_ADDR, failed ? fail_addr : 32'd0, "TE_FAIL_ADDR");
     reg_check(n, SM_REG_TE_QTIMED, 32'd0, "TE_QTIMED");
     reg_read(n, SM_REG_INT_STATUS, data);
-    tb_check(data[SM_INT_TE_DONE] && !data[SM_INT_TE_FAIL],
+    tb_check(data[SM_INT_TE_DONE] && data[SM_INT_TE_FAIL] == failed,
              $sformatf("node %0d INT_STATUS %02h after the in-field run", n, data[7:0]));
 
     // owners quiet, contents and waits
@@ -1113,10 +1142,12 @@ module tb;
       owner.expect_mode = 1'b0;
     end
     te_check_image(n, te_slots);
-    tb_note($sformatf("node %0d in-field run over %04h, port %0d, share %0d in %0d, HOLD_LIMIT %0d: %0d cycles, %0d grants%s",
+    if (fault_slot >= 0) node_store(n, fault_slot).clear_faults();
+    tb_note($sformatf("node %0d in-field run over %04h, port %0d, share %0d in %0d, HOLD_LIMIT %0d: %0d cycles, %0d grants%s%s",
                       n, te_slots, port, share_n, share_w, rand_hold_limit[n],
                       rand_te_done_cycle[n] - start, grants[n] - grants_before,
-                      aborted ? ", aborted" : ""));
+                      aborted ? ", aborted" : "",
+                      failed ? $sformatf(", TE_FAIL_ADDR %08h", fail_addr) : ""));
     reg_write(n, SM_REG_INT_EN, 32'd0);
     reg_write(n, SM_REG_INT_STATUS, 32'hFF);
   endtask
