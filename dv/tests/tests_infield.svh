@@ -671,17 +671,20 @@ endfunction
 // Traffic that follows the word in flight, on both ports, every phase
 task automatic te_inflight();
   bit [15:0] slots = 16'h4A00;   // slots 9 (latency 1), 11 (latency 2), 14
-  int        shares[2][2] = '{'{8, 64}, '{16, 16}};
+  int        shares[3][2] = '{'{8, 64}, '{16, 16}, '{3, 64}};
   tp_cover_clear();
   te_cover_clear();
-  for (int run = 0; run < 6; run++) begin
+
+  // 3 in 64 holds each RESTORE back by the window, which opens the stretch
+  // between CHECK and RESTORE; it runs alternating only
+  for (int run = 0; run < 7; run++) begin
     te_model_t m;
     te_cfg_t   c;
     bit [31:0] status;
     int        port;
     int        share_n;
     int        share_w;
-    port    = run % 3;
+    port    = (run == 6) ? SM_TE_PORT_ALT : run % 3;
     share_n = shares[run / 3][0];
     share_w = shares[run / 3][1];
     m = new();
