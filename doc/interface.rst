@@ -1151,9 +1151,8 @@ Each operation is taken in the first cycle in which the share of section 15.3
 allows a take, the collar's direct port is ready, and the rule of its row in
 the table below holds. Nothing else delays it. In particular mission traffic
 never delays the engine, because the engine's take has priority over the
-functional request of its port. In the table, a is the cycle the word's ARM
-was taken, c the cycle the CHECK of the previous word was taken, and k+1 the
-word whose ARM is taken.
+functional request of its port. In the table, t is the cycle of the take and
+a the cycle the word's ARM was taken.
 
 ========= ===================================================================
 Operation Rule
@@ -1171,8 +1170,9 @@ The first ARM of a session is taken no earlier than the cycle after the grant
 is first seen, and the first operation of a run also keeps the gap to the
 previous run (section 15.3).
 
-Record rule (two record registers). The compare of a CHECK taken in cycle c
-is pending from cycle c+1 up to and including cycle c+5, in which it
+Record rule (two record registers). Let k be the word whose ARM was taken
+last, so that the ARM of word k+1 is the next. The compare of a CHECK taken in
+cycle c is pending from cycle c+1 up to and including cycle c+5, in which it
 finishes. A mismatch logged under MODE.LOG_EN gives a fail record, which
 waits for the fail FIFO from cycle c+6. ARM of word k+1 is not taken in a
 cycle in which an in-field record waits and either the compare of word k is
@@ -1247,7 +1247,8 @@ At its peak the engine takes a word every 11 cycles (ARM in cycle a, CPL in
 a+5, CHECK in a+7, RESTORE in a+9 and the next ARM in a+11). The peak rate is
 the same at read latency 1 and 2, because v returns ``SM_DIR_LAT`` cycles
 after the ARM at either latency, and mission traffic does not lower it. At
-the peak a 16,384-word memory takes 180,224 cycles. The table below gives the peak rate at each read latency.
+the peak a 16,384-word memory takes 180,224 cycles. The table below gives the
+peak rate at each read latency.
 
 ============ ============== ===============================
 Read latency Cycles a word  Operations in any 11 cycles
