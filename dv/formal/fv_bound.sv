@@ -25,6 +25,9 @@ module fv_bound #(
     input wire        sess_qtimed,
     input wire        sess_hold,
     input wire        transparent,
+    input wire        log_en_free,
+    input wire        fifo_clr_free,
+    input wire        rec_ready_free,
     input wire        col_dir_ready,
     input wire [71:0] col_dir_rdata
 );
@@ -53,6 +56,15 @@ module fv_bound #(
   wire [SM_SLOT_W-1:0] sess_slot;
   wire                 word_idle;
   wire                 sess_done;
+  wire                 rec_valid;
+  wire                 busy;
+  wire                 fail_event;
+
+  // Fail records are logged only in the record harness. Elsewhere LOG_EN
+  // is 0, so no record holds the engine back between words.
+  wire                 fv_log_en    = (CHECK == 2) && log_en_free;
+  wire                 fv_fifo_clr  = (CHECK == 2) && fifo_clr_free;
+  wire                 fv_rec_ready = (CHECK != 2) || rec_ready_free;
   wire [S-1:0]         dir_req;
   wire [SM_DOP_W-1:0]  dir_op;
   wire                 col_dir_rvalid;
@@ -77,8 +89,8 @@ module fv_bound #(
       .testmode_en   (testmode_en),
       .repair_loading(repair_loading),
       .repair_busy   (repair_busy),
-      .log_en        (1'b0),
-      .fifo_clr      (1'b0),
+      .log_en        (fv_log_en),
+      .fifo_clr      (fv_fifo_clr),
       .budget        (budget),
       .slot_weight   (slot_weight),
       .slot_enable   ({{(S - 1) {1'b0}}, slot_enable} << SLOT),
@@ -98,12 +110,12 @@ module fv_bound #(
       .dir_ready     (fv_dir_ready),
       .dir_rvalid    (fv_dir_rvalid),
       .dir_rdata     (fv_dir_rdata),
-      .rec_valid     (),
+      .rec_valid     (rec_valid),
       .rec_data      (),
-      .rec_ready     (1'b1),
-      .busy          (),
+      .rec_ready     (fv_rec_ready),
+      .busy          (busy),
       .done_event    (),
-      .fail_event    (),
+      .fail_event    (fail_event),
       .alarm         ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -255,6 +267,37 @@ module fv_bound #(
     end
   endgenerate
 
+  // Every logged check mismatch gives a record that waits until the fail
+  // FIFO takes it or FIFO_CLR drops it. No more than two ever wait, which the
+  // engine's two record registers hold, and none waits once the run has
+  // ended.
+  reg  [2:0] fv_owed_q;
+
+  wire       fv_push = fail_event && fv_log_en && !fv_fifo_clr;
+  wire       fv_pop  = rec_valid && fv_rec_ready;
+
+  always @(posedge clk or negedge fv_core_rst_n) begin
+    if (!fv_core_rst_n) begin
+      fv_owed_q <= 3'd0;
+    end else if (fv_fifo_clr) begin
+      fv_owed_q <= 3'd0;
+    end else begin
+      fv_owed_q <= fv_owed_q + {2'd0, fv_push} - {2'd0, fv_pop};
+    end
+  end
+
+  generate
+    if (CHECK == 2) begin : g_record
+      always @* begin
+        if (fv_started_q) begin
+          p4_records_kept : assert (fv_owed_q <= 3'd2);
+          p4_record_owed : assert (!rec_valid || (fv_owed_q != 3'd0));
+          p4_run_drained : assert (busy || (fv_owed_q == 3'd0));
+        end
+      end
+    end
+  endgenerate
+
   // ==========================================================================
   // Lemmas
   // ==========================================================================
@@ -281,6 +324,31 @@ module fv_bound #(
       l_restore_reg : assert (u_engine.u_word.te_restore_s1_q == fv_restore_q);
     end
   end
+
+  wire [1:0] fv_rec_count = u_engine.u_word.te_rec_count_q;
+  wire [3:0] fv_check_pipe = u_engine.u_word.te_check_pipe_q;
+  wire       fv_check_busy = (|fv_check_pipe) || u_engine.u_word.te_check_end_q;
+
+  generate
+    if (CHECK == 2) begin : g_record_lemmas
+      always @* begin
+        if (fv_started_q && LEMMAS != 0) begin
+          l_owed_count : assert (fv_owed_q == {1'b0, fv_rec_count});
+          l_pending_room : assert (!fv_check_busy || (fv_rec_count <= 2'd1));
+          l_full_last : assert (!(fv_rec_count == 2'd2) || (u_engine.u_word.te_rec_last_q && !fv_check_busy));
+          l_open_room : assert (!(fv_open_q && (fv_op != 2'd3)) ||
+                                ((fv_rec_count <= 2'd1) && (!fv_check_busy || (fv_rec_count == 2'd0))));
+          l_read_data : assert (fv_read_q == (fv_arm_pipe | u_engine.u_word.te_check_pipe_q));
+          l_check_one : assert (((fv_check_pipe & (fv_check_pipe - 4'd1)) == 4'd0) &&
+                                !((fv_check_pipe != 4'd0) && u_engine.u_word.te_check_end_q));
+          l_check_word : assert (!((fv_check_pipe != 4'd0) && fv_open_q && (fv_op != 2'd3)) &&
+                                 !(u_engine.u_word.te_check_end_q && fv_open_q && (fv_op == 2'd2)));
+          l_mismatch_end : assert (!u_engine.u_word.u_check.fail_valid || u_engine.u_word.te_check_end_q);
+          l_idle_drained : assert (u_engine.te_busy_q || ((fv_rec_count == 2'd0) && !fv_check_busy));
+        end
+      end
+    end
+  endgenerate
 
   genvar timer_index;
   generate

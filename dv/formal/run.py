@@ -224,7 +224,7 @@ def main():
                 ok = status == "FAIL" and fault["property"] in failed
                 found = ", ".join(failed) if failed else "nothing"
                 verdict = "found" if ok else "MISSED"
-                print(f"formal fault: {fault['id']} {job['job']:<10} {verdict} ({status}, {found}), {seconds:.0f} s")
+                print(f"formal fault: {fault['id']:<3} {job['job']:<10} {verdict} ({status}, {found}), {seconds:.0f} s")
             bad += not ok
     total = len(tasks)
     print(f"formal: {total - bad} of {total} as expected")
