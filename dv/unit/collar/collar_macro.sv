@@ -46,8 +46,10 @@ module collar_macro #(
     if (!TWO_PORT && (mem_b_en || mem_b_we)) protocol_errors++;
     if ((mem_en && mem_addr >= WORDS) || (mem_b_en && mem_b_addr >= WORDS)) protocol_errors++;
     if (mem_en && mem_we && mem_b_en && mem_b_we && mem_addr == mem_b_addr) protocol_errors++;
-    ra = (mem_en && !mem_we && mem_addr < WORDS) ? cell_read(mem_addr, store[mem_addr]) : 73'bx;
-    rb = (mem_b_en && !mem_b_we && mem_b_addr < WORDS) ? cell_read(mem_b_addr, store[mem_b_addr]) : 73'bx;
+    ra = (mem_en && !mem_we && mem_addr < WORDS) ?
+        cell_read(mem_addr, store[mem_addr]) : 73'bx;
+    rb = (mem_b_en && !mem_b_we && mem_b_addr < WORDS) ?
+        cell_read(mem_b_addr, store[mem_b_addr]) : 73'bx;
     if (mem_en && mem_we && mem_addr < WORDS)
       store[mem_addr] = (store[mem_addr] & ~mem_wmask) | (mem_wdata & mem_wmask);
     if (mem_b_en && mem_b_we && mem_b_addr < WORDS)

@@ -792,7 +792,8 @@ module collar_slot_env #(
   task automatic check_func_reads(int c);
     check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
     if (exp_func_rd.exists(c)) begin
-      check(!$isunknown(exp_func_rd[c] & exp_func_care[c]), tagline("model word of a functional read unknown"));
+      check(!$isunknown(exp_func_rd[c] & exp_func_care[c]),
+            tagline("model word of a functional read unknown"));
       check(((func_rdata ^ exp_func_rd[c]) & exp_func_care[c]) == '0, tagline(
             $sformatf("functional read %h expected %h", func_rdata, exp_func_rd[c])));
     end
@@ -801,7 +802,8 @@ module collar_slot_env #(
 
     check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
     if (exp_port_b_rd.exists(c)) begin
-      check(!$isunknown(exp_port_b_rd[c] & exp_port_b_care[c]), tagline("model word of a port B read unknown"));
+      check(!$isunknown(exp_port_b_rd[c] & exp_port_b_care[c]),
+            tagline("model word of a port B read unknown"));
       check(((func_b_rdata ^ exp_port_b_rd[c]) & exp_port_b_care[c]) == '0, tagline(
             $sformatf("port B read %h expected %h", func_b_rdata, exp_port_b_rd[c])));
     end
