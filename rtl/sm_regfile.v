@@ -222,7 +222,7 @@ module sm_regfile (
   reg [S*SM_WEIGHT_W-1:0] rf_weight_q;
   reg [S*SM_GROUP_W-1:0] rf_group_q;
   reg [S-1:0] rf_enable_q;
-  reg [S*32-1:0] rf_ucode_q;
+  reg [SM_ELEMS*32-1:0] rf_ucode_q;
 
   // run state
   reg rf_run_busy_q;
@@ -293,7 +293,7 @@ module sm_regfile (
   // ==========================================================================
   // Program store and microcode checks
   // ==========================================================================
-  wire [S*32-1:0] rf_rom_table;
+  wire [SM_ELEMS*32-1:0] rf_rom_table;
   wire            rf_ucode_ok;
 
   sm_rf_prog u_prog (
@@ -592,9 +592,9 @@ module sm_regfile (
   end
 
   // per-slot configuration and microcode
-  wire [S-1:0] rf_entry_hot = {{(S - 1) {1'b0}}, 1'b1} << rf_entry;
-  wire [S-1:0] rf_slot_cfg_wr = {S{rf_wr_ok & (rf_block == BLK_SLOT_CFG)}} & rf_entry_hot;
-  wire [S-1:0] rf_ucode_wr = {S{rf_wr_ok & (rf_block == BLK_UCODE)}} & rf_entry_hot;
+  wire [SM_ELEMS-1:0] rf_entry_hot = {{(SM_ELEMS - 1) {1'b0}}, 1'b1} << rf_entry;
+  wire [S-1:0] rf_slot_cfg_wr = {S{rf_wr_ok & (rf_block == BLK_SLOT_CFG)}} & rf_entry_hot[S-1:0];
+  wire [SM_ELEMS-1:0] rf_ucode_wr = {SM_ELEMS{rf_wr_ok & (rf_block == BLK_UCODE)}} & rf_entry_hot;
 
   integer i;
   always @(posedge clk or negedge rst_n) begin
@@ -603,8 +603,8 @@ module sm_regfile (
         rf_weight_q[i*SM_WEIGHT_W+:SM_WEIGHT_W] <= RST_WEIGHT;
         rf_group_q[i*SM_GROUP_W+:SM_GROUP_W]    <= {SM_GROUP_W{1'b0}};
         rf_enable_q[i]                          <= 1'b1;
-        rf_ucode_q[i*32+:32]                    <= 32'd0;
       end
+      rf_ucode_q <= {SM_ELEMS * 32{1'b0}};
     end else begin
       for (i = 0; i < S; i = i + 1) begin
         if (rf_slot_cfg_wr[i]) begin
@@ -616,6 +616,8 @@ module sm_regfile (
               rf_wr_bits[SLOT_CFG_GROUP_LSB+:SM_GROUP_W];
           rf_enable_q[i] <= (rf_enable_q[i] & ~rf_lane_mask[SLOT_CFG_ENABLE]) | rf_wr_bits[SLOT_CFG_ENABLE];
         end
+      end
+      for (i = 0; i < SM_ELEMS; i = i + 1) begin
         if (rf_ucode_wr[i])
           rf_ucode_q[i*32+:32] <= (rf_ucode_q[i*32+:32] & ~rf_lane_mask) | rf_wr_bits;
       end

@@ -15,18 +15,18 @@ module sm_rf_prog (
 
   `include "sm_defs.vh"
 
-  localparam S = SM_SLOTS;
+  localparam E = SM_ELEMS;
   localparam PROG_W = SM_ELEM_W + 1;
 
   input wire [1:0] algo;
   input wire [PROG_W-1:0] elem_count;
-  input wire [S*32-1:0] ucode;
+  input wire [E*32-1:0] ucode;
   input wire [SM_ELEM_W-1:0] prog_idx;
   output reg [31:0] prog_elem;
   output reg [PROG_W-1:0] prog_count;
   output reg prog_fast_row;
   output wire ucode_ok;
-  output wire [S*32-1:0] rom_table;
+  output wire [E*32-1:0] rom_table;
 
   localparam [PROG_W-1:0] MAX_ELEMS = SM_ELEMS;
   localparam [PROG_W-1:0] MATS_COUNT = 5'd3;
@@ -35,15 +35,15 @@ module sm_rf_prog (
   // ==========================================================================
   // ROM and microcode checks
   // ==========================================================================
-  wire [S-1:0] rf_rom_fast_row;
-  wire [S-1:0] rf_uc_fast_row;
-  wire [S-1:0] rf_uc_bad;
-  wire [S-1:0] rf_uc_used;
+  wire [E-1:0] rf_rom_fast_row;
+  wire [E-1:0] rf_uc_fast_row;
+  wire [E-1:0] rf_uc_bad;
+  wire [E-1:0] rf_uc_used;
 
   genvar n;
   genvar k;
   generate
-    for (n = 0; n < S; n = n + 1) begin : g_entry
+    for (n = 0; n < E; n = n + 1) begin : g_entry
       wire [31:0] rf_uc_elem = ucode[n*32+:32];
       wire [ 2:0] rf_uc_last = rf_uc_elem[SM_UC_OPCNT_LSB+:3];
       wire [ 1:0] rf_uc_sweep = rf_uc_elem[SM_UC_SWEEP_LSB+:2];
