@@ -25,6 +25,8 @@ module sm_sched_form (
 
   localparam S      = SM_SLOTS;
   localparam CAND_W = 1 + SM_SLOT_W + SM_SLOT_W;
+  localparam PAD    = 1 << SM_SLOT_W;
+  localparam GROUPS = 1 << SM_GROUP_W;
 
   input  wire                     clk;
   input  wire                     rst_n;
@@ -79,7 +81,11 @@ module sm_sched_form (
   reg  [SM_SLOT_W-1:0]            sch_first_q;
   reg  [SM_SLOT_W-1:0]            sch_step_q;
   reg  [SM_TOK_W-1:0]             sch_remaining_q;
-  reg  [S-1:0]                    sch_group_used_q;
+  reg  [GROUPS-1:0]               sch_group_used_q;
+
+  // A build with fewer slots than the slot field can name pads the pending
+  // set with zeros, so the pick and the scan never index past the table.
+  wire [PAD-1:0]                  sch_pending_pad = sch_pending_q;
 
   // ==========================================================================
   // First member: first pending memory at or after rr
@@ -103,16 +109,16 @@ module sm_sched_form (
     end
   endfunction
 
-  reg  [S*CAND_W-1:0]             sch_cand;
+  reg  [PAD*CAND_W-1:0]           sch_cand;
   reg  [4*CAND_W-1:0]             sch_pick_group;
   reg  [CAND_W-1:0]               sch_pick_best;
   reg  [SM_SLOT_W-1:0]            sch_rr_distance;
   integer                         i;
 
   always @* begin
-    for (i = 0; i < S; i = i + 1) begin
+    for (i = 0; i < PAD; i = i + 1) begin
       sch_rr_distance            = i[SM_SLOT_W-1:0] - sch_rr_q;
-      sch_cand[i*CAND_W+:CAND_W] = {sch_pending_q[i], ~sch_rr_distance, i[SM_SLOT_W-1:0]};
+      sch_cand[i*CAND_W+:CAND_W] = {sch_pending_pad[i], ~sch_rr_distance, i[SM_SLOT_W-1:0]};
     end
     for (i = 0; i < 4; i = i + 1) begin
       sch_pick_group[i*CAND_W+:CAND_W] = best_of_four(sch_cand[i*4*CAND_W+:4*CAND_W]);
@@ -136,7 +142,7 @@ module sm_sched_form (
                                                       !sch_group_used_q[sch_cand_group];
   wire                            sch_cand_fold_ok  = !prog_fast_row || (sch_cand_fold == form_fold);
   wire                            sch_cand_take     = sch_first_step ||
-                                                      (sch_pending_q[sch_cand_slot] && sch_cand_fits &&
+                                                      (sch_pending_pad[sch_cand_slot] && sch_cand_fits &&
                                                        sch_cand_group_ok && sch_cand_fold_ok);
 
   // ==========================================================================
@@ -151,7 +157,7 @@ module sm_sched_form (
       sch_first_q      <= {SM_SLOT_W{1'b0}};
       sch_step_q       <= {SM_SLOT_W{1'b0}};
       sch_remaining_q  <= {SM_TOK_W{1'b0}};
-      sch_group_used_q <= {S{1'b0}};
+      sch_group_used_q <= {GROUPS{1'b0}};
       form_done        <= 1'b0;
       form_empty       <= 1'b0;
       form_mask        <= {S{1'b0}};
@@ -187,7 +193,7 @@ module sm_sched_form (
             sch_first_q      <= sch_pick_best[SM_SLOT_W-1:0];
             sch_step_q       <= {SM_SLOT_W{1'b0}};
             sch_remaining_q  <= budget;
-            sch_group_used_q <= {S{1'b0}};
+            sch_group_used_q <= {GROUPS{1'b0}};
             form_mask        <= {S{1'b0}};
             if (sch_pick_best[CAND_W-1]) begin
               sch_state_q <= F_SCAN;
