@@ -1,15 +1,27 @@
 // ============================================================================
 // sm_config.vh : slot geometry of the delivered instance
 // ============================================================================
-// Included inside module bodies after sm_defs.vh.
+// Included inside module bodies after sm_defs.vh. sm_defs.vh also includes
+// it once with SM_CONFIG_SIZE defined, which keeps the slot count alone.
+// SM_CONFIG_REDUCED selects the four-slot table of the whole-block layout.
 //
 // Row fields: words, data width, two-port, read latency, log2 column fold,
 // address XOR twist, data inversion on odd (mirrored) physical rows.
 // The XOR twist may only use address bits below the lowest set bit of the
 // word count, so that a twisted address stays inside the memory.
 
+`ifndef SM_CONFIG_SIZE
 localparam SM_CFG_ROW_W = 43;
+`endif
 
+// ----------------------------------------------------------------------------
+// Slot table
+// ----------------------------------------------------------------------------
+`ifdef SM_CONFIG_REDUCED
+`include "sm_config_reduced.vh"
+`elsif SM_CONFIG_SIZE
+localparam SM_CFG_SLOTS = 16;
+`else
 function [SM_CFG_ROW_W-1:0] sm_cfg_row;
   input integer slot;
   begin
@@ -35,8 +47,12 @@ function [SM_CFG_ROW_W-1:0] sm_cfg_row;
     endcase
   end
 endfunction
+`endif
 
+// ----------------------------------------------------------------------------
 // Field accessors
+// ----------------------------------------------------------------------------
+`ifndef SM_CONFIG_SIZE
 function integer sm_cfg_words;
   input integer slot;
   reg [SM_CFG_ROW_W-1:0] row;
@@ -99,3 +115,4 @@ function integer sm_cfg_mirror;
     sm_cfg_mirror = {31'd0, row[0]};
   end
 endfunction
+`endif

@@ -6,7 +6,10 @@
 // ----------------------------------------------------------------------------
 // Block size
 // ----------------------------------------------------------------------------
-localparam SM_SLOTS         = 16;
+`define SM_CONFIG_SIZE
+`include "sm_config.vh"
+`undef SM_CONFIG_SIZE
+localparam SM_SLOTS         = SM_CFG_SLOTS;
 localparam SM_SLOT_W        = 4;
 localparam SM_ADDR_W        = 14;   // word address, 16,384 words
 localparam SM_WORDS_W       = 15;   // word count 1 .. 16,384
