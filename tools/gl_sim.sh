@@ -28,8 +28,12 @@ mkdir -p "$out"
 # ----------------------------------------------------------------------------
 # The top-level testbench list without the RTL and the bound checkers, which
 # look inside RTL modules, and with the netlist and the kit's cell models.
+# GL_DEFINES names the macros of the build, such as the four-slot table.
 flist=$out/gl.f
 {
+  for define in ${GL_DEFINES:-}; do
+    echo "+define+$define"
+  done
   echo "+incdir+rtl/include"
   echo "-v $cells/sg13g2_udp.v"
   echo "-v $cells/sg13g2_stdcell.v"

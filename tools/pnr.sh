@@ -4,8 +4,8 @@
 # ============================================================================
 set -uo pipefail
 
-if [ $# -ne 6 ]; then
-  echo "usage: pnr.sh UNIT TOP 'PARAMS' 'CLOCKS' 'ASYNC_PORTS' OUT" >&2
+if [ $# -ne 8 ]; then
+  echo "usage: pnr.sh UNIT TOP 'PARAMS' 'CLOCKS' 'ASYNC_PORTS' 'DEFINES' SDC OUT" >&2
   exit 2
 fi
 unit=$1
@@ -13,11 +13,12 @@ top=$2
 params=$3
 clocks=$4
 export PNR_ASYNC_PORTS=$5
-out=$(mkdir -p "$6" && cd "$6" && pwd)
+defines=$6
+out=$(mkdir -p "$8" && cd "$8" && pwd)
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/.." && pwd)
 config=$root/syn/pnr/config.mk
-sdc=$root/syn/pnr/units.sdc
+sdc=$root/$7
 cores=${NUM_CORES:-4}
 start=$(date +%s)
 
@@ -44,7 +45,7 @@ cd "$root"
 if [ "${PNR_FROM:-synth}" != check ]; then
   rm -rf "$out"
   mkdir -p "$out/eq/ref"
-  PNR_UNIT=$unit SYN_PARAMS=$params SYN_CLOCKS=$clocks SYN_THREADS=$cores \
+  PNR_UNIT=$unit SYN_PARAMS=$params SYN_DEFINES=$defines SYN_CLOCKS=$clocks SYN_THREADS=$cores \
     SYN_REFERENCE=$out/eq/ref/ref.v SYN_STAGES=$out/eq/stages \
     "$here/synth.sh" "$top" rtl/sm_top.f "$sdc" "$out/synth" >"$out/synth.txt" 2>&1
   status=$?

@@ -4,8 +4,9 @@
 # Run from the repository root as: gatesyn tools/synth.tcl TOP FLIST SDC OUT
 # The libraries, cell lists and thread count come from the environment, and
 # so do the optional SYN_PARAMS (NAME=VALUE words for the top), SYN_CLOCKS
-# (the clocks to report, clk and tck unless set), SYN_REFERENCE (a file for
-# the equivalence reference) and SYN_STAGES (a folder for the stage hints).
+# (the clocks to report, clk and tck unless set), SYN_DEFINES (macro names
+# for the read), SYN_REFERENCE (a file for the equivalence reference) and
+# SYN_STAGES (a folder for the stage hints).
 
 lassign $argv top flist sdc out
 
@@ -53,6 +54,11 @@ foreach dir $include_dirs {
 if {[info exists ::env(SYN_PARAMS)]} {
   foreach param $::env(SYN_PARAMS) {
     lappend read_args -parameter $param
+  }
+}
+if {[info exists ::env(SYN_DEFINES)]} {
+  foreach define $::env(SYN_DEFINES) {
+    lappend read_args -define $define
   }
 }
 read_rtl {*}$read_args {*}$sources
