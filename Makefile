@@ -18,7 +18,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
 
 all: lint test elab
 
@@ -55,34 +55,49 @@ synth:
 	$(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
 
 # ----------------------------------------------------------------------------
-# Unit layouts at both corners, equivalence of the routed netlists
+# Unit and whole-block layouts at both corners, equivalence of the routed
+# netlists
 # ----------------------------------------------------------------------------
-# PNR_UNITS can name a subset. Every unit runs, and the target fails at the
-# end if any of them failed.
+# PNR_UNITS can name a subset of the rows of syn/pnr/units.mk, where the row
+# top4 is the four-slot block whole. Every named row runs, and the target
+# fails at the end if any of them failed.
 PNR_CORES    ?= 4
 
 pnr:
 	@status=0; \
 	$(foreach unit,$(PNR_UNITS),NUM_CORES=$(PNR_CORES) $(PNR) $(unit) $(call pnr_top,$(unit)) \
 	  '$(call pnr_params,$(unit))' '$(call pnr_clocks,$(unit))' '$(call pnr_async,$(unit))' \
-	  $(BUILD)/pnr/$(unit) \
+	  '$(call pnr_define,$(unit))' $(call pnr_sdc,$(unit)) $(BUILD)/pnr/$(unit) \
 	  || status=1;) \
 	$(PNR_SUMMARY) $(BUILD)/pnr $(PNR_UNITS) || status=1; \
 	exit $$status
 
 # ----------------------------------------------------------------------------
-# Synthesized netlist in the simulator, from X
+# Synthesis of the four-slot build
 # ----------------------------------------------------------------------------
-# The full-size netlist of make synth runs top-level tests with the kit's
-# cell models and no delays, and must leave reset with every control output
-# known.
-GL_TESTS     ?= regs_reset_values mission_traffic march_corner_1000
-GL_SEED      ?= 1
+# The same sources with the slot table of rtl/include/sm_config_reduced.vh,
+# the build that the whole-block layout takes.
+REDUCED_DEFINE := SM_CONFIG_REDUCED
 
-gl-sim: synth
+synth-reduced:
+	SYN_DEFINES=$(REDUCED_DEFINE) $(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth-reduced
+
+# ----------------------------------------------------------------------------
+# Synthesized netlists in the simulator, from X
+# ----------------------------------------------------------------------------
+# The full-size netlist of make synth and the four-slot netlist run top-level
+# tests with the kit's cell models and no delays, and must leave reset with
+# every control output known.
+GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000
+GL_REDUCED_TESTS ?= REDUCED_TEST_PLACEHOLDER
+GL_SEED          ?= 1
+
+gl-sim: synth synth-reduced
 	@status=0; \
 	$(foreach test,$(GL_TESTS),$(GL_SIM) $(BUILD)/synth/$(TOP).v $(BUILD)/gl-sim $(test) $(GL_SEED) \
 	  || status=1;) \
+	$(foreach test,$(GL_REDUCED_TESTS),GL_DEFINES=$(REDUCED_DEFINE) $(GL_SIM) \
+	  $(BUILD)/synth-reduced/$(TOP).v $(BUILD)/gl-sim-reduced $(test) $(GL_SEED) || status=1;) \
 	exit $$status
 
 # ----------------------------------------------------------------------------

@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : flow settings of the unit layouts on IHP SG13G2
+# config.mk : flow settings of the layouts on IHP SG13G2
 # ============================================================================
 # The caller sets PNR_UNIT and SYNTH_NETLIST_FILES, the unit's synthesized
 # netlist. Everything else is taken from the unit table.
@@ -15,7 +15,7 @@ export PNR_UNIT
 export PNR_ASYNC_PORTS := $(call pnr_async,$(PNR_UNIT))
 export DESIGN_NAME    := $(call pnr_top,$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
-export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)units.sdc)
+export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)../../$(call pnr_sdc,$(PNR_UNIT)))
 
 # ----------------------------------------------------------------------------
 # Corners

@@ -1,14 +1,19 @@
 # ============================================================================
-# units.mk : units laid out one at a time
+# units.mk : units laid out one at a time, and the whole block
 # ============================================================================
 # Each unit is one module of sm_top, synthesized and laid out as its own
 # top. A row holds the unit name, its top module, the parameters of a slot
-# geometry, its clocks, its core utilization in percent and the block's
-# asynchronous reset pins that it takes straight from the pins, separated by
-# colons. A dash stands for none, and a plus joins two words. A unit without
-# a utilization gets the fixed die of config.mk. The access manager has 1,569
-# ports, which need a die perimeter of about 1,500 um at every second track,
-# so its utilization is low. Pins on every track touch one another.
+# geometry, its clocks, its core utilization in percent, the block's
+# asynchronous reset pins that it takes straight from the pins and the
+# macros defined for the read, separated by colons. A dash stands for none,
+# and a plus joins two words. A unit without a utilization gets the fixed
+# die of config.mk. The access manager has 1,569 ports, which need a die
+# perimeter of about 1,500 um at every second track, so its utilization is
+# low. Pins on every track touch one another.
+#
+# The row named top4 is sm_top whole, built with the four-slot table of
+# rtl/include/sm_config_reduced.vh. It takes the block's own constraints,
+# syn/sm_top.sdc, where every other row takes units.sdc.
 
 PNR_TABLE := \
   collar0:sm_collar:SLOT=0:clk:45:- \
@@ -27,9 +32,10 @@ PNR_TABLE := \
   apb:sm_apb:-:clk:-:- \
   tap:sm_tap:-:tck:-:trst_n \
   tap_cdc:sm_tap_cdc:-:clk+tck:-:- \
-  reset_ctrl:sm_reset_ctrl:-:clk:-:por_n+rst_n
+  reset_ctrl:sm_reset_ctrl:-:clk:-:por_n+rst_n \
+  top4:sm_top:-:clk+tck:45:por_n+rst_n+trst_n:SM_CONFIG_REDUCED
 
-PNR_UNITS:por_n+rst_n  ?= $(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row))))
+PNR_UNITS  ?= $(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row))))
 
 # ----------------------------------------------------------------------------
 # Field lookup
@@ -42,3 +48,5 @@ pnr_params = $(call pnr_field,$(1),3)
 pnr_clocks = $(call pnr_field,$(1),4)
 pnr_util   = $(call pnr_field,$(1),5)
 pnr_async  = $(call pnr_field,$(1),6)
+pnr_define = $(call pnr_field,$(1),7)
+pnr_sdc    = $(if $(filter sm_top,$(call pnr_top,$(1))),syn/sm_top.sdc,syn/pnr/units.sdc)
