@@ -25,6 +25,12 @@ case "$verb" in
     # Verilator creates only the last level of --Mdir
     mkdir -p "$dir"
 
+    # A bench folder may hold waivers of its own build
+    bench_waivers=()
+    if [ -f "$(dirname "$flist")/waivers.vlt" ]; then
+      bench_waivers=("$(dirname "$flist")/waivers.vlt")
+    fi
+
     # Optimization levels of the generated code, see dv/README.rst
     # section 8 for the figures behind them
     # shellcheck disable=SC2086
@@ -32,7 +38,7 @@ case "$verb" in
       --x-initial unique \
       -j "$jobs" -fno-inline-funcs --output-split "${VLT_SPLIT:-4000}" --output-split-cfuncs "${VLT_SPLIT:-4000}" \
       -MAKEFLAGS "OPT_FAST=${VLT_OPT_FAST:--O1} OPT_SLOW=${VLT_OPT_SLOW:--O0} OPT_GLOBAL=${VLT_OPT_GLOBAL:--O1}" \
-      "$here/tb/tb_waivers.vlt" ${VLT_OPTS:-} \
+      "$here/tb/tb_waivers.vlt" "${bench_waivers[@]}" ${VLT_OPTS:-} \
       --top-module "$top" -f "$flist" --Mdir "$dir" -o "V$top"
     ;;
 

@@ -1,0 +1,2 @@
++define+SM_CONFIG_REDUCED
+-f dv/tb/tb.f
