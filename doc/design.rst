@@ -86,6 +86,16 @@ a 16,384 x 72 memory, a 1,000-word memory, further non-power-of-two counts
 bits below the lowest set bit of the word count, so a twisted address stays
 inside the memory.
 
+A second table, ``rtl/include/sm_config_reduced.vh``, holds four slots and is
+selected by defining ``SM_CONFIG_REDUCED``. Its slots are 1,000 words of 72
+bits (single-port, read latency 1), 1,024 words of 9 bits (two-port, read
+latency 2), 512 words of 8 bits (single-port, read latency 2) and 100 words
+of 24 bits (two-port, read latency 1). The whole-block layout and its
+gate-level run use it. The slot count of a build is taken from its table, so
+the same sources build at either size. The register map keeps 16 entries in
+each per-slot block, and the entries of absent slots are not defined in the
+four-slot build.
+
 4. Test control
 ===============
 
