@@ -89,7 +89,7 @@ synth-reduced:
 # tests with the kit's cell models and no delays, and must leave reset with
 # every control output known.
 GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000
-GL_REDUCED_TESTS ?= REDUCED_TEST_PLACEHOLDER
+GL_REDUCED_TESTS ?= march_rom_par
 GL_SEED          ?= 1
 
 gl-sim: synth synth-reduced
