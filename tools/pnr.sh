@@ -167,6 +167,13 @@ if [ "$(echo $clocks | wc -w)" -gt 1 ]; then
   control_rule="control_rule: off"
 fi
 clock_list=$(echo $clocks | sed "s/\([a-z_]*\)/'\1'/g; s/ /, /g")
+# A row built with macros is the four-slot block, whose slot fields still
+# name 16 slots. A register read of an absent slot is an unknown value in the
+# RTL, so those unknowns are taken as don't-cares there.
+golden_x=free
+if [ -n "$defines" ]; then
+  golden_x=dont_care
+fi
 cat >"$out/eq/job.yaml" <<JOB
 input_paths:
   - ['ref/ref.v', 'ref/ref.v.boxes']
@@ -175,12 +182,13 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: ['$lib_dir/sg13g2_stdcell_slow_1p08V_125C.lib']
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: [$clock_list]
 $control_rule
 hints: ['stages']
 budget_wall_s: 3600
+threads: $cores
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
