@@ -54,7 +54,7 @@ def rtl_files(rtl_dir):
     # every source of the shipped file list except the top, whose size the
     # harnesses never need
     files = []
-    with open(os.path.join(ROOT, "rtl", "sm_top.f")) as handle:
+    with open(os.path.join(rtl_dir, "sm_top.f")) as handle:
         for line in handle:
             name = line.strip()
             if name.endswith(".v") and os.path.basename(name) != "sm_top.v":
@@ -73,6 +73,9 @@ def write_sby(job, folder, rtl_dir):
     if job["engine"] == "bmc":
         options = f"mode bmc\ndepth {job['depth']}\n"
         engine = "abc bmc3"
+    elif job["engine"] == "cover":
+        options = f"mode cover\ndepth {job['depth']}\n"
+        engine = "smtbmc yices"
     elif job["engine"].startswith("smtbmc"):
         options = f"mode prove\ndepth {job['depth']}\n"
         engine = job["engine"]
@@ -119,12 +122,15 @@ def run_job(job, folder, rtl_dir):
     elif match:
         status = match.group(1)
     failed = sorted(set(re.findall(r"failed assertion \S+?\.(\w+) at", output)))
+    failed += sorted(set(re.findall(r"Unreached cover statement at \S+ (?:\S+\.)?(\w+)$", output, re.M)))
     return status, seconds, failed
 
 
 def proof_kind(job):
     if job["engine"] == "bmc":
         return f"bounded, depth {job['depth']}"
+    if job["engine"] == "cover":
+        return f"cover, depth {job['depth']}"
     if job["engine"].startswith("smtbmc"):
         return f"unbounded ({job['depth']}-induction, {job['engine'].split()[1]})"
     return f"unbounded ({job['engine']})"
@@ -133,11 +139,11 @@ def proof_kind(job):
 # ----------------------------------------------------------------------------
 # Planted faults
 # ----------------------------------------------------------------------------
-def plant(fault, folder):
+def plant(fault, folder, rtl_dir):
     rtl_copy = os.path.join(folder, "rtl")
     if os.path.exists(rtl_copy):
         shutil.rmtree(rtl_copy)
-    shutil.copytree(os.path.join(ROOT, "rtl"), rtl_copy)
+    shutil.copytree(rtl_dir, rtl_copy)
     path = os.path.join(rtl_copy, fault["file"])
     with open(path) as handle:
         lines = handle.readlines()
@@ -161,7 +167,7 @@ def main():
     parser.add_argument("--bmc", type=int, default=0)
     args = parser.parse_args()
 
-    for tool in ("sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2"):
+    for tool in ("sby", "yosys", "yosys-abc", "yosys-smtbmc", "yices-smt2", "bitwuzla"):
         if shutil.which(tool) is None:
             raise SystemExit(f"formal: {tool} is not installed")
 
@@ -188,7 +194,7 @@ def main():
             with open(os.path.join(HERE, job["harness"])) as handle:
                 if "parameter LEMMAS" in handle.read():
                     job["params"] = ",".join(pair for pair in (job["params"], "LEMMAS=0") if pair)
-            tasks.append((fault, job, folder, plant(fault, folder)))
+            tasks.append((fault, job, folder, plant(fault, folder, os.path.abspath(args.rtl))))
     else:
         for job in (slow if args.slow else quick):
             if args.only and job["job"] not in args.only:
@@ -212,7 +218,8 @@ def main():
                       f"{proof_kind(job)}, {seconds:.0f} s: {reason}")
             elif fault is None:
                 ok = status == "PASS"
-                print(f"formal: {job['job']:<10} {status:<7} {proof_kind(job)}, {seconds:.0f} s")
+                missed = f" ({', '.join(failed)})" if failed else ""
+                print(f"formal: {job['job']:<10} {status:<7} {proof_kind(job)}, {seconds:.0f} s{missed}")
             else:
                 ok = status == "FAIL" and fault["property"] in failed
                 found = ", ".join(failed) if failed else "nothing"
