@@ -23,6 +23,14 @@ export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)../../$(call pnr_sdc,$(PNR_U
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
 
+# The whole block has a clock tree about 1.5 ns deep at the slow corner, so
+# hold repair at the macro read pins inserts several delay cells on paths
+# that start 9.4 ns into the period. Repair keeps 0.5 ns of setup slack on
+# them, which detailed routing would otherwise take.
+ifeq ($(call pnr_top,$(PNR_UNIT)),sm_top)
+  export SETUP_SLACK_MARGIN = 0.5
+endif
+
 # ----------------------------------------------------------------------------
 # Floorplan
 # ----------------------------------------------------------------------------
