@@ -1,5 +1,5 @@
 # ============================================================================
-# config.mk : flow settings of the unit layouts on IHP SG13G2
+# config.mk : flow settings of the layouts on IHP SG13G2
 # ============================================================================
 # The caller sets PNR_UNIT and SYNTH_NETLIST_FILES, the unit's synthesized
 # netlist. Everything else is taken from the unit table.
@@ -15,13 +15,21 @@ export PNR_UNIT
 export PNR_ASYNC_PORTS := $(call pnr_async,$(PNR_UNIT))
 export DESIGN_NAME    := $(call pnr_top,$(PNR_UNIT))
 export DESIGN_NICKNAME = $(PNR_UNIT)
-export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)units.sdc)
+export SDC_FILE        = $(abspath $(PNR_CONFIG_DIR)../../$(call pnr_sdc,$(PNR_UNIT)))
 
 # ----------------------------------------------------------------------------
 # Corners
 # ----------------------------------------------------------------------------
 export CORNERS           = slow fast
 export HOLD_SLACK_MARGIN = 0.2
+
+# The whole block has a clock tree about 1.5 ns deep at the slow corner, so
+# hold repair at the macro read pins inserts several delay cells on paths
+# that start 9.4 ns into the period. Repair keeps 0.5 ns of setup slack on
+# them, which detailed routing would otherwise take.
+ifeq ($(call pnr_top,$(PNR_UNIT)),sm_top)
+  export SETUP_SLACK_MARGIN = 0.5
+endif
 
 # ----------------------------------------------------------------------------
 # Floorplan
