@@ -629,9 +629,7 @@ release comes at most ``4*W + 16`` cycles after the limit, where ``W`` is the
 share window of TE_SHARE. Where transparent sessions share the pool, the
 bound above holds with that slack in place of 16, that is with a HOLD_LIMIT of
 at most ``(T-G)/(K-1) - (4*W + 16) - G``. The quiesce request of a
-transparent session stays high
-across the release.
-The scheduler signals the pause with ``sch_te_hold``, releases the tokens in
+transparent session stays high across the release. The scheduler signals the pause with ``sch_te_hold``, releases the tokens in
 the first cycle ``te_word_idle`` is seen high from the cycle after the hold
 rose, requests them again in the next cycle, and lowers ``sch_te_hold`` with
 the new grant. ``sch_te_grant`` is low from the release to the new grant.
