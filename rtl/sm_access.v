@@ -265,8 +265,10 @@ module sm_access (
         acc_bd_slot_q <= (acc_bd_slot_q & ~acc_lane_mask[BD_SLOT_LSB+:SM_SLOT_W]) |
             acc_wr_bits[BD_SLOT_LSB+:SM_SLOT_W];
       end
-      if (acc_local_write & acc_hit_bd_data0) acc_bd_data0_q <= (acc_bd_data0_q & ~acc_lane_mask) | acc_wr_bits;
-      if (acc_local_write & acc_hit_bd_data1) acc_bd_data1_q <= (acc_bd_data1_q & ~acc_lane_mask) | acc_wr_bits;
+      if (acc_local_write & acc_hit_bd_data0)
+        acc_bd_data0_q <= (acc_bd_data0_q & ~acc_lane_mask) | acc_wr_bits;
+      if (acc_local_write & acc_hit_bd_data1)
+        acc_bd_data1_q <= (acc_bd_data1_q & ~acc_lane_mask) | acc_wr_bits;
       if (acc_local_write & acc_hit_bd_data2) begin
         acc_bd_data2_q <= (acc_bd_data2_q & ~acc_lane_mask[DATA2_W-1:0]) | acc_wr_bits[DATA2_W-1:0];
       end

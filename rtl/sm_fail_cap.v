@@ -31,12 +31,13 @@ module sm_fail_cap (
     infield_ready
 );
 
-`include "sm_defs.vh"
-`include "sm_config.vh"
+  `include "sm_defs.vh"
+  `include "sm_config.vh"
 
   // ==========================================================================
   // Sizes and fields
   // ==========================================================================
+  // verilog_format: off (constants and ports)
   localparam S          = SM_SLOTS;
   localparam FQ_W       = SM_TAG_W + SM_BIT_W + 1;
   localparam CNT_W      = 16;
@@ -99,6 +100,7 @@ module sm_fail_cap (
   input  wire [SM_REC_W-1:0]      infield_data;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire                     infield_ready;
+  // verilog_format: on
 
   genvar slot_index;
   genvar first;
@@ -236,7 +238,7 @@ module sm_fail_cap (
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_last
-      localparam integer LAST     = sm_cfg_words(slot_index) - 1;
+      localparam integer LAST = sm_cfg_words(slot_index) - 1;
       localparam integer TWO_PORT = sm_cfg_two_port(slot_index);
       assign fc_last_addr[slot_index] = LAST[SM_ADDR_W-1:0];
       assign fc_two_port[slot_index]  = (TWO_PORT != 0);

@@ -16,6 +16,7 @@ module sm_ram_2p (
 
   localparam ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
+  // verilog_format: off (port table)
   input  wire              clk;
   input  wire              wr_en;
   input  wire [ADDR_W-1:0] wr_addr;
@@ -23,6 +24,7 @@ module sm_ram_2p (
   input  wire              rd_en;
   input  wire [ADDR_W-1:0] rd_addr;
   output reg  [WIDTH-1:0]  rd_data;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Storage

@@ -472,8 +472,13 @@ module sm_repair (
             .index      (rep_waddr_q[(m*W+k)*A+:A])
         );
 
-        assign rep_slot_table[(m*8+k)*32+:32] =
-            {14'd0, rep_wfused_q[m*W+k], rep_wvalid_q[m*W+k], {(16 - A) {1'b0}}, rep_waddr_q[(m*W+k)*A+:A]};
+        assign rep_slot_table[(m*8+k)*32+:32] = {
+          14'd0,
+          rep_wfused_q[m*W+k],
+          rep_wvalid_q[m*W+k],
+          {(16 - A) {1'b0}},
+          rep_waddr_q[(m*W+k)*A+:A]
+        };
       end
 
       localparam [ENTRY_W-1:0] COL_ENTRY = W;

@@ -10,6 +10,7 @@ module sm_reset_ctrl (
     core_block
 );
 
+  // verilog_format: off (ports and state encoding)
   input  wire clk;
   input  wire por_n;
   input  wire rst_n;
@@ -26,6 +27,7 @@ module sm_reset_ctrl (
   localparam [2:0] ST_ENTER = 3'b011;
   localparam [2:0] ST_RESET = 3'b010;
   localparam [2:0] ST_LEAVE = 3'b111;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Synchronizers

@@ -7,8 +7,8 @@ module sm_reset_sync (
     rst_n_out
 );
 
-  input  wire clk;
-  input  wire arst_n;
+  input wire clk;
+  input wire arst_n;
   output wire rst_n_out;
 
   // --------------------------------------------------------------------------

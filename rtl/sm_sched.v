@@ -58,9 +58,10 @@ module sm_sched (
     slot_transparent
 );
 
-`include "sm_defs.vh"
-`include "sm_config.vh"
+  `include "sm_defs.vh"
+  `include "sm_config.vh"
 
+  // verilog_format: off (constants and ports)
   localparam S         = SM_SLOTS;
   localparam PARTS     = 4;
   localparam PER_PART  = S / PARTS;
@@ -138,6 +139,7 @@ module sm_sched (
   output wire                    te_qtimed;
   output wire                    te_hold;
   output wire [S-1:0]            slot_transparent;
+  // verilog_format: on
 
   // ==========================================================================
   // Slot geometry
@@ -150,8 +152,8 @@ module sm_sched (
   generate
     for (cfg_slot = 0; cfg_slot < S; cfg_slot = cfg_slot + 1) begin : g_cfg
       localparam integer WORDS = sm_cfg_words(cfg_slot);
-      localparam integer PHYS  = sm_cfg_width(cfg_slot) + 1;
-      localparam integer TWO   = sm_cfg_two_port(cfg_slot);
+      localparam integer PHYS = sm_cfg_width(cfg_slot) + 1;
+      localparam integer TWO = sm_cfg_two_port(cfg_slot);
       assign sch_cfg_words[cfg_slot*SM_WORDS_W+:SM_WORDS_W] = WORDS[SM_WORDS_W-1:0];
       assign sch_cfg_phys_width[cfg_slot*SM_BIT_W+:SM_BIT_W] = PHYS[SM_BIT_W-1:0];
       assign sch_cfg_two_port[cfg_slot] = (TWO != 0);
@@ -161,6 +163,7 @@ module sm_sched (
   // ==========================================================================
   // States
   // ==========================================================================
+  // verilog_format: off (state encoding)
   localparam [3:0] ST_IDLE  = 4'd0;
   localparam [3:0] ST_FORM  = 4'd1;
   localparam [3:0] ST_QPRE  = 4'd2;
@@ -170,6 +173,7 @@ module sm_sched (
   localparam [3:0] ST_TOKEN = 4'd6;
   localparam [3:0] ST_OFFER = 4'd7;
   localparam [3:0] ST_RUN   = 4'd8;
+  // verilog_format: on
 
   reg  [3:0]                     sch_state_q;
   reg  [S-1:0]                   sch_cur_mask_q;
@@ -349,8 +353,7 @@ module sm_sched (
   assign slot_sel   = ((sch_state_q == ST_OFFER) || (sch_state_q == ST_RUN)) ? sch_cur_mask_q : {S{1'b0}};
 
   // The next session is formed while the current one runs.
-  wire                           sch_skip     = (sch_state_q == ST_QWAIT) && sch_settled &&
-                                              (sch_left == {S{1'b0}});
+  wire sch_skip = (sch_state_q == ST_QWAIT) && sch_settled && (sch_left == {S{1'b0}});
   assign sch_form_start = !sch_form_cancel &&
                       ((loop_begin && (sch_state_q == ST_IDLE)) || sch_offer_ack || sch_skip);
 

@@ -20,9 +20,10 @@ module sm_sched_form (
     form_fold
 );
 
-`include "sm_defs.vh"
-`include "sm_config.vh"
+  `include "sm_defs.vh"
+  `include "sm_config.vh"
 
+  // verilog_format: off (constants and ports)
   localparam S      = SM_SLOTS;
   localparam CAND_W = 1 + SM_SLOT_W + SM_SLOT_W;
   localparam PAD    = 1 << SM_SLOT_W;
@@ -50,11 +51,12 @@ module sm_sched_form (
   output reg                      form_empty;
   output reg  [S-1:0]             form_mask;
   output reg  [SM_FOLD_W-1:0]     form_fold;
+  // verilog_format: on
 
   // ==========================================================================
   // Slot folds
   // ==========================================================================
-  wire [S*SM_FOLD_W-1:0]          sch_cfg_fold;
+  wire [S*SM_FOLD_W-1:0] sch_cfg_fold;
 
   genvar cfg_slot;
   generate
@@ -67,11 +69,13 @@ module sm_sched_form (
   // ==========================================================================
   // States
   // ==========================================================================
+  // verilog_format: off (state encoding)
   localparam [2:0] F_IDLE   = 3'd0;
   localparam [2:0] F_PICK1  = 3'd1;
   localparam [2:0] F_PICK2  = 3'd2;
   localparam [2:0] F_SCAN   = 3'd3;
   localparam [2:0] F_UPDATE = 3'd4;
+  // verilog_format: on
 
   reg  [2:0]                      sch_state_q;
   reg  [S-1:0]                    sch_pending_q;
@@ -104,8 +108,13 @@ module sm_sched_form (
   function [CAND_W-1:0] best_of_four;
     input [4*CAND_W-1:0] quad;
     begin
-      best_of_four = best_of_two(best_of_two(quad[0*CAND_W+:CAND_W], quad[1*CAND_W+:CAND_W]),
-                                 best_of_two(quad[2*CAND_W+:CAND_W], quad[3*CAND_W+:CAND_W]));
+      best_of_four = best_of_two(
+          best_of_two(
+              quad[0*CAND_W+:CAND_W], quad[1*CAND_W+:CAND_W]
+          ),
+          best_of_two(
+              quad[2*CAND_W+:CAND_W], quad[3*CAND_W+:CAND_W])
+      );
     end
   endfunction
 

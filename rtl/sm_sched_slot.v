@@ -30,10 +30,11 @@ module sm_sched_slot (
     tm_qtimed
 );
 
-`include "sm_defs.vh"
+  `include "sm_defs.vh"
 
   localparam S = SM_SLOTS;
 
+  // verilog_format: off (port table)
   input  wire                     clk;
   input  wire                     rst_n;
 
@@ -72,10 +73,12 @@ module sm_sched_slot (
   output wire [S-1:0]             slot_test;
   output wire [S-1:0]             slot_transparent;
   output wire [S-1:0]             tm_qtimed;
+  // verilog_format: on
 
   // ==========================================================================
   // In-field session states
   // ==========================================================================
+  // verilog_format: off (state encoding)
   localparam [2:0] T_IDLE    = 3'd0;
   localparam [2:0] T_QPRE    = 3'd1;   // earlier acknowledgement still high
   localparam [2:0] T_QWAIT   = 3'd2;   // request up, waiting for the owner
@@ -84,6 +87,7 @@ module sm_sched_slot (
   localparam [2:0] T_HOLD    = 3'd5;   // hold limit reached, hold just raised
   localparam [2:0] T_DRAIN   = 3'd6;   // waiting for the word in flight
   localparam [2:0] T_REGRANT = 3'd7;   // tokens released and requested again
+  // verilog_format: on
 
   reg  [2:0]                      sch_te_state_q;
   reg  [SM_SLOT_W-1:0]            sch_te_slot_q;

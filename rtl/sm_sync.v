@@ -11,10 +11,12 @@ module sm_sync (
   parameter WIDTH = 1;
   parameter [WIDTH-1:0] RESET_VALUE = {WIDTH{1'b0}};
 
+  // verilog_format: off (port table)
   input  wire             clk;
   input  wire             rst_n;
   input  wire [WIDTH-1:0] d;
   output wire [WIDTH-1:0] q;
+  // verilog_format: on
 
   // --------------------------------------------------------------------------
   // Synchronizer flops

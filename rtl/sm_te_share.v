@@ -11,7 +11,7 @@ module sm_te_share (
     allow
 );
 
-`include "sm_defs.vh"
+  `include "sm_defs.vh"
 
   localparam SLOTS = SM_TE_SHARE_MAX;
   localparam PTR_W = 4;
@@ -19,6 +19,7 @@ module sm_te_share (
   // ==========================================================================
   // Ports
   // ==========================================================================
+  // verilog_format: off (port table)
   input  wire                   clk;
   input  wire                   rst_n;
   input  wire                   clear;
@@ -26,6 +27,7 @@ module sm_te_share (
   input  wire [SM_TE_WIN_W-1:0] share_w;
   input  wire                   take;
   output wire                   allow;
+  // verilog_format: on
 
   genvar index;
 

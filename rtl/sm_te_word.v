@@ -36,11 +36,12 @@ module sm_te_word (
     fail_bit
 );
 
-`include "sm_defs.vh"
+  `include "sm_defs.vh"
 
   // ==========================================================================
   // Sizes and operations
   // ==========================================================================
+  // verilog_format: off (constants and ports)
   localparam S         = SM_SLOTS;
   localparam BIT_CNT_W = SM_BIT_W;
 
@@ -92,6 +93,7 @@ module sm_te_word (
   output wire [SM_ADDR_W-1:0]   fail_addr;
   output wire                   fail_port;
   output wire [BIT_CNT_W-1:0]   fail_bit;
+  // verilog_format: on
 
   genvar slot_index;
 

@@ -47,12 +47,13 @@ module sm_tengine (
     alarm
 );
 
-`include "sm_defs.vh"
-`include "sm_config.vh"
+  `include "sm_defs.vh"
+  `include "sm_config.vh"
 
   // ==========================================================================
   // Sizes and states
   // ==========================================================================
+  // verilog_format: off (constants and ports)
   localparam S         = SM_SLOTS;
   localparam BIT_CNT_W = SM_BIT_W;
 
@@ -126,6 +127,7 @@ module sm_tengine (
   output wire                       done_event;
   output wire                       fail_event;
   output wire                       alarm;
+  // verilog_format: on
 
   genvar slot_index;
 
@@ -139,8 +141,8 @@ module sm_tengine (
 
   generate
     for (slot_index = 0; slot_index < S; slot_index = slot_index + 1) begin : g_geom
-      localparam integer LAST     = sm_cfg_words(slot_index) - 1;
-      localparam integer WIDTH    = sm_cfg_width(slot_index);
+      localparam integer LAST = sm_cfg_words(slot_index) - 1;
+      localparam integer WIDTH = sm_cfg_width(slot_index);
       localparam integer TWO_PORT = sm_cfg_two_port(slot_index);
 
       assign te_last_addr[slot_index] = LAST[SM_ADDR_W-1:0];

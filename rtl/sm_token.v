@@ -17,8 +17,9 @@ module sm_token (
     pwr_rel_count
 );
 
-`include "sm_defs.vh"
+  `include "sm_defs.vh"
 
+  // verilog_format: off (port table)
   input  wire                    clk;
   input  wire                    por_n;
 
@@ -36,6 +37,7 @@ module sm_token (
   input  wire                    pwr_grant;
   output wire                    pwr_rel;
   output wire [SM_TOK_W-1:0]     pwr_rel_count;
+  // verilog_format: on
 
   // ==========================================================================
   // Keeper state

@@ -71,13 +71,14 @@ module sm_top (
     infield_alarm
 );
 
-`include "sm_defs.vh"
+  `include "sm_defs.vh"
 
   // ==========================================================================
   // Ports
   // ==========================================================================
   localparam S = SM_SLOTS;
 
+  // verilog_format: off (port table)
   // clocks and resets
   input  wire                          clk;
   input  wire                          por_n;
@@ -166,6 +167,7 @@ module sm_top (
   output wire                          run_done;
   output wire                          run_pass;
   output wire                          infield_alarm;
+  // verilog_format: on
 
   // ==========================================================================
   // Resets
@@ -778,7 +780,7 @@ module sm_top (
   // Repair registers and fuse interface
   // ==========================================================================
 
-  wire                                 te_alarm;
+  wire te_alarm;
 
   sm_repair u_repair (
       .clk            (clk),

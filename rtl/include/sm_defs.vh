@@ -3,6 +3,7 @@
 // ============================================================================
 // Included inside module bodies, so every name is a localparam.
 
+// verilog_format: off (constant table)
 // ----------------------------------------------------------------------------
 // Block size
 // ----------------------------------------------------------------------------
@@ -356,3 +357,4 @@ localparam SM_INT_WAIT_OVER = 4;
 localparam SM_INT_REPAIR    = 5;
 localparam SM_INT_TE_DONE   = 6;
 localparam SM_INT_TE_FAIL   = 7;
+// verilog_format: on
