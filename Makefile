@@ -32,7 +32,7 @@ tools-check:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
@@ -54,7 +54,7 @@ lint-format:
 # netlist of the work tree with that of FORMAT_BASE, which must be the same,
 # in the default build and with each define of FORMAT_DEFINES.
 FORMAT_BASE    ?= HEAD
-FORMAT_DEFINES ?=
+FORMAT_DEFINES ?= $(REDUCED_DEFINE)
 
 .PHONY: lint-format format format-equiv
 
