@@ -474,8 +474,8 @@ endtask
 // Whole share on an idle port, and the peak rate
 // ============================================================================
 // At 8 in 64 and 16 in 64 every window of W cycles inside the session must
-// hold exactly N operations. A share above the peak must run at the peak
-// rate of the specification.
+// hold exactly N operations. A share at or above the peak count of its
+// window must give one word every 11 cycles.
 typedef struct {
   int slot;
   int port;
@@ -537,7 +537,6 @@ task automatic te_slot0_time();
     te_model_t m;
     bit [31:0] status;
     longint    windows;
-    longint    start_t;
     longint    run_cycles;
     int        low;
     int        high;
@@ -549,14 +548,12 @@ task automatic te_slot0_time();
     w    = shares[j][1];
     what = $sformatf("slot 0 at %0d in %0d", n, w);
     reg_write(SM_REG_INT_STATUS, 32'hFF);
-    start_t = longint'(cycle);
     te_quiet_run(0, SM_TE_PORT_A, n, w, 1'b0, m, status);
     if (tp_irq_rise.size() != 1 || te_seen[0].size() != 4 * slot_words(0)) begin
       tb_error($sformatf("%s: %0d interrupt rises and %0d operations", what, tp_irq_rise.size(),
                          te_seen[0].size()));
       continue;
     end
-    // the START write ends in the cycle te_quiet_run's register steps leave
     run_cycles = tp_irq_rise[0] - te_start_t;
     te_word_cycles(0, 1, (n >= 4) ? n / 4 : 1, low, high, mean);
     if (!sm_ref_te_pkg::te_share_above_peak(n, w))
