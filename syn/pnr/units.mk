@@ -11,9 +11,11 @@
 # perimeter of about 1,500 um at every second track, so its utilization is
 # low. Pins on every track touch one another.
 #
-# The row named top4 is sm_top whole, built with the four-slot table of
-# rtl/include/sm_config_reduced.vh. It takes the block's own constraints,
-# syn/sm_top.sdc, where every other row takes units.sdc.
+# The rows top4 and top16 are sm_top whole, top4 built with the four-slot
+# table of rtl/include/sm_config_reduced.vh and top16 at full size. They take
+# the block's own constraints, syn/sm_top.sdc, where every other row takes
+# units.sdc. The full-size block has 13,242 ports, so its utilization of
+# 25 % is set by the die perimeter that they need (3.8 mm on a side).
 
 PNR_TABLE := \
   collar0:sm_collar:SLOT=0:clk:45:- \
@@ -33,9 +35,13 @@ PNR_TABLE := \
   tap:sm_tap:-:tck:-:trst_n \
   tap_cdc:sm_tap_cdc:-:clk+tck:-:- \
   reset_ctrl:sm_reset_ctrl:-:clk:-:por_n+rst_n \
-  top4:sm_top:-:clk+tck:45:por_n+rst_n+trst_n:SM_CONFIG_REDUCED
+  top4:sm_top:-:clk+tck:45:por_n+rst_n+trst_n:SM_CONFIG_REDUCED \
+  top16:sm_top:-:clk+tck:25:por_n+rst_n+trst_n:-
 
-PNR_UNITS  ?= $(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row))))
+# The full-size block is left out of the default list, because its
+# equivalence check gives no answer (README, section 5). It runs when named.
+PNR_OPTIONAL := top16
+PNR_UNITS    ?= $(filter-out $(PNR_OPTIONAL),$(foreach row,$(PNR_TABLE),$(firstword $(subst :, ,$(row)))))
 
 # ----------------------------------------------------------------------------
 # Field lookup
