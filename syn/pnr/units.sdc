@@ -37,8 +37,8 @@ if {[llength $unit_clocks] == 2} {
 # ----------------------------------------------------------------------------
 # A port between two units gets the share of the period that the block's own
 # control ports get in sm_top.sdc. The shares of two units do not add up to a
-# full path, so a path that crosses units is timed only by the full-size
-# synthesis.
+# full path, so a path that crosses units is timed by the whole-block layout
+# and the full-size synthesis instead.
 set clk_in_max  [expr {0.30 * $clk_period}]
 set clk_out_max [expr {0.30 * $clk_period}]
 set tck_in_max  [expr {0.30 * $tck_period}]
