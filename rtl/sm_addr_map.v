@@ -15,7 +15,7 @@ module sm_addr_map (
 
   parameter SLOT = 0;
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 `include "sm_config.vh"
 

@@ -16,7 +16,7 @@ module sm_col_steer (
 
   parameter SLOT = 0;
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 `include "sm_config.vh"
 

@@ -14,7 +14,7 @@ module sm_collar_cmp (
     fail_multi
 );
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 
   // ==========================================================================

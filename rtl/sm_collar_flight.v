@@ -37,7 +37,7 @@ module sm_collar_flight (
 
   parameter SLOT = 0;
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 `include "sm_config.vh"
 

@@ -12,7 +12,7 @@ module sm_data_expand (
 
   parameter SLOT = 0;
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 `include "sm_config.vh"
 

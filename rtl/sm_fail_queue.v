@@ -16,7 +16,7 @@ module sm_fail_queue (
 
   parameter WIDTH = 14;
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 
   localparam DEPTH = SM_FQ_DEPTH;

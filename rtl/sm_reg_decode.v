@@ -29,7 +29,7 @@ module sm_reg_decode (
   // answers every offset there with PSLVERR.
   parameter TE_PRESENT = 0;
 
-  // verilog_format: off
+  // verilog_format: off (port table)
 `include "sm_defs.vh"
 
   // ==========================================================================

@@ -26,7 +26,7 @@ module sm_reg_target (
     wr_ok
 );
 
-  // verilog_format: off
+  // verilog_format: off (port table)
 `include "sm_defs.vh"
 
   // ==========================================================================

@@ -44,7 +44,7 @@ module sm_repair (
     load_alarm
 );
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 
   localparam S       = SM_SLOTS;

@@ -16,7 +16,7 @@ module sm_repair_entry (
 
   parameter INDEX_W = 14;
 
-  // verilog_format: off
+  // verilog_format: off (port table)
   input  wire               clk;
   input  wire               por_n;
 

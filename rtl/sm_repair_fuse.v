@@ -40,7 +40,7 @@ module sm_repair_fuse (
     pgm_end_timeout
 );
 
-  // verilog_format: off
+  // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 `include "sm_config.vh"
 
