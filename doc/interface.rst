@@ -16,8 +16,9 @@ The geometry of each slot is fixed at build time in ``rtl/include/sm_config.vh``
 and can be read back from the GEOM registers. Widths and register offsets are
 defined in ``rtl/include/sm_defs.vh`` and ``sw/sm_regs.h``.
 
-Sections 13 to 16 specify the repair and fuse interface, the redundancy
-analyzer, the transparent in-field engine and the TAP. A unit that the README
+Sections 13 to 17 specify the repair and fuse interface, the redundancy
+analyzer, the transparent in-field engine, the TAP and the slots protected by
+a SECDED code. A unit that the README
 lists as not built keeps its outputs at the idle values of section 3 and its
 registers return PSLVERR.
 
@@ -132,6 +133,10 @@ func_b_be          in    16x9    functional byte enables, port B
 func_b_ready       out   16      port B can take a request
 func_b_rvalid      out   16      port B read data valid
 func_b_rdata       out   16x72   port B read data
+func_corr          out   16      port A read corrected, with func_rvalid (ECC slots)
+func_uncorr        out   16      port A read uncorrectable, with func_rvalid
+func_b_corr        out   16      port B read corrected, with func_b_rvalid
+func_b_uncorr      out   16      port B read uncorrectable, with func_b_rvalid
 mem_en             out   16      macro port A enable
 mem_we             out   16      macro port A write enable
 mem_addr           out   16x14   macro port A address
@@ -199,10 +204,11 @@ map is listed below.
 ====== ============== ====== =========== ===========================================
 Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ===========================================
-0x000  ID             RO     0x534D0200  block identifier and version
+0x000  ID             RO     0x534D0300  block identifier and version
 0x004  CTRL           WO     0           [0] START [1] ABORT [2] RESUME [3] FIFO_CLR
 0x008  MODE           RW, L  0           [0] PARALLEL [2:1] ALGO [3] LOG_EN
                                          [5:4] PORT_MODE, see 6.1
+                                         [6] ENC_PATH, see 17.5
 0x00C  PROG           RW, L  0           [4:0] ELEM_COUNT
 0x010  BGSEL          RW, L  0x01        [4:0] background select
 0x014  LOOPS          RW, L  1           [15:0] passes, 0 counts as 1
@@ -220,8 +226,8 @@ Offset Name           Access Reset       Fields
 0x048  SLOT_DONE      RO     0           [15:0] memory completed in this run
 0x04C  UNSCHED        RO     0           [15:0] memory heavier than BUDGET
 0x050  QTIMED         RO     0           [15:0] memory dropped on quiesce timeout
-0x054  INT_EN         RW     0           [7:0] interrupt enables
-0x058  INT_STATUS     W1C    0           [7:0] interrupt sources, see 4.2
+0x054  INT_EN         RW     0           [8:0] interrupt enables
+0x058  INT_STATUS     W1C    0           [8:0] interrupt sources, see 4.2
 0x05C  SESS_CYC       RO     0           cycles of the running or last session
 0x060  RUN_CYC        RO     0           cycles from START to the end of the run
 0x064  WAIT_CYC       RO     0           quiesce and token wait cycles in this run
@@ -230,10 +236,13 @@ Offset Name           Access Reset       Fields
 0x070  FIFO_DATA0     RO     0           head record word 0, no pop
 0x074  FIFO_DATA1     RO     0           head record word 1, the read pops
 0x078  BD_ADDR        RW     0           [13:0] ADDR [19:16] SLOT
-0x07C  BD_CMD         WO     0           [0] GO [1] WRITE [12:4] BE
+0x07C  BD_CMD         WO     0           [0] GO [1] WRITE [2] DECODE [3] PORT
+                                         [12:4] BE, see 9 and 17.7
 0x080  BD_DATA0       RW     0           data bits 31:0
 0x084  BD_DATA1       RW     0           data bits 63:32
 0x088  BD_DATA2       RW     0           [7:0] data bits 71:64
+0x08C  BD_FLAGS       RO     0           [0] CORRECTED [1] UNCORRECTABLE
+                                         [8] DECODED, see 17.7
 0x0C0  FAIL_CNT[n]    RO     0           [15:0] failing compares of memory n, saturating
 0x100  GEOM[n]        RO     config      see 4.3
 0x140  SLOT_CFG[n]    RW, LT 0x101       [3:0] WEIGHT [7:4] GROUP [8] ENABLE
@@ -253,6 +262,11 @@ Offset Name           Access Reset       Fields
 0x250  TE_FAIL        RO     0           [15:0] check mismatch per memory
 0x254  TE_FAIL_ADDR   RO     0           first mismatch, see 15.1
 0x258  TE_QTIMED      RO     0           [15:0] memory dropped on quiesce timeout
+0x280  ECC_CORR       W1C    0           [15:0] corrected read, see 17.3
+0x284  ECC_UNCORR     W1C    0           [15:0] uncorrectable read
+0x288  ECC_PARTIAL    W1C    0           [15:0] partial write refused
+0x28C  ECC_ENC_FAIL   W1C    0           [15:0] encoder-path fail
+0x2C0  ECC_GEOM[n]    RO     config      [6:0] K [11:8] C [16] ECC, see 17.3
 0x300  REPAIR[m][k]   RO     0           per-memory repair, see 13.1
 ====== ============== ====== =========== ===========================================
 
@@ -303,6 +317,8 @@ Bit Source      Event
 5   REPAIR      a fuse load, merge or fuse program ends
 6   TE_DONE     an in-field run ends
 7   TE_FAIL     an in-field check mismatch is found
+8   ECC         a functional read of an ECC slot is corrected or
+                uncorrectable, or a partial write is refused
 === =========== ===============================================
 
 4.3 GEOM
@@ -319,6 +335,7 @@ Bits    Field
 [24:23] read latency, 1 or 2
 [27:25] log2 of the column fold, 0 to 4
 [28]    data inverted on odd physical rows
+[29]    SECDED code (section 17)
 ======= ======================================
 
 5. Commands
@@ -343,11 +360,13 @@ START is refused when any of these holds:
 * ALGO is 3;
 * ALGO is 2 and ELEM_COUNT is 0 or above 16, or one of the first ELEM_COUNT
   elements has sweep 3, the reserved bit 31 set, or a pause operation in an
-  element of more than one operation.
+  element of more than one operation;
+* ENC_PATH is set and REPAIR_MODE.BIRA_EN is set, or BGSEL does not select
+  the walking background (section 17.5).
 
 An accepted START clears DONE, PASS, ABORTED, STOPPED, WAIT_OVER, SLOT_FAIL,
 SLOT_DONE, UNSCHED, QTIMED, every FAIL_CNT, SESS_CYC, RUN_CYC, WAIT_CYC,
-SESS_COUNT and the fail FIFO, and sets BUSY.
+SESS_COUNT, ECC_ENC_FAIL and the fail FIFO, and sets BUSY.
 
 ABORT while BUSY stops issue at once. Operations already issued complete and
 their fails are counted and recorded. The session ends, tokens and quiesce
@@ -685,7 +704,9 @@ in the same cycle.
 
 ``func_rvalid`` (``func_b_rvalid``) is high exactly ``L_m`` cycles after the
 cycle that took the read, with ``func_rdata`` (``func_b_rdata``) holding the
-logical word bits 0 to ``D_m-1`` and zeros above.
+logical word bits 0 to ``D_m-1`` and zeros above. An ECC slot encodes its
+writes and decodes its reads, and section 17.2 gives its data, byte-enable
+and flag rules.
 
 A read that has been taken always completes unless por_n intervenes. The
 ports stay ready until the macro block begins at the third clk edge after
@@ -732,7 +753,9 @@ STATUS.SESSION and TE_STATUS.BUSY are clear and that slot is in test mode
 places the logical word (bits 0 to ``D_m-1``, zeros above) in BD_DATA0 to
 BD_DATA2. A write stores BD_DATA bits in the byte lanes selected by BE. Bits
 at or above the width and the spare column are not written by the logical
-write. The APB write of BD_CMD completes when the access is done.
+write. The APB write of BD_CMD completes when the access is done. On an ECC
+slot these accesses reach the raw codeword, and section 17.7 adds a decoded
+read through the decoder of either port.
 
 10. Requests that meet
 ======================
@@ -785,6 +808,18 @@ Core reset during the fuse load            the load goes on undisturbed
 por_n during the fuse load                 the load restarts from record 0
 Core reset with a word in flight           the collar writes the saved value
                                            before its ports become ready
+Partial write to an ECC slot, in any mode, not performed; ECC_PARTIAL and the
+the word in flight or a spare word         ECC interrupt set (section 17.2)
+included
+Whole-word write of one port and read of   the read returns the old codeword,
+the other to one ECC word in one cycle     decoded
+Sticky ECC event in the cycle of the W1C   the bit stays set
+write that clears it
+START with ENC_PATH and BIRA_EN, or        refused with PSLVERR
+without the walking background
+Decoded backdoor read with WRITE, on a     refused with PSLVERR
+memory without ECC, or PORT set on a
+single-port memory or without DECODE
 ========================================== =========================================
 
 11. Reset of each domain alone
@@ -1423,3 +1458,196 @@ crossed back, so a capture in that time leaves it set. After por_n it is set,
 because the core starts in reset, and STATUS must be captured once before the
 first post. ``trst_n`` keeps CORE_RESET, PENDING, DONE, the status and the
 read data. por_n clears all of them except CORE_RESET, which it sets.
+
+17. ECC slots
+=============
+
+A slot whose row of the slot table sets the ECC flag stores a SECDED codeword
+in every macro word. The code sits in the collar on the logical side of the
+repair steering, the spare words and the word in flight, which all hold raw
+codewords. The functional ports encode every write and decode every read. The
+March test, the in-field engine and the backdoor work on the raw codeword
+unless a mode below says otherwise. The delivered table makes slots 0, 2, 6
+and 7 ECC slots, and the four-slot table slot 0.
+
+17.1 Code
+---------
+
+The data width ``D_m`` of an ECC slot is its codeword width. The code has
+``c`` check bits, the smallest count with ``D_m`` at most ``2^(c-1)``, and
+``k = D_m - c`` data bits. Logical bits 0 to ``k-1`` hold the data bits and
+logical bit ``k+i`` holds check bit ``i``. Check bit ``i`` is the XOR of the
+data bits ``j`` whose column ``H_j`` has bit ``i`` set.
+
+The columns of the code are given below in hexadecimal for every width of the
+delivered and four-slot tables. Every column has an odd weight of 3 or more,
+and the columns of one width are distinct. The table of every width from 8 to
+72 is the constant table ``rtl/include/sm_ecc_table.vh``, written by the
+script beside it.
+
+.. code-block:: text
+
+   Width  k   c  Data bits  Columns
+   72     64  8  0-7        07 0B 0D 0E 13 15 16 19
+                 8-15       1A 1C 23 25 26 29 2A 2C
+                 16-23      31 32 34 38 43 45 46 49
+                 24-31      4A 4C 51 52 54 58 61 62
+                 32-39      64 68 70 83 85 86 89 8A
+                 40-47      8C 91 92 94 98 A1 A2 A4
+                 48-55      A8 B0 C1 C2 C4 C8 D0 E0
+                 56-63      1F 3E 7C 8F C7 E3 F1 F8
+   64     57  7  0-7        07 0B 0D 0E 13 15 16 19
+                 8-15       1A 1C 23 25 26 29 2A 2C
+                 16-23      31 32 34 38 43 45 46 49
+                 24-31      4A 4C 51 52 54 58 61 62
+                 32-39      64 68 70 1F 2F 37 3B 3D
+                 40-47      3E 4F 57 5B 5D 5E 67 6B
+                 48-55      6D 6E 73 75 76 79 7A 7C
+                 56         7F
+   40     33  7  0-7        07 0B 0D 0E 13 15 16 19
+                 8-15       1A 1C 23 25 26 29 2A 2C
+                 16-23      31 34 38 43 45 46 4A 4C
+                 24-31      51 52 54 58 61 62 64 68
+                 32         70
+
+A codeword is decoded from its syndrome, the XOR of its check bits and the
+check bits computed from its data bits. The outcomes are listed below.
+
+========================== =============================== ==================
+Syndrome                   Data returned                   Flag
+========================== =============================== ==================
+zero                       the data bits                   none
+equal to column ``H_j``    the data bits, bit j inverted   corrected
+one bit set                the data bits                   corrected
+any other value            the data bits as read           uncorrectable
+========================== =============================== ==================
+
+17.2 Functional ports
+---------------------
+
+The functional ports of an ECC slot carry ``k`` data bits. ``func_wdata``
+bits at and above ``k`` are ignored, and ``func_rdata`` holds the decoded data
+in bits 0 to ``k-1`` and zeros above. The data lanes are byte enables 0 to
+``ceil(k/8)-1``, and enables above them are ignored. The outcome of a write
+depends on its data lanes as follows.
+
+* All data lanes set: the data is encoded and the whole codeword (logical bits
+  0 to ``D_m-1``) is written, through the repair steering of section 13.2.
+* No data lane set: nothing is stored and nothing is reported.
+* Some but not all data lanes set: the write is taken but not performed. The
+  macro, the spare registers and the word in flight are left unchanged,
+  ECC_PARTIAL[m] is set and the ECC interrupt source is raised, because
+  writing the whole word would overwrite bytes the owner kept.
+
+Read latency, ready and the collision rules of section 8 are unchanged, and
+apply to the codeword. ``func_corr`` and ``func_uncorr`` (``func_b_corr`` and
+``func_b_uncorr`` for port B) give the decoder's flag of a read in its
+``func_rvalid`` (``func_b_rvalid``) cycle. They are 0 in every other cycle,
+and always 0 on a slot without ECC. A read of a spare-word address decodes the
+spare register's codeword, and a read of the word in flight decodes the saved
+value (section 15.4).
+
+A whole-word write to the word in flight is encoded and merged into the saved
+value as a whole codeword, and a partial write to it is neither merged nor
+written. A read taken in the last ready cycle before a core reset is decoded
+and flagged like any other read.
+
+17.3 Sticky bits and interrupt
+------------------------------
+
+The registers below hold one bit per memory. Each bit is set by its event,
+cleared by writing 1, and reads 0 on a slot without ECC. An event in the same
+cycle as the write that clears its bit leaves the bit set. A core reset clears
+them all.
+
+============ ==============================================================
+Register     Event that sets bit m
+============ ==============================================================
+ECC_CORR     a functional read of memory m is flagged corrected
+ECC_UNCORR   a functional read of memory m is flagged uncorrectable
+ECC_PARTIAL  a partial write to memory m is refused (section 17.2)
+ECC_ENC_FAIL a failing compare of memory m in an encoder-path run
+             (section 17.5); an accepted START also clears it
+============ ==============================================================
+
+INT_STATUS.ECC (bit 8) is set in every cycle with an event of ECC_CORR,
+ECC_UNCORR or ECC_PARTIAL, whether or not the sticky bit was already set. An
+event is seen by every register read that starts three or more cycles after
+the cycle of the read valid or of the refused write. Backdoor and test
+accesses never set these bits.
+
+ECC_GEOM[n] reports the code of slot n: [6:0] ``k``, [11:8] ``c`` and [16] the
+ECC flag. A slot without ECC reads ``k`` equal to its width and ``c`` 0.
+GEOM[n] bit 29 repeats the ECC flag.
+
+17.4 Raw test
+-------------
+
+The March test is raw by default. It writes and compares physical words as in
+section 6.4, check bits and spare column included, so every background, the
+walking one included, writes and reads every check-bit cell both ways. The
+code is neither applied nor checked. Repair analysis and wafer-sort repair use
+raw runs.
+
+17.5 Encoder-path test
+----------------------
+
+MODE.ENC_PATH (bit 6) selects the encoder-path test of ECC slots. It checks
+the encoders and the check-bit wiring, and it is not a repair run. START is
+refused, in addition to the rules of section 5.2, when ENC_PATH is set and
+REPAIR_MODE.BIRA_EN is set, or BGSEL does not select the walking background.
+
+In such a run every March write to an ECC memory takes the background bits 0
+to ``k-1`` of section 6.4, polarity and row inversion included, as its data
+bits. Its check bits come from the functional encoder of the port the
+operation runs on. The codeword is then placed as follows.
+
+* REPAIR_MODE.RAW clear: the codeword is written as a logical word with every
+  bit enabled, through the repair steering of section 13.2. A spare-word
+  address updates the spare register, and without a spare column the spare
+  column is not written.
+* REPAIR_MODE.RAW set: logical bit i is written to physical bit i, and the
+  spare column gets its background bit ``D_m``.
+
+A read and compare expects the physical word that the write of the same data
+would have placed, and compares it under the mask of section 13.2: physical
+bit ``c`` of a repaired column, or the spare column without one, is ignored
+with RAW clear, and every bit is compared with RAW set. The decoder is not
+used. Walking passes at indices ``k`` and above write all data bits 0.
+
+A failing compare of an ECC memory sets SLOT_FAIL, FAIL_CNT, the stop count
+and the fail FIFO as in section 6.5, and sets ECC_ENC_FAIL[m]. The analyzers
+never take it, so the verdicts and allocations of the last raw run are kept.
+Memories without ECC in the same session run raw, with their usual fails.
+Test time, stop and resume and the compare latency are unchanged. ENC_PATH has
+no effect on the backdoor or the in-field engine.
+
+17.6 In-field test
+------------------
+
+The in-field engine works on the raw codeword of an ECC slot, with every
+logical bit read, complemented, checked and restored as in section 15. A
+failing check bit is therefore found by CHECK, and TE_FAIL_ADDR gives the
+lowest failing logical bit of the codeword. Mission accesses during the run
+follow section 17.2. An uncorrectable word is restored unchanged.
+
+17.7 Backdoor
+-------------
+
+BD_CMD bit 2 (DECODE) turns a backdoor read into a decoded read, and bit 3
+(PORT) selects the decoder of port B instead of port A. A decoded read reads
+the word on the selected port of the macro, through the current repair and
+that port's functional decoder, and places the decoded data bits 0 to ``k-1``
+in BD_DATA with zeros above. BD_FLAGS then shows [0] CORRECTED, [1]
+UNCORRECTABLE and [8] DECODED. Every other completed backdoor access sets
+BD_FLAGS to 0. A decoded read sets no sticky bit and raises no interrupt.
+
+The backdoor command is refused with PSLVERR, and no access is made, in these
+cases besides those of section 9:
+
+* DECODE with WRITE;
+* DECODE on a memory without ECC;
+* PORT without DECODE, or PORT on a single-port memory.
+
+Raw backdoor reads and writes reach the whole codeword on port A as in
+section 9.

@@ -5,13 +5,15 @@
 // it once with SM_CONFIG_SIZE defined, which keeps the slot count alone.
 // SM_CONFIG_REDUCED selects the four-slot table of the whole-block layout.
 //
-// Row fields: words, data width, two-port, read latency, log2 column fold,
-// address XOR twist, data inversion on odd (mirrored) physical rows.
+// Row fields: SECDED code, words, data width, two-port, read latency, log2
+// column fold, address XOR twist, data inversion on odd (mirrored) physical
+// rows. The data width of an ECC slot is its codeword width, data and check
+// bits together.
 // The XOR twist may only use address bits below the lowest set bit of the
 // word count, so that a twisted address stays inside the memory.
 
 `ifndef SM_CONFIG_SIZE
-localparam SM_CFG_ROW_W = 43;
+localparam SM_CFG_ROW_W = 44;
 `endif
 
 // ----------------------------------------------------------------------------
@@ -26,24 +28,24 @@ function [SM_CFG_ROW_W-1:0] sm_cfg_row;
   input integer slot;
   begin
     case (slot)
-      //                   words      width   2P     lat    fold   xor         mirror
-      0:  sm_cfg_row = {15'd16384, 7'd72, 1'b0, 2'd2, 3'd4, 14'h0000, 1'b0};
-      1:  sm_cfg_row = {15'd1000,  7'd32, 1'b0, 2'd1, 3'd2, 14'h0004, 1'b1};
-      2:  sm_cfg_row = {15'd4096,  7'd64, 1'b1, 2'd1, 3'd3, 14'h0010, 1'b1};
-      3:  sm_cfg_row = {15'd2048,  7'd72, 1'b1, 2'd2, 3'd2, 14'h0000, 1'b0};
-      4:  sm_cfg_row = {15'd1536,  7'd16, 1'b0, 2'd1, 3'd1, 14'h0021, 1'b0};
-      5:  sm_cfg_row = {15'd512,   7'd8,  1'b0, 2'd2, 3'd0, 14'h0000, 1'b1};
-      6:  sm_cfg_row = {15'd3000,  7'd40, 1'b1, 2'd2, 3'd3, 14'h0000, 1'b0};
-      7:  sm_cfg_row = {15'd256,   7'd72, 1'b0, 2'd1, 3'd4, 14'h000F, 1'b0};
-      8:  sm_cfg_row = {15'd8192,  7'd36, 1'b0, 2'd1, 3'd3, 14'h0000, 1'b0};
-      9:  sm_cfg_row = {15'd100,   7'd24, 1'b1, 2'd1, 3'd0, 14'h0000, 1'b0};
-      10: sm_cfg_row = {15'd777,   7'd48, 1'b0, 2'd2, 3'd1, 14'h0000, 1'b0};
-      11: sm_cfg_row = {15'd1024,  7'd9,  1'b1, 2'd2, 3'd2, 14'h0002, 1'b1};
-      12: sm_cfg_row = {15'd64,    7'd12, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
-      13: sm_cfg_row = {15'd5000,  7'd56, 1'b0, 2'd2, 3'd2, 14'h0003, 1'b0};
-      14: sm_cfg_row = {15'd128,   7'd18, 1'b1, 2'd1, 3'd1, 14'h0000, 1'b0};
-      15: sm_cfg_row = {15'd2000,  7'd64, 1'b0, 2'd1, 3'd4, 14'h0000, 1'b1};
-      default: sm_cfg_row = {15'd1, 7'd8, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
+      //                   ecc   words      width   2P     lat    fold   xor         mirror
+      0:  sm_cfg_row = {1'b1, 15'd16384, 7'd72, 1'b0, 2'd2, 3'd4, 14'h0000, 1'b0};
+      1:  sm_cfg_row = {1'b0, 15'd1000,  7'd32, 1'b0, 2'd1, 3'd2, 14'h0004, 1'b1};
+      2:  sm_cfg_row = {1'b1, 15'd4096,  7'd64, 1'b1, 2'd1, 3'd3, 14'h0010, 1'b1};
+      3:  sm_cfg_row = {1'b0, 15'd2048,  7'd72, 1'b1, 2'd2, 3'd2, 14'h0000, 1'b0};
+      4:  sm_cfg_row = {1'b0, 15'd1536,  7'd16, 1'b0, 2'd1, 3'd1, 14'h0021, 1'b0};
+      5:  sm_cfg_row = {1'b0, 15'd512,   7'd8,  1'b0, 2'd2, 3'd0, 14'h0000, 1'b1};
+      6:  sm_cfg_row = {1'b1, 15'd3000,  7'd40, 1'b1, 2'd2, 3'd3, 14'h0000, 1'b0};
+      7:  sm_cfg_row = {1'b1, 15'd256,   7'd72, 1'b0, 2'd1, 3'd4, 14'h000F, 1'b0};
+      8:  sm_cfg_row = {1'b0, 15'd8192,  7'd36, 1'b0, 2'd1, 3'd3, 14'h0000, 1'b0};
+      9:  sm_cfg_row = {1'b0, 15'd100,   7'd24, 1'b1, 2'd1, 3'd0, 14'h0000, 1'b0};
+      10: sm_cfg_row = {1'b0, 15'd777,   7'd48, 1'b0, 2'd2, 3'd1, 14'h0000, 1'b0};
+      11: sm_cfg_row = {1'b0, 15'd1024,  7'd9,  1'b1, 2'd2, 3'd2, 14'h0002, 1'b1};
+      12: sm_cfg_row = {1'b0, 15'd64,    7'd12, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
+      13: sm_cfg_row = {1'b0, 15'd5000,  7'd56, 1'b0, 2'd2, 3'd2, 14'h0003, 1'b0};
+      14: sm_cfg_row = {1'b0, 15'd128,   7'd18, 1'b1, 2'd1, 3'd1, 14'h0000, 1'b0};
+      15: sm_cfg_row = {1'b0, 15'd2000,  7'd64, 1'b0, 2'd1, 3'd4, 14'h0000, 1'b1};
+      default: sm_cfg_row = {1'b0, 15'd1, 7'd8, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
     endcase
   end
 endfunction
@@ -53,6 +55,15 @@ endfunction
 // Field accessors
 // ----------------------------------------------------------------------------
 `ifndef SM_CONFIG_SIZE
+function integer sm_cfg_ecc;
+  input integer slot;
+  reg [SM_CFG_ROW_W-1:0] row;
+  begin
+    row        = sm_cfg_row(slot);
+    sm_cfg_ecc = {31'd0, row[43]};
+  end
+endfunction
+
 function integer sm_cfg_words;
   input integer slot;
   reg [SM_CFG_ROW_W-1:0] row;

@@ -3,7 +3,7 @@
 // ============================================================================
 // Included by sm_config.vh when SM_CONFIG_REDUCED is defined. The four rows
 // take single-port and two-port macros at both read latencies, word counts
-// that are not a power of two and the full 72-bit width.
+// that are not a power of two, the full 72-bit width and one ECC slot.
 
 `ifdef SM_CONFIG_SIZE
 localparam SM_CFG_SLOTS = 4;
@@ -12,12 +12,12 @@ function [SM_CFG_ROW_W-1:0] sm_cfg_row;
   input integer slot;
   begin
     case (slot)
-      //                   words      width   2P     lat    fold   xor         mirror
-      0:  sm_cfg_row = {15'd1000,  7'd72, 1'b0, 2'd1, 3'd2, 14'h0004, 1'b1};
-      1:  sm_cfg_row = {15'd1024,  7'd9,  1'b1, 2'd2, 3'd2, 14'h0002, 1'b1};
-      2:  sm_cfg_row = {15'd512,   7'd8,  1'b0, 2'd2, 3'd0, 14'h0000, 1'b1};
-      3:  sm_cfg_row = {15'd100,   7'd24, 1'b1, 2'd1, 3'd0, 14'h0000, 1'b0};
-      default: sm_cfg_row = {15'd1, 7'd8, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
+      //                   ecc   words      width   2P     lat    fold   xor         mirror
+      0:  sm_cfg_row = {1'b1, 15'd1000,  7'd72, 1'b0, 2'd1, 3'd2, 14'h0004, 1'b1};
+      1:  sm_cfg_row = {1'b0, 15'd1024,  7'd9,  1'b1, 2'd2, 3'd2, 14'h0002, 1'b1};
+      2:  sm_cfg_row = {1'b0, 15'd512,   7'd8,  1'b0, 2'd2, 3'd0, 14'h0000, 1'b1};
+      3:  sm_cfg_row = {1'b0, 15'd100,   7'd24, 1'b1, 2'd1, 3'd0, 14'h0000, 1'b0};
+      default: sm_cfg_row = {1'b0, 15'd1, 7'd8, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
     endcase
   end
 endfunction

@@ -112,6 +112,7 @@ localparam [2:0] SM_DOP_ARM     = 3'd2;  // transparent read of v, arms the reco
 localparam [2:0] SM_DOP_CPL     = 3'd3;  // transparent write of the complement
 localparam [2:0] SM_DOP_CHECK   = 3'd4;  // transparent read of the complement
 localparam [2:0] SM_DOP_RESTORE = 3'd5;  // transparent write of the saved value
+localparam [2:0] SM_DOP_DREAD   = 3'd6;  // backdoor read through a port's decoder
 
 // ----------------------------------------------------------------------------
 // Fail FIFO record (two words in the read window)
@@ -290,6 +291,7 @@ localparam [11:0] SM_REG_BD_CMD      = 12'h07C;
 localparam [11:0] SM_REG_BD_DATA0    = 12'h080;
 localparam [11:0] SM_REG_BD_DATA1    = 12'h084;
 localparam [11:0] SM_REG_BD_DATA2    = 12'h088;
+localparam [11:0] SM_REG_BD_FLAGS    = 12'h08C;
 localparam [11:0] SM_REG_FAIL_CNT    = 12'h0C0;   // 16 words, one per memory
 localparam [11:0] SM_REG_GEOM        = 12'h100;   // 16 words, read-only
 localparam [11:0] SM_REG_SLOT_CFG    = 12'h140;   // 16 words
@@ -316,15 +318,24 @@ localparam [11:0] SM_REG_TE_FAIL       = 12'h250;
 localparam [11:0] SM_REG_TE_FAIL_ADDR  = 12'h254;
 localparam [11:0] SM_REG_TE_QTIMED     = 12'h258;
 
+// ECC window
+localparam [11:0] SM_REG_ECC_CORR      = 12'h280;
+localparam [11:0] SM_REG_ECC_UNCORR    = 12'h284;
+localparam [11:0] SM_REG_ECC_PARTIAL   = 12'h288;
+localparam [11:0] SM_REG_ECC_ENC_FAIL  = 12'h28C;
+localparam [11:0] SM_REG_ECC_GEOM      = 12'h2C0;   // 16 words, read-only
+
 // register windows of the units outside the register file
 localparam [11:0] SM_WIN_REPAIR_LO   = 12'h200;   // 0x200 .. 0x23F
 localparam [11:0] SM_WIN_REPAIR_HI   = 12'h23F;
 localparam [11:0] SM_WIN_TE_LO       = 12'h240;   // 0x240 .. 0x27F
 localparam [11:0] SM_WIN_TE_HI       = 12'h27F;
+localparam [11:0] SM_WIN_ECC_LO      = 12'h280;   // 0x280 .. 0x2FF
+localparam [11:0] SM_WIN_ECC_HI      = 12'h2FF;
 localparam [11:0] SM_WIN_SLOT_LO     = 12'h300;   // 0x300 .. 0x4FF, repair
 localparam [11:0] SM_WIN_SLOT_HI     = 12'h4FF;
 
-localparam [31:0] SM_ID_VALUE        = 32'h534D_0200;
+localparam [31:0] SM_ID_VALUE        = 32'h534D_0300;
 
 // CTRL command bits (write one, read as zero)
 localparam SM_CMD_START     = 0;
@@ -337,6 +348,7 @@ localparam SM_MODE_PARALLEL = 0;
 localparam SM_MODE_ALGO_LSB = 1;    // [2:1]
 localparam SM_MODE_LOG_EN   = 3;
 localparam SM_MODE_PORT_LSB = 4;    // [5:4] port mode
+localparam SM_MODE_ENC_PATH = 6;    // encoder-path test of ECC slots
 
 // STATUS bits
 localparam SM_ST_BUSY       = 0;
@@ -357,4 +369,22 @@ localparam SM_INT_WAIT_OVER = 4;
 localparam SM_INT_REPAIR    = 5;
 localparam SM_INT_TE_DONE   = 6;
 localparam SM_INT_TE_FAIL   = 7;
+localparam SM_INT_ECC       = 8;
+localparam SM_INT_W         = 9;
+
+// BD_CMD and BD_FLAGS fields
+localparam SM_BD_GO         = 0;
+localparam SM_BD_WRITE      = 1;
+localparam SM_BD_DECODE     = 2;
+localparam SM_BD_PORT       = 3;    // decoder of port B
+localparam SM_BD_BE_LSB     = 4;    // [12:4]
+localparam SM_BDF_CORR      = 0;
+localparam SM_BDF_UNCORR    = 1;
+localparam SM_BDF_DECODED   = 8;
+
+// GEOM and ECC_GEOM fields
+localparam SM_GEOM_ECC      = 29;
+localparam SM_EGEOM_K_LSB   = 0;    // [6:0] data bits
+localparam SM_EGEOM_C_LSB   = 8;    // [11:8] check bits
+localparam SM_EGEOM_ECC     = 16;
 // verilog_format: on
