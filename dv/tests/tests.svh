@@ -17,6 +17,9 @@
 `include "tests_cov.svh"
 `include "tests_audit.svh"
 `include "tests_pgm_reset.svh"
+`include "tests_ecc_mission.svh"
+`include "tests_ecc_march.svh"
+`include "tests_ecc_infield.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -33,4 +36,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_cov_test(name, found);
   if (!found) run_audit_test(name, found);
   if (!found) run_pgm_reset_test(name, found);
+  if (!found) run_ecc_mission_test(name, found);
+  if (!found) run_ecc_march_test(name, found);
+  if (!found) run_ecc_infield_test(name, found);
 endtask
