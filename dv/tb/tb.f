@@ -3,6 +3,7 @@
 +incdir+dv/tests
 dv/tb/sm_fault_pkg.sv
 dv/tb/sm_tb_pkg.sv
+dv/tb/sm_ref_ecc_pkg.sv
 dv/tb/sm_ref_pkg.sv
 dv/tb/sm_ref_repair_pkg.sv
 dv/tb/sm_ref_te_pkg.sv
