@@ -20,11 +20,20 @@ package sm_tb_owner_pkg;
     bit           anytime;    // also while the slot is quiesced (probe)
   } owner_req_t;
 
+  // Decode that the bench predicts for a read of an ECC slot
+  typedef struct {
+    bit           valid;
+    data_word_t   data;
+    bit           corrected;
+    bit           uncorrectable;
+  } ecc_predict_t;
+
   typedef struct {
     longint       due;
     int           addr;
     data_word_t   data;
     data_word_t   known;
+    ecc_predict_t predict;
   } owner_read_t;
 
   typedef struct {
@@ -46,6 +55,9 @@ package sm_tb_owner_pkg;
     int         width;
     int         two_port;
     int         rd_lat;
+    bit         ecc;
+    data_word_t func_mask;         // data bits of the functional ports
+    bit [8:0]   data_lanes;
 
     // traffic settings
     bit         traffic_en;
@@ -53,6 +65,8 @@ package sm_tb_owner_pkg;
     int         write_pct = 50;
     int         addr_lo;
     int         addr_hi;
+    int         partial_pct;       // ECC slots: writes with some data lanes
+    int         no_lane_pct;       // ECC slots: writes with no data lane
 
     // quiesce settings
     int         ack_delay    = 3;
@@ -70,12 +84,24 @@ package sm_tb_owner_pkg;
     owner_rdata_t read_log[$];
     bit           log_reads;
 
+    // SECDED checks, fed by the bench at the falling clk edge: the decode
+    // predicted for the read presented on each port, and the flags of the
+    // read valid in the cycle that is ending
+    bit           ecc_hooked;
+    ecc_predict_t predict_now[2];
+    bit [1:0]     flags_now[2];    // {uncorrectable, corrected}
+
     // counters
     int unsigned writes;
     int unsigned reads;
     int unsigned reads_checked;
     int unsigned reads_compared;      // reads with at least one known bit
     int unsigned mismatches;
+    int unsigned partial_writes;      // ECC slots, refused
+    int unsigned no_lane_writes;      // ECC slots, nothing stored
+    int unsigned corrected_reads;
+    int unsigned uncorrectable_reads;
+    int unsigned predicted_reads;
     int unsigned quiesce_reqs;
     int unsigned acks;
     int unsigned accepted_in_test;
@@ -90,6 +116,9 @@ package sm_tb_owner_pkg;
       this.width    = slot_width(slot);
       this.two_port = slot_two_port(slot);
       this.rd_lat   = slot_rd_lat(slot);
+      ecc           = slot_ecc(slot);
+      func_mask     = slot_func_mask(slot);
+      data_lanes    = ecc ? slot_data_lanes(slot) : '1;
       addr_lo       = 0;
       addr_hi       = (words < 64 ? words : 64) - 1;
     endfunction
@@ -100,15 +129,20 @@ package sm_tb_owner_pkg;
     endfunction
 
     function void reset_counters();
-      writes           = 0;
-      reads            = 0;
-      reads_checked    = 0;
-      reads_compared   = 0;
-      mismatches       = 0;
-      quiesce_reqs     = 0;
-      acks             = 0;
-      accepted_in_test = 0;
-      max_wait         = 0;
+      writes              = 0;
+      reads               = 0;
+      reads_checked       = 0;
+      reads_compared      = 0;
+      mismatches          = 0;
+      partial_writes      = 0;
+      no_lane_writes      = 0;
+      corrected_reads     = 0;
+      uncorrectable_reads = 0;
+      predicted_reads     = 0;
+      quiesce_reqs        = 0;
+      acks                = 0;
+      accepted_in_test    = 0;
+      max_wait            = 0;
     endfunction
 
     function void push_write(int addr, data_word_t data, bit [8:0] be);
@@ -137,10 +171,24 @@ package sm_tb_owner_pkg;
       return directed.size() == 0 && outstanding == 0;
     endfunction
 
-    // Shadow update of an accepted write
+    // Shadow update of an accepted write. An ECC slot stores whole words
+    // only: a write with some data lanes is refused, one with none is empty.
     function void note_write(int addr, data_word_t data, bit [8:0] be);
       data_word_t mask = '0;
-      for (int i = 0; i < width; i++) mask[i] = be[i/8];
+      if (ecc) begin
+        case (ecc_write_kind(slot, be))
+          ECC_WRITE_PARTIAL: begin
+            partial_writes++;
+            return;
+          end
+          ECC_WRITE_NONE: begin
+            no_lane_writes++;
+            return;
+          end
+          default: mask = func_mask;
+        endcase
+      end else
+        for (int i = 0; i < width; i++) mask[i] = be[i/8];
       if (!shadow.exists(addr)) begin
         shadow[addr] = '0;
         known[addr]  = '0;
@@ -150,31 +198,64 @@ package sm_tb_owner_pkg;
       writes++;
     endfunction
 
-    function owner_read_t expect_read(int addr, longint due);
+    function owner_read_t expect_read(int addr, longint due, bit port_b);
       owner_read_t r;
       r.due      = due;
       r.addr     = addr;
       r.data     = shadow.exists(addr) ? shadow[addr] : '0;
       r.known    = known.exists(addr) ? known[addr] : '0;
+      r.predict  = '{default: '0};
+      if (ecc && ecc_hooked) r.predict = predict_now[port_b];
       reads++;
       return r;
     endfunction
 
-    function void check_read(owner_read_t r, logic [SM_DATA_W-1:0] rdata);
-      data_word_t above = ~slot_data_mask(slot);
+    // ECC slot: the data and flags of the predicted decode. A word that
+    // decodes without an uncorrectable flag must also decode to what the
+    // owner wrote, which checks the stored codeword.
+    function void check_ecc_read(owner_read_t r, logic [SM_DATA_W-1:0] rdata, bit [1:0] flags,
+                                 string port);
+      bit [1:0] expected = {r.predict.uncorrectable, r.predict.corrected};
+      predicted_reads++;
+      if (((rdata ^ r.predict.data) & func_mask) != '0) begin
+        mismatches++;
+        tb_error($sformatf("owner%0d port %s read of %0d: seen %h, decode of the stored word %h",
+                           slot, port, r.addr, rdata & func_mask, r.predict.data));
+      end
+      if (flags !== expected) begin
+        mismatches++;
+        tb_error($sformatf("owner%0d port %s read of %0d: flags uncorr/corr %b, expected %b",
+                           slot, port, r.addr, flags, expected));
+      end
+      if (!r.predict.uncorrectable && ((r.predict.data ^ r.data) & r.known) != '0) begin
+        mismatches++;
+        tb_error($sformatf("owner%0d word %0d decodes to %h, owner wrote %h", slot, r.addr,
+                           r.predict.data, r.data));
+      end
+    endfunction
+
+    function void check_read(owner_read_t r, logic [SM_DATA_W-1:0] rdata, bit [1:0] flags,
+                             string port);
+      data_word_t above = ~func_mask;
       reads_checked++;
-      if ((r.known & slot_data_mask(slot)) != '0) reads_compared++;
-      if ($isunknown(rdata & slot_data_mask(slot) & r.known)) begin
+      if (ecc && ecc_hooked) begin
+        if (flags[0]) corrected_reads++;
+        if (flags[1]) uncorrectable_reads++;
+      end
+      if ((r.known & func_mask) != '0 || r.predict.valid) reads_compared++;
+      if ($isunknown(rdata & func_mask & (r.predict.valid ? func_mask : r.known))) begin
         mismatches++;
         tb_error($sformatf("owner%0d read of %0d returned unknown bits: %h", slot, r.addr, rdata));
-      end else if (((rdata ^ r.data) & r.known) != '0) begin
+      end else if (r.predict.valid) begin
+        check_ecc_read(r, rdata, flags, port);
+      end else if (((rdata ^ r.data) & r.known & func_mask) != '0) begin
         mismatches++;
         tb_error($sformatf("owner%0d read of %0d: seen %h, expected %h under %h", slot, r.addr,
                            rdata, r.data, r.known));
       end else if ((rdata & above) !== '0) begin
         mismatches++;
-        tb_error($sformatf("owner%0d read of %0d: bits above width %0d not zero: %h", slot,
-                           r.addr, width, rdata));
+        tb_error($sformatf("owner%0d read of %0d: bits above data bit %0d not zero: %h", slot,
+                           r.addr, slot_data_bits(slot) - 1, rdata));
       end
       if (log_reads) begin
         owner_rdata_t entry;
@@ -192,7 +273,22 @@ package sm_tb_owner_pkg;
       r.be      = 9'($urandom);
       r.anytime = 1'b0;
       for (int k = 0; k < SM_DATA_W; k += 32) r.data = (r.data << 32) | data_word_t'($urandom);
+      if (ecc) r.be = ecc_enables(r.be);
       return r;
+    endfunction
+
+    // Whole words unless a test asks for partial or empty writes. The
+    // enables above the data lanes keep their random values.
+    function bit [8:0] ecc_enables(bit [8:0] be);
+      int       pick  = $urandom_range(99);
+      bit [8:0] upper = be & ~data_lanes;
+      bit [8:0] part;
+      if (pick < partial_pct) begin
+        do part = 9'($urandom) & data_lanes; while (part == '0 || part == data_lanes);
+        return upper | part;
+      end
+      if (pick < partial_pct + no_lane_pct) return upper;
+      return upper | data_lanes;
     endfunction
 
   endclass
@@ -312,7 +408,8 @@ module sm_tb_owner
 
   // Read data of one port against the oldest read due
   task automatic read_return(ref owner_read_t pending[$], input bit valid,
-                             input logic [SM_DATA_W-1:0] data, input string port);
+                             input logic [SM_DATA_W-1:0] data, input bit [1:0] flags,
+                             input string port);
     owner_read_t entry;
     while (pending.size() > 0 && pending[0].due < edge_index) begin
       tb_error($sformatf("owner%0d port %s read of %0d lost", SLOT, port, pending[0].addr));
@@ -320,7 +417,7 @@ module sm_tb_owner
     end
     if (pending.size() > 0 && pending[0].due == edge_index) begin
       entry = pending.pop_front();
-      if (valid) h.check_read(entry, data);
+      if (valid) h.check_read(entry, data, flags, port);
       else
         tb_error($sformatf("owner%0d port %s rvalid missing %0d cycles after the read of %0d",
                            SLOT, port, RD_LAT, entry.addr));
@@ -379,8 +476,8 @@ module sm_tb_owner
       tb_error($sformatf("owner%0d rvalid unknown", SLOT));
     if (armed && !TWO_PORT && func_b_rvalid === 1'b1)
       tb_error($sformatf("owner%0d port B rvalid on a single-port slot", SLOT));
-    read_return(pending_a, func_rvalid === 1'b1, func_rdata, "A");
-    if (TWO_PORT) read_return(pending_b, func_b_rvalid === 1'b1, func_b_rdata, "B");
+    read_return(pending_a, func_rvalid === 1'b1, func_rdata, h.flags_now[0], "A");
+    if (TWO_PORT) read_return(pending_b, func_b_rvalid === 1'b1, func_b_rdata, h.flags_now[1], "B");
 
     // acceptance of the requests driven in the cycle that ended, reads of
     // both ports ahead of the writes
@@ -390,9 +487,9 @@ module sm_tb_owner
     if (armed && !TWO_PORT && func_b_ready === 1'b1)
       tb_error($sformatf("owner%0d func_b_ready high on a single-port slot", SLOT));
     if (acc_a && !we_a)
-      pending_a.push_back(h.expect_read(int'(addr_a), edge_index + longint'(RD_LAT)));
+      pending_a.push_back(h.expect_read(int'(addr_a), edge_index + longint'(RD_LAT), 1'b0));
     if (acc_b && !we_b)
-      pending_b.push_back(h.expect_read(int'(addr_b), edge_index + longint'(RD_LAT)));
+      pending_b.push_back(h.expect_read(int'(addr_b), edge_index + longint'(RD_LAT), 1'b1));
     if (acc_a && we_a) h.note_write(int'(addr_a), wdata_a, be_a);
     if (acc_b && we_b) h.note_write(int'(addr_b), wdata_b, be_b);
     if (acc_a) begin

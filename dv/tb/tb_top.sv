@@ -12,6 +12,7 @@ module tb;
   import sm_tb_pwr_pkg::*;
   import sm_tb_fuse_pkg::*;
   import sm_ref_repair_pkg::*;
+  import sm_ref_ecc_pkg::*;
 
   localparam int  S          = SM_SLOTS;
   localparam real CLK_PERIOD = 15.625;
@@ -116,6 +117,12 @@ module tb;
   wire  [S*SM_PHYS_W-1:0]   mem_b_wmask   = node.mem_b_wmask;
   wire  [S*SM_PHYS_W-1:0]   mem_b_rdata   = node.mem_b_rdata;
 
+  // ECC read flags, taken from the DUT's own outputs
+  wire  [S-1:0]             func_corr     = node.dut.func_corr;
+  wire  [S-1:0]             func_uncorr   = node.dut.func_uncorr;
+  wire  [S-1:0]             func_b_corr   = node.dut.func_b_corr;
+  wire  [S-1:0]             func_b_uncorr = node.dut.func_b_uncorr;
+
   wire  [S-1:0]             quiesce_mode  = node.quiesce_mode;
   wire  [S-1:0]             quiesce_ack   = node.quiesce_ack;
 
@@ -145,6 +152,20 @@ module tb;
     return phys;
   endfunction
 
+  function automatic bit [SM_PHYS_W-1:0] mission_unsteer(int s, bit [SM_PHYS_W-1:0] phys);
+    bit [SM_PHYS_W-1:0] logical;
+    logical = '0;
+    for (int i = 0; i < slot_width(s); i++)
+      logical[i] = phys[(mission_col[s] >= 0 && i >= mission_col[s]) ? i + 1 : i];
+    return logical;
+  endfunction
+
+  // Codeword that an ECC slot's write of the owner's data places, logical
+  // bits 0 to D-1
+  function automatic bit [SM_PHYS_W-1:0] mission_codeword(int s, logic [SM_DATA_W-1:0] data);
+    return SM_PHYS_W'(ecc_encode(slot_width(s), ecc_word_t'(data & slot_func_mask(s))));
+  endfunction
+
   // In mission mode every macro access of a port is the functional request
   // of the same port in the same cycle, with the byte enables expanded to
   // the bit mask and steered around a repaired column.
@@ -156,7 +177,19 @@ module tb;
     if (en !== 1'b1) return;
     if (!(req === 1'b1 && ready === 1'b1 && addr === f_addr && we === f_we))
       tb_error($sformatf("mem%0d port %s access in mission mode not from the owner", s, port));
-    else if (we === 1'b1) begin
+    else if (we === 1'b1 && slot_ecc(s)) begin
+      if (ecc_write_kind(s, f_be) != ECC_WRITE_WHOLE) begin
+        if (mask !== '0)
+          tb_error($sformatf("mem%0d port %s ECC write with byte enables %h stored mask %h", s,
+                             port, f_be, mask));
+      end else if (mask !== mission_steer(s, SM_PHYS_W'(slot_data_mask(s))))
+        tb_error($sformatf("mem%0d port %s ECC write mask %h is not the whole codeword", s, port,
+                           mask));
+      else if ((wdata & mask) !== (mission_steer(s, mission_codeword(s, f_wdata)) & mask))
+        tb_error($sformatf("mem%0d port %s ECC write stores %h, codeword of %h is %h", s, port,
+                           wdata & mask, f_wdata & slot_func_mask(s),
+                           mission_steer(s, mission_codeword(s, f_wdata))));
+    end else if (we === 1'b1) begin
       if (mask !== mission_steer(s, be_to_mask(s, f_be)))
         tb_error($sformatf("mem%0d port %s mission write mask %h for byte enables %h", s, port,
                            mask, f_be));
@@ -190,6 +223,203 @@ module tb;
                            func_b_wdata[s*SM_DATA_W +: SM_DATA_W],
                            func_b_be[s*SM_BE_W +: SM_BE_W]);
       end
+    end
+  end
+
+  // ==========================================================================
+  // ECC slots: read flags, predicted decodes and sticky status
+  // ==========================================================================
+  // Spare-word addresses that tests have loaded on ECC slots, keyed
+  // slot * 16384 + address, with the codeword their spare register holds
+  bit [SM_PHYS_W-1:0] mission_spare_cw[int];
+
+  // Sticky bits and the ECC interrupt source as the register file must
+  // hold them, from the events at the ports and the W1C writes on APB
+  bit [15:0]   ecc_corr_model;
+  bit [15:0]   ecc_uncorr_model;
+  bit [15:0]   ecc_partial_model;
+  bit          ecc_int_model;
+  longint      ecc_event_cycle = -100;
+  int          ecc_core_quiet;
+  int unsigned ecc_flag_errors;
+
+  function automatic void mission_spare_load(int s, int addr, bit [SM_PHYS_W-1:0] codeword = '0);
+    mission_spare_cw[s * 16384 + addr] = codeword;
+  endfunction
+
+  function automatic void mission_spare_clear();
+    mission_spare_cw.delete();
+  endfunction
+
+  // Macro word as the next edge reads it on one port, with no side effect
+  // but retention decay
+  function automatic bit [SM_PHYS_W-1:0] ecc_macro_word(int s, int addr, bit port_b);
+    sm_mem_store        store  = mem[s];
+    int                 target = store.map_address(addr, port_b);
+    bit [SM_PHYS_W-1:0] value;
+    store.decay(target);
+    value = store.stuck(target, store.cells[target]);
+    if (port_b) foreach (store.b_read[i]) value[store.b_read[i].bit_idx] = store.b_read[i].value;
+    return value;
+  endfunction
+
+  function automatic bit ecc_transparent(int s);
+    return quiesce_mode[s] === 1'b1 && (quiesce_req[s] === 1'b1 || quiesce_ack[s] === 1'b1);
+  endfunction
+
+  function automatic bit ecc_slot_faulty(int s);
+    sm_mem_store store = mem[s];
+    return store.faults.size() != 0 || store.b_read.size() != 0 || store.b_write.size() != 0 ||
+           store.b_af_target.size() != 0;
+  endfunction
+
+  // Decode of the read presented on one port. A spare word decodes its
+  // spare register. In a transparent session the word in flight is served
+  // from the collar's record, so only words of a fault-free macro that the
+  // owner wrote whole are predicted there.
+  function automatic ecc_predict_t ecc_predict(int s, bit port_b, int addr);
+    ecc_predict_t       predict;
+    ecc_result_t        result;
+    bit [SM_PHYS_W-1:0] codeword;
+    int                 key = s * 16384 + addr;
+    predict = '{default: '0};
+    if (addr < 0 || addr >= slot_words(s)) return predict;
+    if (mission_spare_cw.exists(key)) codeword = mission_spare_cw[key];
+    else if (ecc_transparent(s)) begin
+      if (ecc_slot_faulty(s) || !owner[s].known.exists(addr) ||
+          owner[s].known[addr] != slot_func_mask(s))
+        return predict;
+      codeword = mission_codeword(s, owner[s].shadow[addr]);
+    end else codeword = mission_unsteer(s, ecc_macro_word(s, addr, port_b));
+    result                = ecc_decode(slot_width(s), ecc_word_t'(codeword));
+    predict.valid         = 1'b1;
+    predict.data          = data_word_t'(result.data);
+    predict.corrected     = result.corrected;
+    predict.uncorrectable = result.uncorrectable;
+    return predict;
+  endfunction
+
+  initial begin
+    if (ecc_table_errors != 0)
+      tb_error($sformatf("reference column tables fail their check %0d times", ecc_table_errors));
+    @(posedge clk);
+    for (int s = 0; s < S; s++) if (owner[s] != null) owner[s].ecc_hooked = 1'b1;
+  end
+
+  // Predictions and flags reach the owners at the falling edge, where the
+  // requests and the macro contents of the cycle are stable
+  always @(negedge clk) begin
+    for (int s = 0; s < S; s++) begin
+      if (owner[s] == null || !slot_ecc(s)) continue;
+      owner[s].flags_now[0] = {func_uncorr[s] === 1'b1, func_corr[s] === 1'b1};
+      owner[s].flags_now[1] = {func_b_uncorr[s] === 1'b1, func_b_corr[s] === 1'b1};
+      owner[s].predict_now[0] = '{default: '0};
+      owner[s].predict_now[1] = '{default: '0};
+      if (func_req[s] === 1'b1 && func_we[s] === 1'b0)
+        owner[s].predict_now[0] = ecc_predict(s, 1'b0, int'(func_addr[s*SM_ADDR_W +: SM_ADDR_W]));
+      if (slot_two_port(s) && func_b_req[s] === 1'b1 && func_b_we[s] === 1'b0)
+        owner[s].predict_now[1] = ecc_predict(s, 1'b1,
+                                              int'(func_b_addr[s*SM_ADDR_W +: SM_ADDR_W]));
+    end
+  end
+
+  function automatic void ecc_flag_error(string msg);
+    ecc_flag_errors++;
+    if (ecc_flag_errors <= 20) tb_error(msg);
+  endfunction
+
+  // Flags only with a read valid of an ECC slot, never both
+  function automatic void ecc_flag_check(int s, string port, logic valid, logic corr,
+                                         logic uncorr);
+    if ($isunknown({corr, uncorr}))
+      ecc_flag_error($sformatf("mem%0d port %s ECC flags unknown: %b%b", s, port, uncorr, corr));
+    else if ((corr || uncorr) && valid !== 1'b1)
+      ecc_flag_error($sformatf("mem%0d port %s ECC flag without a read valid", s, port));
+    else if ((corr || uncorr) && !slot_ecc(s))
+      ecc_flag_error($sformatf("mem%0d port %s ECC flag on a slot without ECC", s, port));
+    else if (corr && uncorr)
+      ecc_flag_error($sformatf("mem%0d port %s read both corrected and uncorrectable", s, port));
+  endfunction
+
+  function automatic bit ecc_take(logic req, logic ready, logic we, int s, logic [SM_BE_W-1:0] be,
+                                  ecc_write_e kind);
+    return req === 1'b1 && ready === 1'b1 && we === 1'b1 && ecc_write_kind(s, be) == kind;
+  endfunction
+
+  // Sticky model: the W1C write of a cycle first, then its events, so an
+  // event in the cycle of the clearing write leaves the bit set
+  always @(posedge clk) begin
+    bit [15:0] corr_now;
+    bit [15:0] uncorr_now;
+    bit [15:0] partial_now;
+    corr_now    = '0;
+    uncorr_now  = '0;
+    partial_now = '0;
+
+    if (armed) begin
+      for (int s = 0; s < S; s++) begin
+        int a_key;
+        int b_key;
+        a_key = s * 16384 + int'(func_addr[s*SM_ADDR_W +: SM_ADDR_W]);
+        b_key = s * 16384 + int'(func_b_addr[s*SM_ADDR_W +: SM_ADDR_W]);
+        ecc_flag_check(s, "A", func_rvalid[s], func_corr[s], func_uncorr[s]);
+        ecc_flag_check(s, "B", func_b_rvalid[s], func_b_corr[s], func_b_uncorr[s]);
+        if (!slot_two_port(s) && (func_b_corr[s] !== 1'b0 || func_b_uncorr[s] !== 1'b0))
+          ecc_flag_error($sformatf("mem%0d port B ECC flag on a single-port slot", s));
+        if (!slot_ecc(s)) continue;
+        corr_now[s]    = (func_rvalid[s] === 1'b1 && func_corr[s] === 1'b1) ||
+                         (func_b_rvalid[s] === 1'b1 && func_b_corr[s] === 1'b1);
+        uncorr_now[s]  = (func_rvalid[s] === 1'b1 && func_uncorr[s] === 1'b1) ||
+                         (func_b_rvalid[s] === 1'b1 && func_b_uncorr[s] === 1'b1);
+        partial_now[s] = ecc_take(func_req[s], func_ready[s], func_we[s], s,
+                                  func_be[s*SM_BE_W +: SM_BE_W], ECC_WRITE_PARTIAL) ||
+                         (slot_two_port(s) &&
+                          ecc_take(func_b_req[s], func_b_ready[s], func_b_we[s], s,
+                                   func_b_be[s*SM_BE_W +: SM_BE_W], ECC_WRITE_PARTIAL));
+
+        // spare registers take whole-word writes, port A last so that it wins
+        if (slot_two_port(s) && mission_spare_cw.exists(b_key) &&
+            ecc_take(func_b_req[s], func_b_ready[s], func_b_we[s], s,
+                     func_b_be[s*SM_BE_W +: SM_BE_W], ECC_WRITE_WHOLE))
+          mission_spare_cw[b_key] = mission_codeword(s, func_b_wdata[s*SM_DATA_W +: SM_DATA_W]);
+        if (mission_spare_cw.exists(a_key) &&
+            ecc_take(func_req[s], func_ready[s], func_we[s], s, func_be[s*SM_BE_W +: SM_BE_W],
+                     ECC_WRITE_WHOLE))
+          mission_spare_cw[a_key] = mission_codeword(s, func_wdata[s*SM_DATA_W +: SM_DATA_W]);
+      end
+    end
+
+    if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready === 1'b1 &&
+        apb_bus.pwrite === 1'b1 && apb_bus.pslverr === 1'b0) begin
+      bit [31:0] ones;
+      ones = apb_bus.pwdata;
+      for (int b = 0; b < 4; b++) if (apb_bus.pstrb[b] !== 1'b1) ones[8*b +: 8] = 8'h00;
+      case ({apb_bus.paddr[11:2], 2'b00})
+        SM_REG_ECC_CORR:    ecc_corr_model    &= ~ones[15:0];
+        SM_REG_ECC_UNCORR:  ecc_uncorr_model  &= ~ones[15:0];
+        SM_REG_ECC_PARTIAL: ecc_partial_model &= ~ones[15:0];
+        SM_REG_INT_STATUS:  if (ones[SM_INT_ECC]) ecc_int_model = 1'b0;
+        default: ;
+      endcase
+    end
+
+    if ((corr_now | uncorr_now | partial_now) != '0) begin
+      ecc_corr_model    |= corr_now;
+      ecc_uncorr_model  |= uncorr_now;
+      ecc_partial_model |= partial_now;
+      ecc_int_model      = 1'b1;
+      ecc_event_cycle    = longint'(cycle);
+    end
+
+    // The core reset clears them at its fourth edge, and no event can come
+    // from then until a few edges after its release
+    if (por_n !== 1'b1 || rst_n !== 1'b1) ecc_core_quiet = 5;
+    else if (ecc_core_quiet > 0) ecc_core_quiet--;
+    if (ecc_core_quiet > 0) begin
+      ecc_corr_model    = '0;
+      ecc_uncorr_model  = '0;
+      ecc_partial_model = '0;
+      ecc_int_model     = 1'b0;
     end
   end
 
@@ -431,9 +661,14 @@ module tb;
     if (busy) tb_error("owners did not drain");
   endtask
 
-  // Owner's shadow image against the macro model's cells
+  // Owner's shadow image against the macro model's cells. An ECC slot holds
+  // the codeword of each word its owner wrote whole.
   task automatic check_shadow(int slot);
     bit [SM_DATA_W-1:0] mask = slot_data_mask(slot);
+    if (slot_ecc(slot)) begin
+      check_shadow_ecc(slot);
+      return;
+    end
     foreach (owner[slot].shadow[addr]) begin
       bit [SM_PHYS_W-1:0] stored  = mem[slot].peek(addr);
       bit [SM_DATA_W-1:0] known = owner[slot].known[addr] & mask;
@@ -441,6 +676,49 @@ module tb;
         tb_error($sformatf("mem%0d word %0d holds %h, owner wrote %h under %h", slot, addr,
                            stored, owner[slot].shadow[addr], known));
     end
+  endtask
+
+  task automatic check_shadow_ecc(int slot);
+    int bad = 0;
+    foreach (owner[slot].shadow[addr]) begin
+      bit [SM_PHYS_W-1:0] stored;
+      bit [SM_PHYS_W-1:0] expected;
+      if (owner[slot].known[addr] == '0) continue;
+      if (owner[slot].known[addr] != slot_func_mask(slot))
+        tb_error($sformatf("mem%0d word %0d known in part on an ECC slot: %h", slot, addr,
+                           owner[slot].known[addr]));
+      stored   = mission_unsteer(slot, mem[slot].peek(addr));
+      expected = mission_codeword(slot, owner[slot].shadow[addr]);
+      if (stored != expected) begin
+        bad++;
+        if (bad <= 4)
+          tb_error($sformatf("mem%0d word %0d holds codeword %h, owner wrote %h, codeword %h",
+                             slot, addr, stored, owner[slot].shadow[addr], expected));
+      end
+    end
+    if (bad > 4)
+      tb_error($sformatf("mem%0d: %0d words differ from the owner's codewords", slot, bad));
+  endtask
+
+  // ECC_CORR, ECC_UNCORR, ECC_PARTIAL and INT_STATUS.ECC against the model,
+  // once the last event is three cycles old. The ports must be quiet.
+  task automatic check_ecc_status(string what);
+    bit [31:0] data;
+    while (longint'(cycle) - ecc_event_cycle < 3) @(posedge clk);
+    reg_read(SM_REG_ECC_CORR, data);
+    if (data !== {16'd0, ecc_corr_model})
+      tb_error($sformatf("%s: ECC_CORR 0x%08h, expected 0x%04h", what, data, ecc_corr_model));
+    reg_read(SM_REG_ECC_UNCORR, data);
+    if (data !== {16'd0, ecc_uncorr_model})
+      tb_error($sformatf("%s: ECC_UNCORR 0x%08h, expected 0x%04h", what, data, ecc_uncorr_model));
+    reg_read(SM_REG_ECC_PARTIAL, data);
+    if (data !== {16'd0, ecc_partial_model})
+      tb_error($sformatf("%s: ECC_PARTIAL 0x%08h, expected 0x%04h", what, data,
+                         ecc_partial_model));
+    reg_read(SM_REG_INT_STATUS, data);
+    if (data[SM_INT_ECC] !== ecc_int_model)
+      tb_error($sformatf("%s: INT_STATUS.ECC %b, expected %b", what, data[SM_INT_ECC],
+                         ecc_int_model));
   endtask
 
 `include "tb_cov.svh"
