@@ -1,0 +1,550 @@
+================================
+Stewartia-MBIST measured results
+================================
+
+This document gives the figures measured on release 1.0 of Stewartia-MBIST,
+each with the make target that read it. They were measured before the ECC
+slots of interface section 17 were begun, and have not been measured again on
+the later RTL. A figure from an earlier run is named as such. The release
+runs were made on the RTL as it stood before a last change to comment lines
+only, and ``make format-equiv`` gives the same netlist for both. Section 4 of
+the README sets each target of the requirements beside its figure, and
+section 5 of the README lists the known issues.
+
+1. Make targets
+===============
+
+``make lint elab formal mutants-equiv`` followed by
+``make test mutants-ci coverage`` is the test command of CI, and
+``tools/README.rst`` names the tool behind each target and its version. The
+figures were read from the make targets in the following table.
+
+============== ==============================================================
+Target         What it does
+============== ==============================================================
+lint           Verilator ``-Wall`` and slang on ``rtl/sm_top.f``, waivers
+               with reasons in ``rtl/lint/waivers.vlt``, and ``lint-format``
+lint-format    names every RTL file that the formatter (Verible, settings in
+               ``rtl/lint/verible.flags``) would change
+format         rewrites every RTL file with the formatter
+format-equiv   compares the netlist of the RTL in the work tree with that of
+               ``FORMAT_BASE`` (default ``HEAD``), in the delivered build and
+               with ``SM_CONFIG_REDUCED``, and fails if they differ
+test           every unit and top-level test in the lists, closing with the
+               line ``N passed, N failed``
+elab           synthesis reads the whole design and refuses latches,
+               combinational loops, and undriven or multiply driven nets
+synth          synthesizes the full-size design to IHP SG13G2 and times it at
+               the slow corner, failing on negative slack
+synth-reduced  synthesizes the four-slot build in the same way
+pnr            synthesizes, lays out and times every row of
+               ``syn/pnr/units.mk`` (each unit, and the block whole) at the
+               slow and fast corners and proves each routed netlist equal to
+               its RTL (not in CI, section 8)
+gl-sim         runs top-level tests on the synthesized full-size and
+               four-slot netlists from X (not in CI, section 9)
+test-verilator builds every testbench once in Verilator and runs every
+               listed test in it (CI runs it with coverage, by ``coverage``)
+tb-verilator   builds every testbench in Verilator
+fault-detect   runs the fault-detection campaign and prints its figure
+bira-maps      runs the analyzer acceptance on 100,000 random fault maps and
+               prints the figures
+coverage       runs every test in Verilator with coverage and prints the line
+               and branch coverage of the RTL and the cover points of the test
+               plan (``dv/README.rst``, section 10)
+mutants        runs every row of the mutation table
+               ``dv/mutants/mutants.tsv``
+mutants-ci     runs the rows listed in ``dv/mutants/ci.list``, each of which
+               must be killed by its test
+mutants-equiv  proves the rows of ``dv/mutants/equivalent.list`` equivalent
+               to the design
+formal         proves with SymbiYosys that no test write reaches a memory in
+               mission mode, that the in-field engine restores every word,
+               that the granted power stays within the budget and with the
+               session while a word is in flight, and that no in-field fail
+               record is lost
+               (``dv/formal/README.rst``)
+formal-faults  shows that each formal property fails on its deliberate
+               test bug, planted in a copy of the RTL
+formal-slow    proves the restore bound of the in-field engine alone, which
+               ``formal`` also proves
+============== ==============================================================
+
+2. Test time
+============
+
+These figures were measured on release 1.0.
+
+The test ``march_test_time`` (``make test``) runs March C- on every slot
+geometry alone, on two mixed parallel sessions and, from ROM, on two more
+slots, and compares SESS_CYC with the bound ``10*N*B + 8*E + 32`` of the
+requirements, where ``N`` is the largest word count of the session. Every
+session met it, as the table shows. Memories of 2,048 words or fewer run
+more than one background, and the smallest also the walking background, of
+which every pass counts as one background in ``B``.
+
+=================== ======= ===== ===== ======= ==== ==== ========== ========= ========
+Session             Words   Width Ports Latency B    E    SESS_CYC   Bound     Overhead
+=================== ======= ===== ===== ======= ==== ==== ========== ========= ========
+slot 0              16,384  72    one   2       1    6    163,853    163,920   13
+slot 1              1,000   32    one   1       2    12   20,013     20,128    13
+slot 2              4,096   64    two   1       1    6    40,973     41,040    13
+slot 3              2,048   72    two   2       2    12   40,973     41,088    13
+slot 4              1,536   16    one   1       2    12   30,733     30,848    13
+slot 5              512     8     one   2       2    12   10,253     10,368    13
+slot 6              3,000   40    two   2       1    6    30,013     30,080    13
+slot 7              256     72    one   1       2    12   5,133      5,248     13
+slot 8              8,192   36    one   1       1    6    81,933     82,000    13
+slot 9              100     24    two   1       26   156  26,013     27,280    13
+slot 10             777     48    one   2       2    12   15,553     15,668    13
+slot 11             1,024   9     two   2       2    12   20,493     20,608    13
+slot 12             64      12    one   1       14   84   8,973      9,664     13
+slot 13             5,000   56    one   2       1    6    50,013     50,080    13
+slot 14             128     18    two   1       20   120  25,613     26,592    13
+slot 15             2,000   64    one   1       2    12   40,013     40,128    13
+slots 1, 3, 11, 13  5,000   -     -     -       1    6    50,013     50,080    13
+slots 5, 9, 12      512     -     -     -       27   162  138,253    139,568   13
+slot 1, ROM         1,000   32    one   1       2    12   20,013     20,128    13
+slot 10, ROM        777     48    one   2       2    12   15,553     15,668    13
+=================== ======= ===== ===== ======= ==== ==== ========== ========= ========
+
+Elements follow each other with no idle cycle, and a session costs 13 cycles
+beyond its operations (3 to start and 10 to drain), against limits of 8 per
+element and 32 per session.
+
+These runs use the default port mode, in which every element runs on its own
+port of a two-port slot. In the A-then-B mode every operation runs once on
+each port, so a session takes twice as long and the bound of the requirements
+does not apply. The test ``ports_a_then_b_time`` ran March C- on slot 2
+(4,096 words, two-port) in both modes, as the table shows.
+
+============ ==== ========== ======== =========================
+Port mode    E    SESS_CYC   Limit    Limit checked
+============ ==== ========== ======== =========================
+per element  6    40,973     41,040   ``10*N*B + 8*E + 32``
+A then B     12   81,933     82,048   ``2*10*N*B + 8*E + 32``
+============ ==== ========== ======== =========================
+
+3. Fault detection
+==================
+
+These figures were measured on release 1.0.
+
+The test ``march_fault_detect`` runs March C- with a retention pause against
+random stuck-at, transition, address-decoder, inversion and idempotent
+coupling (between words and between bits of one word) and data-retention
+faults, one per memory per run, 80 of each of the eight classes, as a raw
+test so that faults placed in the spare column count too. It detected
+640 of 640 faults (100 %), each as predicted by the reference model, against a
+requirement of 99 %. ``make fault-detect`` prints the figure.
+
+The test ``ports_b_faults`` places one port-B decoder, read-path or
+write-driver fault in each of the six two-port slots. With March C- in the
+default port mode all 18 faults of each seed were detected, and a run on port
+A only detected none, both as the reference model predicts.
+
+4. Two instances on one token pool
+==================================
+
+These figures were measured on release 1.0.
+
+The system testbench in ``dv/system/dual`` runs two instances on one pool of
+9 tokens (``make test``). The pool was never exceeded. With an aging bound of
+1,000 cycles and HOLD_LIMIT set from it to 978 (section 7.3 of the interface
+specification), the waiting instance was granted after 969 cycles. With
+HOLD_LIMIT at 0 it waited 20,477 cycles, the whole of the other session.
+
+The test ``dual_rand_pool`` draws a pool of 4 to 24 tokens and an aging bound
+``T`` of 300 to 2,000 cycles, and for 40,000 cycles starts March and in-field
+runs on both instances at random times, with budgets above half the pool so
+that the two instances compete for it. A March run has random weights, groups,
+windows and loops, and is aborted at random or stopped on a stuck-at cell and
+resumed. An in-field run tests some of the memories of 64 to 512 words on a
+random port at a random share, under random mission traffic on both ports, and
+is aborted at random. In some in-field runs the last word of one memory has a
+stuck-at cell, which its CHECK must report. HOLD_LIMIT is at most ``(T - G) -
+S - G``, where ``G`` is 3 cycles for the power manager model and ``S`` is the
+release slack of section 7.3 of the interface specification (16 cycles for a
+March session, ``4*W + 16`` for a transparent session with share window
+``W``). Every cycle the testbench checks that the tokens in use stay within
+the pool, that no request has waited more than ``T`` cycles and that no grant
+has been held longer than HOLD_LIMIT plus ``S``. After each in-field run it
+checks the in-field status, TE_FAIL and TE_FAIL_ADDR, that no functional
+access waited more than one extra cycle and that every word of the tested
+memories holds its mission value. A START of either kind while the other kind
+runs must be refused. The table gives the three seeds of ``make test``.
+
+==== ====== ======= ========== ============= ============== ======
+Seed Pool   ``T``   March runs In-field runs Longest wait   Grants
+==== ====== ======= ========== ============= ============== ======
+1    22     1,765   7          4             1,686          85
+2    7      968     9          6             957            117
+3    9      635     7          5             559            131
+==== ====== ======= ========== ============= ============== ======
+
+5. Redundancy analysis and repair
+=================================
+
+These figures were measured on release 1.0.
+
+``make bira-maps`` runs the analyzer bench (``dv/unit/bira``) on 20,000 random
+fault maps in each of five geometry classes (slots 0, 1, 5, 11 and 12), each
+map's fail stream derived from its defect list in March C- order, and compares
+every verdict and allocation with an exhaustive search in the reference model.
+Of 100,000 maps none was called repairable when it was not, and 100.00 % of the
+allocations agreed with the search, against a requirement of 99.5 %. No miss
+was printed. ``make test`` runs the same 100,000 maps as two runs of 10,000 per
+class (``bira_maps`` with seeds 1 and 2). It also runs the directed cases and
+3,000 random maps per seed on an analyzer of each of the 16 slot geometries
+(``bira_geom_directed`` and ``bira_geom_maps``). Seed 1 gave 48,000 maps with
+none unsound and 100.00 % agreement.
+
+The test ``repair_wafer_sort`` runs the wafer-sort flow at the top level on a
+fixed-seed sample of maps (two seeds, 16 memories of mixed geometry each): a
+raw March C- with the analyzers on, the verdict of every memory against the
+reference model, a merge, a re-test through the repair that passes for every
+repairable memory, fuse programming, a power-on reset, the reload of the same
+repair and a final passing test.
+
+The test ``cov_repair_classes`` runs the raw test, the merge and the re-test
+with transition, address-decoder, coupling and data-retention faults in place
+of stuck cells, and compares both verdicts with the exhaustive search over
+the reference model's fails. ``make test`` runs it with two seeds. With seed 1
+(15 memories, slot 0 left out, 59 faults) 14 memories were repairable and
+only the unrepairable one failed the re-test. With seed 2 (12 memories, 29
+faults) all 12 were repairable and passed the re-test.
+
+6. In-field test
+================
+
+These figures were measured on release 1.0.
+
+The engine issues CPL five cycles after its ARM, once v is back, and CHECK,
+RESTORE and the next ARM as soon as the share allows. Every top-level
+in-field run that reaches DONE without ABORT is checked operation by
+operation at the macro pins against the issue rules of interface section
+15.2.1. The figures below were measured on an idle port of quiet memories at
+read latency 1 and 2, on ports A, B and alternating.
+
+The test ``te_full_share`` measured the cycles per word in the following
+table, the mean taken over whole share windows. At 8 in 64 and 16 in 64
+every window of W cycles from the first to the last operation of a session
+held exactly N engine operations. Shares of 16 in 16, 16 in 20, 7 in 16 and
+4 in 11 lie at or above the peak, and every word took exactly 11 cycles. At 6
+in 16, just below the peak, words took 11 or 12 cycles.
+
+========== ================= ==================
+Share      Cycles per word   Test
+========== ================= ==================
+8 in 64    32.00             ``te_full_share``
+16 in 64   16.00             ``te_full_share``
+6 in 16    11.50             ``te_full_share``
+7 in 16    11.00             ``te_full_share``
+4 in 11    11.00             ``te_full_share``
+16 in 20   11.00             ``te_full_share``
+16 in 16   11.00             ``te_full_share``
+========== ================= ==================
+
+The test ``te_slot0_time`` ran all 16,384 words of slot 0 (latency 2). From
+the START write to TE_DONE the run took 524,266 cycles (8.19 ms at 64 MHz) at
+the mission share of 8 in 64 and 180,244 cycles (2.82 ms) at 16 in 16, the
+peak. The engine bench's test ``peak`` (``make test``) also measured one word
+every 11 cycles at shares of 16 in 16, 4 in 11, 8 in 22 and 1 in 1.
+
+The test ``te_share_traffic`` runs the in-field engine at a share of 8
+operations in 64 cycles on ports A, B and alternating, with random mission
+traffic on both ports of every memory, read latency 1 and 2, single-port and
+two-port slots. Each run of seed 1 took 6,800 engine operations in 54,380
+cycles. A sliding window at the macro pins never saw more than 8 engine operations in 64 cycles,
+no functional access waited more than one extra cycle, no false alarm was
+raised, and every memory's contents equalled its owner's shadow image
+afterwards. ``te_qtimeout`` shows an owner that never acknowledges being
+timed out and reported while the other memories finish.
+
+7. Synthesis
+============
+
+These figures were measured on release 1.0, except those named as from an
+earlier run.
+
+``make synth`` synthesizes the full-size design to IHP SG13G2 and times it at
+the slow corner with 64 MHz on clk and 16 MHz on tck, using the constraints of
+``syn/sm_top.sdc``. ``make synth-reduced`` does the same for the four-slot
+build of section 8. The table gives the figures of release 1.0.
+
+================================== ================ ======================
+Figure                             ``make synth``   ``make synth-reduced``
+================================== ================ ======================
+Slots                              16               4
+Cells                              247,330          78,703
+Registers                          36,077           13,015
+Cell area                          3,685,167 um2    1,230,773 um2
+Worst setup slack, clk (64 MHz)    +1.126 ns        +1.553 ns
+Worst setup slack, tck (16 MHz)    +14.789 ns       +14.791 ns
+================================== ================ ======================
+
+The worst clk path of both builds runs from the read data of one port of
+the 100-word two-port slot, through its collar, to the write data of its
+other port. The first run missed the clock by 1.95 ns through the fail
+queues and the oldest-head choice of the failure capture, which now compares
+every pair of queue heads at once. A second miss of 1.24 ns ran from the
+repair registers through the column steering of the collars into the
+in-field compare, which now uses the collars' two-stage compare, registered
+before the lowest failing byte is chosen. Synthesis does not time hold. The
+layouts of section 8 time it on every unit and on the block whole.
+
+8. Layout
+=========
+
+These figures were measured on release 1.0, except those named as from an
+earlier run.
+
+``make pnr`` lays out every unit of ``sm_top`` on its own and the block
+whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
+synthesized, placed and routed as its own top from one flow config
+(``syn/pnr/config.mk``). The units take the SDC ``syn/pnr/units.sdc``, and
+the whole block takes the block's own constraints, ``syn/sm_top.sdc``,
+unchanged. ``PNR_UNITS`` selects a subset of rows, for example
+``make pnr PNR_UNITS=top4`` for the whole block alone.
+
+The collar is laid out as a unit at four slot geometries: slot 0 (16,384
+words of 72 bits, single-port, the largest), slot 2 (4,096 words of 64 bits,
+two-port, read latency 1), slot 3 (2,048 words of 72 bits, two-port, read
+latency 2) and slot 13 (5,000 words of 56 bits, single-port, a word count
+that is not a power of two). The analyzer is laid out at slots 0 and 3.
+
+The whole block (row ``top4``) is built from the same sources with the
+four-slot table of ``rtl/include/sm_config_reduced.vh``. In release 1.0 its
+slots were 1,000
+words of 72 bits (single-port, read latency 1), 1,024 words of 9 bits
+(two-port, read latency 2), 512 words of 8 bits (single-port, read latency
+2) and 100 words of 24 bits (two-port, read latency 1). It contains every
+unit, the logic of ``sm_top`` itself (the direct-access multiplexers and the
+tck reset synchronizer) and ``sm_reg_decode``, so every path between units
+is timed there with routed wires, for setup and hold at both corners. The
+flow keeps 0.5 ns of setup slack while it repairs the whole block, because
+a whole block has a deep clock tree (about 1.5 ns at full size), and hold
+repair at the macro read pins otherwise adds delay cells that detailed
+routing then pushes past the clock.
+
+The clocks are those of the block, 64 MHz on clk and 16 MHz on tck. A unit
+port that is a pin of the block keeps its delays from ``syn/sm_top.sdc``.
+Every other unit port gets a maximum input or output delay of 30 % of its
+clock's period, the share of the block's own control ports, and a minimum of
+0.3 ns. Resets that a unit gets from the block's synchronizers are timed as
+data, and only the pins ``por_n``, ``rst_n`` and ``trst_n`` are false paths,
+in the two units that take them straight from the pins and in the whole
+block. The TAP crossing has its buses bounded by one period of the capturing
+clock (README, section 5).
+
+``make pnr`` runs each row through synthesis, the OpenROAD flow to a routed
+layout and GDS, a timing check with extracted parasitics at the slow
+(1.08 V, 125 C) and fast (1.32 V, -40 C) corners, and an equivalence check of
+the routed netlist against the RTL. A row passes only with every net routed,
+no DRC violation left by the router, no negative setup or hold slack on any
+clock at either corner, a timed path on every port that drives or is driven
+by logic, and a proved equivalence. The table gives the figures of the last
+run of each row, with slacks in nanoseconds and the run time of all four
+steps.
+
+========== ===== ======= ========= ========== ========= ========== ========= === ======
+Row        Clock Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC Time s
+========== ===== ======= ========= ========== ========= ========== ========= === ======
+collar0    clk   13,434  186,976   +2.237     +0.431    +2.986     +0.146    0   169
+collar3    clk   17,918  241,711   +2.187     +0.493    +2.973     +0.143    0   211
+collar2    clk   15,804  206,575   +1.648     +0.476    +2.918     +0.145    0   192
+collar13   clk   11,085  156,396   +2.151     +0.430    +3.003     +0.162    0   170
+bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   320
+bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   150
+seq        clk   16,372  270,536   +5.419     +0.418    +8.481     +0.140    0   178
+sched      clk   5,570   73,273    +3.800     +0.455    +5.663     +0.185    0   226
+regfile    clk   7,931   111,660   +3.983     +0.389    +5.142     +0.141    0   89
+repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   213
+fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   215
+tengine    clk   6,868   84,526    +4.845     +0.436    +5.514     +0.168    0   333
+access     clk   3,765   38,271    +3.952     +0.442    +5.128     +0.191    0   255
+apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   88
+tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   232
+tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   130
+           tck                     +40.648    +0.729    +42.166    +0.188
+reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   181
+top4       clk   102,383 1,510,030 +1.841     +0.395    +3.003     +0.128    0   1,172
+           tck                     +14.253    +0.460    +14.739    +0.203
+========== ===== ======= ========= ========== ========= ========== ========= === ======
+
+Every net of every row was routed with no wiring fault and no DRC violation
+left by the router, and every routed netlist was proved equal to its RTL.
+The smallest slack of each row is its hold slack at the fast corner. The
+flow repairs hold to a margin of 0.2 ns before routing, and the routed
+parasitics take part of that margin back. The run times were measured on one
+to three cores of a machine shared with other jobs, in four ``make pnr``
+runs side by side (each naming some rows in ``PNR_UNITS``) on the RTL of
+release 1.0.
+
+The whole block's worst setup path at the slow corner runs from the APB pin
+``pwrite`` through the register path into the read port of the failure
+capture's FIFO, a path that no unit layout times whole. Its worst hold path
+at the fast corner lies inside the sequencer. Its cell count is that after
+layout, with the clock tree, buffers, hold delay cells and tap cells, which
+is why it exceeds the 78,703 cells of ``make synth-reduced``.
+
+Some ports have nothing to time, and the check counts them apart instead of
+failing on them. The collar of a single-port slot leaves its port-B inputs
+unread and ties its port-B outputs. The in-field engine, the repair unit and
+the access manager read only some bits of their wide buses, and the APB slave
+does not read ``penable``. The whole block leaves 951 inputs unread and ties
+1,345 outputs, which are the data bits above each slot's width and port B of
+its single-port slots. The three reset pins are false paths in the reset
+controller, the TAP and the whole block, as described above.
+
+The equivalence check of the whole block takes unknown values of the RTL as
+don't-cares. The four-slot build keeps the four-bit slot fields of the
+register map, so a register read of an absent slot (slots 4 to 15) is
+undefined in its RTL, and only its netlist gives it a value.
+
+A full-size layout of the block (row ``top16``, which runs only when named,
+as in ``make pnr PNR_UNITS=top16``) was tried twice on an earlier RTL. The
+first run missed setup at the slow corner by 0.150 ns, on a path from the
+read data of slot 8 into its collar's spare-column register that hold repair
+had lengthened by about 5 ns of delay cells. With the setup margin described
+above, the second run met timing at both corners, but its equivalence check
+ended after 2,076 s without an answer (exit 2). The same settings were run
+once more on the RTL of release 1.0, as it stood before the commit that
+only formatted it, with the figures of the table below. Its
+equivalence check again ended without an answer, so the full-size row fails
+and the block is laid out whole at four slots instead (README, section 5).
+
+================================== ============================
+Figure                             ``make pnr PNR_UNITS=top16``
+================================== ============================
+Cells after layout                 331,996
+Cell area                          4,704,400 um2
+Die                                3.8 mm by 3.8 mm
+Setup slack, clk, slow corner      +0.281 ns
+Hold slack, clk, slow corner       +0.407 ns
+Setup slack, clk, fast corner      +2.517 ns
+Hold slack, clk, fast corner       +0.042 ns
+Worst setup slack, tck             +13.968 ns
+Worst hold slack, tck              +0.197 ns
+DRC violations                     0
+Wiring faults                      0
+Equivalence                        no answer after 2,126 s
+Run time on two cores              3,096 s
+================================== ============================
+
+The four-slot layout leaves out 12 of the 16 collars and analyzers with their
+geometries, among them the 16,384-word slot 0, which is laid out only as a
+unit. It also leaves out the full width of the selections that grow with the
+slot count (the failure capture's choice among the queue heads, the per-slot
+register reads, the fuse load and the access manager's direct ports), which
+are laid out at full size only inside their units, and the wire lengths of a
+block three times its area. A path between units of the full-size block is
+timed with estimated wires by ``make synth`` and with routed wires only by the
+full-size layout, whose routed netlist is not proved equal to the RTL.
+
+9. Gate-level run
+=================
+
+These figures were measured on release 1.0, except those named as from an
+earlier run.
+
+``make gl-sim`` runs top-level tests in the simulator on the full-size
+netlist of ``make synth`` and on the four-slot netlist of
+``make synth-reduced``, with the kit's cell models, no delays and four-state
+values, so that every register without a reset starts as X. A bound check
+(``dv/gl/sm_gl_check.sv``) requires every control output (APB ready and
+error, functional ready and read valid, macro enables and write enables,
+quiesce, power token and fuse requests, interrupt, run and alarm outputs) to
+be known at every clk edge once ``por_n`` and ``rst_n`` are released, and
+``tdo_en`` at every tck edge once ``trst_n`` is released. The table lists
+the tests and their results.
+
+============================= ========== ==== ========== ========= ========
+Test                          Netlist    Seed clk cycles Run time  Result
+============================= ========== ==== ========== ========= ========
+``regs_reset_values``         full size  1    1,114      10 s      passed
+``mission_traffic``           full size  1    3,743      14 s      passed
+``march_corner_1000``         full size  1    42,429     74 s      passed
+``march_rom_par``             four slots 1    13,627     6 s       passed
+============================= ========== ==== ========== ========= ========
+
+``regs_reset_values`` reads every register after the power-on fuse load.
+``mission_traffic`` runs random functional reads and writes on both ports of
+every memory and compares each memory with its owner's shadow image.
+``march_corner_1000`` runs a windowed March C- on four memories and a
+microcode program over four folded memories, with stuck-at, transition and
+random faults, and compares every fail record with the reference model.
+``march_rom_par`` runs the MATS+ and March C- programs of the ROM six times
+in parallel mode over an address window, four times with random faults, and
+compares every fail record with the reference model. No control output was
+unknown after reset in any run. To show that the check can fail, a copy of
+an earlier full-size netlist in which every flip-flop had lost its
+asynchronous reset was run once with ``regs_reset_values``, and it failed
+with unknown outputs from the first cycle after reset.
+
+The testbench ``dv/system/reduced`` runs five top-level tests on the
+four-slot RTL in ``make test``. Most other top-level tests name slots of the
+delivered table and do not apply to it.
+
+10. Mutation
+============
+
+These figures were measured on release 1.0.
+
+``make mutants`` runs the 57 deliberate one-line faults of
+``dv/mutants/mutants.tsv`` (these are test bugs planted in copies of the RTL,
+never in the design), half in control logic, each against its named test.
+Rows M001 to M052 come from earlier draws, and rows M053 to M058 were drawn
+from ``rtl/sm_te_word.v``, the in-field word issue that is new in
+release 1.0. On the release RTL 53 are killed and 3 are proved equivalent by
+``make mutants-equiv``. M056 survives and is waived in
+``dv/mutants/waivers.list``, because its fault (the value v kept without its
+width mask) changes only write-data bits above the slot width, where no byte
+is enabled and no compare reads, so no port can show it. Row M018 of the
+first draw left the table, because its line is gone from the collar.
+``make mutants-ci`` runs the 53 killed rows in CI. The release run took
+751 s for rows M001 to M052 and a second run the six new rows.
+
+11. Formal proofs
+=================
+
+These figures were measured on release 1.0, except those named as from an
+earlier run.
+
+``make formal`` proves with SymbiYosys, on small harnesses, that no test
+write reaches a memory in mission mode, that every word the in-field engine
+takes ends with its mission value and every functional read of it returns
+that value, that the tokens lent to the instance stay within BUDGET and
+cover the weights of the running memories, that the session stays granted
+and quiesced while a word is in flight, and that no fail record of the
+in-field engine is lost or left waiting after its run. The restore harness
+models the pipelined engine from the in-field specification, and two cover
+jobs show that it reaches the pipelined steps (a CPL as soon as v is
+registered, the next ARM two cycles after a RESTORE and on the other port).
+The twelfth job proves the restore bound of the in-field engine
+(``max(W,5) + 2*max(W,2)`` cycles from ARM to RESTORE). All twelve jobs
+passed on the release RTL, each in 7 to 166 s and 235 s in all, two at a
+time at a load of about 30 on 8 cores (``make formal``). ``make formal-slow``
+proves the restore bound alone, in 22 s. ``make formal-faults`` plants ten
+deliberate test bugs in copies of the RTL, at least one for each group of properties, and every one
+was found.
+``dv/formal/README.rst`` lists the harnesses, assumptions and results. The
+first proof of the restore property found a word lost across a core reset in
+the collar, which is mended.
+
+12. Coverage
+============
+
+These figures were measured on release 1.0.
+
+``make coverage`` builds every testbench in Verilator with line, branch and
+user coverage, runs every listed test, and reads the merged database. In the
+run of ``bash .ci/run`` on a clean clone of the release it covered all 2,354
+of the RTL's lines and 997 of its 998 branches (99.9 %), with six points
+excluded as unreachable, each with its reason, and all 126 cover points of
+the test plan were hit, the five corner cases of the requirements among them.
+Every file met the goal of 90 % of its branches. ``dv/README.rst`` (section
+10) gives the per-file figures, the exclusions and the one hole. That run of
+``bash .ci/run`` passed in 1,627 s on 8 cores, of which the coverage build
+and its 256 runs took 1,546 s beside the regression and the mutants. An
+earlier run of the release, beside the release layouts, took 2,462 s.
