@@ -74,6 +74,7 @@ package sm_ref_pkg;
     int     phase;
     bit     port;
     word_t  data;
+    word_t  mask;
   } access_t;
 
   function automatic bit [31:0] rec_word0(fail_rec_t r);
@@ -239,6 +240,8 @@ package sm_ref_pkg;
     int        group[SM_SLOTS];
     bit        enable[SM_SLOTS];
     bit        raw;          // REPAIR_MODE.RAW, the spare column is compared
+    bit        bira_en;      // REPAIR_MODE.BIRA_EN, for the START rules only
+    bit        enc_path;     // MODE.ENC_PATH
 
     function new();
       parallel   = 0;
@@ -254,6 +257,9 @@ package sm_ref_pkg;
       pause      = 0;
       stop_n     = 0;
       budget     = 8'hFF;
+      raw        = 0;
+      bira_en    = 0;
+      enc_path   = 0;
       for (int n = 0; n < SM_SLOTS; n++) begin
         weight[n] = 1;
         group[n]  = 0;
@@ -268,6 +274,7 @@ package sm_ref_pkg;
       w[SM_MODE_ALGO_LSB+:2] = algo[1:0];
       w[SM_MODE_LOG_EN]      = log_en;
       w[SM_MODE_PORT_LSB+:2] = port_mode[1:0];
+      w[SM_MODE_ENC_PATH]    = enc_path;
       return w;
     endfunction
 
@@ -307,6 +314,7 @@ package sm_ref_pkg;
       if (addr_lo > addr_hi) return 0;
       if (enable_mask() == 0) return 0;
       if (algo == SM_ALGO_RSVD) return 0;
+      if (enc_path && (bira_en || !bgsel[SM_BG_WALK])) return 0;
       if (algo == SM_ALGO_UCODE) begin
         if (elem_count == 0 || elem_count > SM_ELEMS) return 0;
         for (int n = 0; n < elem_count; n++) begin
@@ -330,6 +338,8 @@ package sm_ref_pkg;
       s = $sformatf("%s port%0d algo%0d log%0d bg%05b loops%0d win[%0d,%0d] pause%0d stop%0d budget%0d en%04h",
                     order, port_mode, algo, log_en, bgsel, loops, addr_lo, addr_hi,
                     pause, stop_n, budget, enable_mask());
+      if (raw) s = {s, " raw"};
+      if (enc_path) s = {s, " encoder-path"};
       foreach (prog[n]) s = {s, $sformatf(" | %s", uc_str(prog[n]))};
       return s;
     endfunction
@@ -348,17 +358,44 @@ package sm_ref_pkg;
   localparam int FC_DRF       = 7;
   localparam int FC_CLASSES   = 8;
 
+  // Victims in the check-bit columns of ECC slots
+  localparam int FC_CHK_SAF       = 8;
+  localparam int FC_CHK_TF        = 9;
+  localparam int FC_CHK_CFIN_WORD = 10;
+  localparam int FC_CHK_CFID      = 11;
+  localparam int FC_ALL_CLASSES   = 12;
+
   function automatic string fault_class_name(int cls);
     case (cls)
-      FC_SAF:       return "stuck-at";
-      FC_TF:        return "transition";
-      FC_AF:        return "address-decoder";
-      FC_CFIN:      return "inversion-coupling";
-      FC_CFIN_WORD: return "inversion-coupling-in-word";
-      FC_CFID:      return "idempotent-coupling";
-      FC_CFID_WORD: return "idempotent-coupling-in-word";
-      default:      return "data-retention";
+      FC_SAF:           return "stuck-at";
+      FC_TF:            return "transition";
+      FC_AF:            return "address-decoder";
+      FC_CFIN:          return "inversion-coupling";
+      FC_CFIN_WORD:     return "inversion-coupling-in-word";
+      FC_CFID:          return "idempotent-coupling";
+      FC_CFID_WORD:     return "idempotent-coupling-in-word";
+      FC_DRF:           return "data-retention";
+      FC_CHK_SAF:       return "check-bit stuck-at";
+      FC_CHK_TF:        return "check-bit transition";
+      FC_CHK_CFIN_WORD: return "check-bit inversion-coupling-in-word";
+      default:          return "check-bit idempotent-coupling";
     endcase
+  endfunction
+
+  // ==========================================================================
+  // SECDED code of ECC slots
+  // ==========================================================================
+  function automatic int slot_check_bits(int slot);
+    return (sm_cfg_ecc(slot) != 0) ? sm_ref_ecc_pkg::ecc_check_bits(sm_cfg_width(slot)) : 0;
+  endfunction
+
+  function automatic int slot_data_bits(int slot);
+    return sm_cfg_width(slot) - slot_check_bits(slot);
+  endfunction
+
+  // Logical codeword of data bits 0 .. k-1, check bit i at bit k+i
+  function automatic word_t ecc_codeword(int width, word_t data);
+    return word_t'(sm_ref_ecc_pkg::ecc_encode(width, data[sm_ref_ecc_pkg::ECC_WORD_W-1:0]));
   endfunction
 
   function automatic int draw_addr(int lo, int hi, ref bit used[int]);
@@ -416,6 +453,27 @@ package sm_ref_pkg;
         f.delay = $urandom_range(delay_hi, delay_lo);
       end
     endcase
+    return 1;
+  endfunction
+
+  // One fault whose victim is a check-bit cell of an ECC slot. The in-word
+  // coupling takes its aggressor among the data bits, the other coupling
+  // another word's cell anywhere in the codeword or the spare column.
+  function automatic bit draw_check_fault(int cls, int slot, int lo, int hi, ref bit used[int],
+                                          output fault_t f);
+    int cell_class;
+    int data_bits;
+    if (slot_check_bits(slot) == 0) return 0;
+    case (cls)
+      FC_CHK_SAF:       cell_class = FC_SAF;
+      FC_CHK_TF:        cell_class = FC_TF;
+      FC_CHK_CFIN_WORD: cell_class = FC_CFIN_WORD;
+      default:          cell_class = FC_CFID;
+    endcase
+    if (!draw_fault(cell_class, slot, lo, hi, 0, 0, used, f)) return 0;
+    data_bits = slot_data_bits(slot);
+    f.bit_idx = $urandom_range(sm_cfg_width(slot) - 1, data_bits);
+    if (cls == FC_CHK_CFIN_WORD) f.aggr_bit = $urandom_range(data_bits - 1, 0);
     return 1;
   endfunction
 
@@ -598,6 +656,8 @@ package sm_ref_pkg;
     int        g_fold_log2[SM_SLOTS];
     int        g_xor[SM_SLOTS];
     bit        g_mirror[SM_SLOTS];
+    bit        g_ecc[SM_SLOTS];
+    int        g_data_bits[SM_SLOTS];
     word_t     g_phys_mask[SM_SLOTS];
     word_t     pat_checker[SM_SLOTS][2][2];
     word_t     pat_colstr[SM_SLOTS][2];
@@ -622,6 +682,8 @@ package sm_ref_pkg;
     int        acc_writes[SM_SLOTS];
     int        acc_reads[SM_SLOTS];
     int        acc_b[SM_SLOTS];        // of these, operations on port B
+    int        acc_spare_reads[SM_SLOTS];
+    bit [15:0] enc_fail;               // ECC_ENC_FAIL
     bit        pass;
     longint    total_ops;
     longint    total_fails;
@@ -650,6 +712,8 @@ package sm_ref_pkg;
         g_fold_log2[m] = sm_cfg_fold_log2(m);
         g_xor[m]       = sm_cfg_xor(m);
         g_mirror[m]    = sm_cfg_mirror(m) != 0;
+        g_ecc[m]       = sm_cfg_ecc(m) != 0;
+        g_data_bits[m] = slot_data_bits(m);
       end
       trace_en    = 0;
       fail_vec_en = 0;
@@ -690,13 +754,52 @@ package sm_ref_pkg;
       return -1;
     endfunction
 
+    // Physical bits a test compare checks: a repaired test leaves out the
+    // repaired column, or the spare column while no column is repaired
+    function word_t compare_mask(int m);
+      word_t mask;
+      mask = g_phys_mask[m];
+      if (!cfg.raw) mask[rep_col_valid[m] ? rep_col_bit[m] : g_width[m]] = 1'b0;
+      return mask;
+    endfunction
+
+    // Logical word to physical bits around the repaired column
+    function word_t steer(int m, word_t logical);
+      word_t phys;
+      phys = '0;
+      for (int i = 0; i < g_width[m]; i++)
+        phys[(rep_col_valid[m] && i >= rep_col_bit[m]) ? i + 1 : i] = logical[i];
+      return phys;
+    endfunction
+
+    // Encoder-path write of an ECC memory: the background's data bits with
+    // their check bits, placed through the repair unless the run is raw,
+    // where the spare column keeps its background bit
+    function word_t enc_placed(int m, word_t bg, output word_t mask);
+      word_t data;
+      word_t code;
+      data = '0;
+      for (int i = 0; i < g_data_bits[m]; i++) data[i] = bg[i];
+      code = ecc_codeword(g_width[m], data);
+      mask = g_phys_mask[m];
+      if (cfg.raw) begin
+        code[g_width[m]] = bg[g_width[m]];
+        return code & g_phys_mask[m];
+      end
+      mask[rep_col_valid[m] ? rep_col_bit[m] : g_width[m]] = 1'b0;
+      return steer(m, code) & mask;
+    endfunction
+
     // Geometry override, for benches that need a tiny memory
-    function void set_geometry(int m, int words, int width, int fold_log2, int xor_mask, bit mirror);
+    function void set_geometry(int m, int words, int width, int fold_log2, int xor_mask, bit mirror,
+                               bit ecc = 1'b0);
       g_words[m]     = words;
       g_width[m]     = width;
       g_fold_log2[m] = fold_log2;
       g_xor[m]       = xor_mask;
       g_mirror[m]    = mirror;
+      g_ecc[m]       = ecc;
+      g_data_bits[m] = ecc ? sm_ref_ecc_pkg::ecc_data_bits(width) : width;
       mem[m]         = new(words, width);
       prepare_patterns(m);
     endfunction
@@ -827,40 +930,49 @@ package sm_ref_pkg;
         word_t exp;
         word_t got;
         word_t diff;
+        word_t wmask;
         bit    port;
+        bit    enc;
         int    spare;
         m = members[j];
         if (!take[m]) continue;
         port  = op_port(m, e, port_pass);
+        enc   = cfg.enc_path && g_ecc[m];
         exp   = background(m, addrs[m], bg_kind, walk_idx, pol);
+        wmask = g_phys_mask[m];
+        if (enc) exp = enc_placed(m, exp, wmask);
         spare = spare_index(m, addrs[m]);
         // A spare word is written beside its macro word and read alone
         if (kind == SM_OPK_WRITE) begin
-          mem[m].write(addrs[m], exp, g_phys_mask[m], t_lo, t_hi, port);
-          if (spare >= 0) spare_data[m][spare] = exp & g_phys_mask[m];
+          mem[m].write(addrs[m], exp, wmask, t_lo, t_hi, port);
+          if (spare >= 0)
+            spare_data[m][spare] = ((spare_data[m][spare] & ~wmask) | (exp & wmask)) & g_phys_mask[m];
           acc_writes[m]++;
           if (port == SM_PORT_B) acc_b[m]++;
           got = exp;
         end else begin
           got = mem[m].read(addrs[m], t_lo, t_hi, port);
-          if (spare >= 0) got = spare_data[m][spare];
+          if (spare >= 0) begin
+            got = spare_data[m][spare];
+            acc_spare_reads[m]++;
+          end
           acc_reads[m]++;
           if (port == SM_PORT_B) acc_b[m]++;
         end
         if (trace_en)
           trace.push_back('{op_seq: op_seq - 1, slot: m, addr: addrs[m], kind: kind, pair: pair,
-                            elem: elem, phase: phase, port: port, data: got});
+                            elem: elem, phase: phase, port: port, data: got,
+                            mask: (kind == SM_OPK_WRITE) ? wmask : word_t'(0)});
         if (kind != SM_OPK_READ) continue;
-        // A repaired test skips the repaired column, or the spare column
-        // while no column is repaired
-        diff = (got ^ exp) & g_phys_mask[m];
-        if (!cfg.raw) diff[rep_col_valid[m] ? rep_col_bit[m] : g_width[m]] = 1'b0;
+        diff = (got ^ exp) & compare_mask(m);
         if (diff == 0) continue;
-        if (fail_vec_en) fail_vecs.push_back('{mem: m, addr: addrs[m], vec: diff});
+        // encoder-path fails never reach the analyzers
+        if (fail_vec_en && !enc) fail_vecs.push_back('{mem: m, addr: addrs[m], vec: diff});
 
         // failing compare
         total_fails++;
         slot_fail[m] = 1'b1;
+        if (enc) enc_fail[m] = 1'b1;
         if (fail_cnt[m] < 16'hFFFF) fail_cnt[m]++;
         if (cfg.log_en || cfg.stop_n != 0) hold_possible = 1'b1;
         if (cfg.log_en) begin
@@ -1063,6 +1175,7 @@ package sm_ref_pkg;
       slot_fail     = '0;
       slot_done     = '0;
       unsched       = '0;
+      enc_fail      = '0;
       total_ops     = 0;
       total_fails   = 0;
       op_seq        = 0;
@@ -1075,6 +1188,7 @@ package sm_ref_pkg;
         acc_writes[m] = 0;
         acc_reads[m]  = 0;
         acc_b[m]      = 0;
+        acc_spare_reads[m] = 0;
       end
       for (int m = 0; m < SM_SLOTS; m++)
         if (cfg.enable[m] && cfg.weight[m] > cfg.budget) unsched[m] = 1'b1;

@@ -529,6 +529,162 @@ module tb;
   endtask
 
   // ==========================================================================
+  // Encoder-path test of an ECC memory
+  // ==========================================================================
+  // Slot 0 as a 2-word ECC memory 40 bits wide (33 data and 7 check bits,
+  // columns 07 0B ... 70), slot 1 as a 2-word plain memory 8 bits wide.
+  // Writes of "up w0" at operations 0 and 1 of each walking pass, 4
+  // operations a pass with "up r0" after it.
+  function automatic sm_ref_model tiny_ecc_model();
+    sm_ref_model m;
+    m = new();
+    m.set_geometry(0, 2, 40, 0, 0, 1'b0, 1'b1);
+    m.set_geometry(1, 2, 8, 0, 0, 1'b0, 1'b0);
+    m.mem[0].fill('0);
+    m.mem[1].fill('0);
+    m.trace_en = 1'b1;
+    return m;
+  endfunction
+
+  function automatic sm_ref_cfg enc_cfg(string write_op);
+    sm_ref_cfg c;
+    bit [31:0] prog[$];
+    c = new();
+    foreach (c.enable[n]) c.enable[n] = (n <= 1);
+    c.parallel = 1'b1;
+    c.log_en   = 1'b1;
+    c.enc_path = 1'b1;
+    c.bgsel    = 5'h10;
+    prog.push_back(uc_elem({"up col ", write_op}));
+    prog.push_back(uc_elem("up col r0"));
+    c.set_program(prog);
+    return c;
+  endfunction
+
+  // Write of a slot at a walking pass, -1 for none
+  function automatic int pass_write(sm_ref_model m, int slot, int pass);
+    foreach (m.trace[i])
+      if (m.trace[i].slot == slot && m.trace[i].kind == SM_OPK_WRITE &&
+          m.trace[i].op_seq == 4 * pass)
+        return i;
+    return -1;
+  endfunction
+
+  task automatic test_encoder_path();
+    sm_ref_model m;
+    sm_ref_cfg   c;
+    int          i;
+    word_t       all_41;
+
+    all_41 = 73'h1FF_FFFF_FFFF;
+
+    // START rules of the mode
+    c = enc_cfg("w0");
+    check(c.start_allowed(), "walking background alone accepted");
+    c.bgsel = 5'h0F;
+    check(!c.start_allowed(), "every background but walking refused");
+    c.bgsel   = 5'h11;
+    c.bira_en = 1'b1;
+    check(!c.start_allowed(), "analyzers enabled refused");
+    c.bira_en = 1'b0;
+    check(c.start_allowed() && c.mode_word() == 32'h4D, $sformatf("MODE word %08h", c.mode_word()));
+
+    // No repair: data bit j with its column, the spare column not written
+    m = tiny_ecc_model();
+    c = enc_cfg("w0");
+    m.run(c);
+    check(m.pass && m.enc_fail == 0 && m.sessions.size() == 1 &&
+          m.sessions[0].backgrounds == 41 && m.total_ops == 41 * 4,
+          $sformatf("good array: %s", m.session_str(0)));
+    i = pass_write(m, 0, 0);
+    check(i >= 0 && m.trace[i].data == (73'h1 | 73'h07 << 33) &&
+          m.trace[i].mask == (all_41 & ~(73'h1 << 40)),
+          $sformatf("pass 0 writes %h under %h", m.trace[i].data, m.trace[i].mask));
+    i = pass_write(m, 0, 32);
+    check(i >= 0 && m.trace[i].data == (73'h1 << 32 | 73'h70 << 33),
+          $sformatf("pass 32 writes %h", m.trace[i].data));
+    i = pass_write(m, 0, 36);
+    check(i >= 0 && m.trace[i].data == 0, $sformatf("pass 36 writes %h", m.trace[i].data));
+    i = pass_write(m, 1, 3);
+    check(i >= 0 && m.trace[i].data == 73'h08 && m.trace[i].mask == 73'h1FF,
+          $sformatf("plain slot pass 3 writes %h under %h", m.trace[i].data, m.trace[i].mask));
+
+    // Polarity 1: every data bit but bit 0, check bits 04 ^ 07
+    m = tiny_ecc_model();
+    m.run(enc_cfg("w1"));
+    i = pass_write(m, 0, 0);
+    check(i >= 0 && m.trace[i].data == (73'h1_FFFF_FFFE | 73'h03 << 33),
+          $sformatf("pass 0, polarity 1, writes %h", m.trace[i].data));
+
+    // Spare column at bit 34: check bits 1 and up move one place
+    m = tiny_ecc_model();
+    m.set_spare_col(0, 1'b1, 34);
+    m.run(enc_cfg("w0"));
+    i = pass_write(m, 0, 0);
+    check(i >= 0 && m.trace[i].data == (73'h1 | 73'h1 << 33 | 73'h3 << 35) &&
+          m.trace[i].mask == (all_41 & ~(73'h1 << 34)),
+          $sformatf("column 34, pass 0 writes %h under %h", m.trace[i].data, m.trace[i].mask));
+
+    // RAW: no steering, the spare column gets its background
+    c     = enc_cfg("w0");
+    c.raw = 1'b1;
+    m.run(c);
+    i = pass_write(m, 0, 40);
+    check(i >= 0 && m.trace[i].data == 73'h1 << 40 && m.trace[i].mask == all_41,
+          $sformatf("raw pass 40 writes %h under %h", m.trace[i].data, m.trace[i].mask));
+
+    // Check bit 2 of word 1 stuck at 1: 18 columns without bit 2 and the 8
+    // passes above the data bits fail, none of them for the analyzers
+    m = tiny_ecc_model();
+    m.fail_vec_en = 1'b1;
+    m.add_fault(make_fault(FK_SAF, 0, 1, 35, 0, 0, 1'b1, 1'b0, 0));
+    m.run(enc_cfg("w0"));
+    check(m.fail_cnt[0] == 26 && m.enc_fail == 16'h0001 && m.slot_fail == 16'h0001 &&
+          m.fail_vecs.size() == 0 && m.recs.size() == 26,
+          $sformatf("stuck check bit: %0d fails, ECC_ENC_FAIL %04h, %0d analyzer fails",
+                    m.fail_cnt[0], m.enc_fail, m.fail_vecs.size()));
+    if (m.recs.size() > 0)
+      check(m.recs[0].bit_idx == 35 && m.recs[0].addr == 1 && m.recs[0].walk_idx == 1 &&
+            m.recs[0].bg_kind == SM_BG_WALK, $sformatf("first record %s", rec_str(m.recs[0])));
+
+    // The same cell under a repaired column is not compared
+    m = tiny_ecc_model();
+    m.add_fault(make_fault(FK_SAF, 0, 1, 35, 0, 0, 1'b1, 1'b0, 0));
+    m.set_spare_col(0, 1'b1, 35);
+    m.run(enc_cfg("w0"));
+    check(m.pass && m.enc_fail == 0, "stuck cell in the repaired column passes");
+
+    // A plain memory in the same session keeps its fails for the analyzers
+    m = tiny_ecc_model();
+    m.fail_vec_en = 1'b1;
+    m.add_fault(make_fault(FK_SAF, 1, 0, 2, 0, 0, 1'b1, 1'b0, 0));
+    m.run(enc_cfg("w0"));
+    check(m.slot_fail == 16'h0002 && m.enc_fail == 0 && m.fail_vecs.size() == m.fail_cnt[1] &&
+          m.fail_cnt[1] == 40, $sformatf("plain memory: %0d fails, %0d for the analyzers",
+                                         m.fail_cnt[1], m.fail_vecs.size()));
+
+    // Check-bit fault draws: victims in bits 64 to 71 of the 72-bit ECC
+    // slot 0, none on the plain slot 1
+    begin
+      bit     used[int];
+      bit     in_range;
+      fault_t f;
+      in_range = 1'b1;
+      for (int n = 0; n < 40; n++) begin
+        int cls;
+        cls = FC_CHK_SAF + n % 4;
+        if (!draw_check_fault(cls, 0, 0, 200, used, f)) in_range = 1'b0;
+        else if (f.bit_idx < 64 || f.bit_idx > 71) in_range = 1'b0;
+        else if (cls == FC_CHK_CFIN_WORD && (f.kind != FK_CFIN || f.aggr_addr != f.addr ||
+                                             f.aggr_bit > 63)) in_range = 1'b0;
+        else if (cls == FC_CHK_CFID && (f.kind != FK_CFID || f.aggr_addr == f.addr)) in_range = 1'b0;
+      end
+      check(in_range, "check-bit faults of slot 0 in bits 64 to 71");
+      check(!draw_check_fault(FC_CHK_SAF, 1, 0, 200, used, f), "no check-bit fault on a plain slot");
+    end
+  endtask
+
+  // ==========================================================================
   // Dispatcher
   // ==========================================================================
   initial begin
@@ -543,6 +699,7 @@ module tb;
       "ref_sched":       test_sched();
       "ref_encoding":    test_encoding();
       "ref_ports":       test_ports();
+      "ref_encoder_path": test_encoder_path();
       "all": begin
         test_faults();
         test_sweeps();
@@ -550,6 +707,7 @@ module tb;
         test_sched();
         test_encoding();
         test_ports();
+        test_encoder_path();
       end
       default: begin
         failed++;
