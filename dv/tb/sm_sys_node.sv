@@ -49,6 +49,10 @@ module sm_sys_node
   wire  [S-1:0]             func_b_ready;
   wire  [S-1:0]             func_b_rvalid;
   wire  [S*SM_DATA_W-1:0]   func_b_rdata;
+  wire  [S-1:0]             func_corr;
+  wire  [S-1:0]             func_uncorr;
+  wire  [S-1:0]             func_b_corr;
+  wire  [S-1:0]             func_b_uncorr;
 
   wire  [S-1:0]             mem_en;
   wire  [S-1:0]             mem_we;
@@ -136,6 +140,10 @@ module sm_sys_node
       .func_b_ready  (func_b_ready),
       .func_b_rvalid (func_b_rvalid),
       .func_b_rdata  (func_b_rdata),
+      .func_corr     (func_corr),
+      .func_uncorr   (func_uncorr),
+      .func_b_corr   (func_b_corr),
+      .func_b_uncorr (func_b_uncorr),
       .mem_en        (mem_en),
       .mem_we        (mem_we),
       .mem_addr      (mem_addr),

@@ -101,6 +101,8 @@ package sm_tb_owner_pkg;
     int unsigned no_lane_writes;      // ECC slots, nothing stored
     int unsigned corrected_reads;
     int unsigned uncorrectable_reads;
+    int unsigned corrected_on[2];     // by port, A and B
+    int unsigned uncorrectable_on[2];
     int unsigned predicted_reads;
     int unsigned quiesce_reqs;
     int unsigned acks;
@@ -139,6 +141,8 @@ package sm_tb_owner_pkg;
       corrected_reads     = 0;
       uncorrectable_reads = 0;
       predicted_reads     = 0;
+      corrected_on        = '{0, 0};
+      uncorrectable_on    = '{0, 0};
       quiesce_reqs        = 0;
       acks                = 0;
       accepted_in_test    = 0;
@@ -241,6 +245,8 @@ package sm_tb_owner_pkg;
       if (ecc && ecc_hooked) begin
         if (flags[0]) corrected_reads++;
         if (flags[1]) uncorrectable_reads++;
+        if (flags[0]) corrected_on[port == "B"]++;
+        if (flags[1]) uncorrectable_on[port == "B"]++;
       end
       if ((r.known & func_mask) != '0 || r.predict.valid) reads_compared++;
       if ($isunknown(rdata & func_mask & (r.predict.valid ? func_mask : r.known))) begin

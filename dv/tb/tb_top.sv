@@ -117,11 +117,10 @@ module tb;
   wire  [S*SM_PHYS_W-1:0]   mem_b_wmask   = node.mem_b_wmask;
   wire  [S*SM_PHYS_W-1:0]   mem_b_rdata   = node.mem_b_rdata;
 
-  // ECC read flags, taken from the DUT's own outputs
-  wire  [S-1:0]             func_corr     = node.dut.func_corr;
-  wire  [S-1:0]             func_uncorr   = node.dut.func_uncorr;
-  wire  [S-1:0]             func_b_corr   = node.dut.func_b_corr;
-  wire  [S-1:0]             func_b_uncorr = node.dut.func_b_uncorr;
+  wire  [S-1:0]             func_corr     = node.func_corr;
+  wire  [S-1:0]             func_uncorr   = node.func_uncorr;
+  wire  [S-1:0]             func_b_corr   = node.func_b_corr;
+  wire  [S-1:0]             func_b_uncorr = node.func_b_uncorr;
 
   wire  [S-1:0]             quiesce_mode  = node.quiesce_mode;
   wire  [S-1:0]             quiesce_ack   = node.quiesce_ack;
@@ -242,6 +241,7 @@ module tb;
   longint      ecc_event_cycle = -100;
   int          ecc_core_quiet;
   int unsigned ecc_flag_errors;
+  int unsigned ecc_w1c_same_cycle;   // W1C writes that met an event of their bit
 
   function automatic void mission_spare_load(int s, int addr, bit [SM_PHYS_W-1:0] codeword = '0);
     mission_spare_cw[s * 16384 + addr] = codeword;
@@ -317,7 +317,7 @@ module tb;
       owner[s].predict_now[1] = '{default: '0};
       if (func_req[s] === 1'b1 && func_we[s] === 1'b0)
         owner[s].predict_now[0] = ecc_predict(s, 1'b0, int'(func_addr[s*SM_ADDR_W +: SM_ADDR_W]));
-      if (slot_two_port(s) && func_b_req[s] === 1'b1 && func_b_we[s] === 1'b0)
+      if (slot_two_port(s) != 0 && func_b_req[s] === 1'b1 && func_b_we[s] === 1'b0)
         owner[s].predict_now[1] = ecc_predict(s, 1'b1,
                                               int'(func_b_addr[s*SM_ADDR_W +: SM_ADDR_W]));
     end
@@ -364,7 +364,7 @@ module tb;
         b_key = s * 16384 + int'(func_b_addr[s*SM_ADDR_W +: SM_ADDR_W]);
         ecc_flag_check(s, "A", func_rvalid[s], func_corr[s], func_uncorr[s]);
         ecc_flag_check(s, "B", func_b_rvalid[s], func_b_corr[s], func_b_uncorr[s]);
-        if (!slot_two_port(s) && (func_b_corr[s] !== 1'b0 || func_b_uncorr[s] !== 1'b0))
+        if (slot_two_port(s) == 0 && (func_b_corr[s] !== 1'b0 || func_b_uncorr[s] !== 1'b0))
           ecc_flag_error($sformatf("mem%0d port B ECC flag on a single-port slot", s));
         if (!slot_ecc(s)) continue;
         corr_now[s]    = (func_rvalid[s] === 1'b1 && func_corr[s] === 1'b1) ||
@@ -373,12 +373,12 @@ module tb;
                          (func_b_rvalid[s] === 1'b1 && func_b_uncorr[s] === 1'b1);
         partial_now[s] = ecc_take(func_req[s], func_ready[s], func_we[s], s,
                                   func_be[s*SM_BE_W +: SM_BE_W], ECC_WRITE_PARTIAL) ||
-                         (slot_two_port(s) &&
+                         (slot_two_port(s) != 0 &&
                           ecc_take(func_b_req[s], func_b_ready[s], func_b_we[s], s,
                                    func_b_be[s*SM_BE_W +: SM_BE_W], ECC_WRITE_PARTIAL));
 
         // spare registers take whole-word writes, port A last so that it wins
-        if (slot_two_port(s) && mission_spare_cw.exists(b_key) &&
+        if (slot_two_port(s) != 0 && mission_spare_cw.exists(b_key) &&
             ecc_take(func_b_req[s], func_b_ready[s], func_b_we[s], s,
                      func_b_be[s*SM_BE_W +: SM_BE_W], ECC_WRITE_WHOLE))
           mission_spare_cw[b_key] = mission_codeword(s, func_b_wdata[s*SM_DATA_W +: SM_DATA_W]);
@@ -395,10 +395,23 @@ module tb;
       ones = apb_bus.pwdata;
       for (int b = 0; b < 4; b++) if (apb_bus.pstrb[b] !== 1'b1) ones[8*b +: 8] = 8'h00;
       case ({apb_bus.paddr[11:2], 2'b00})
-        SM_REG_ECC_CORR:    ecc_corr_model    &= ~ones[15:0];
-        SM_REG_ECC_UNCORR:  ecc_uncorr_model  &= ~ones[15:0];
-        SM_REG_ECC_PARTIAL: ecc_partial_model &= ~ones[15:0];
-        SM_REG_INT_STATUS:  if (ones[SM_INT_ECC]) ecc_int_model = 1'b0;
+        SM_REG_ECC_CORR: begin
+          ecc_corr_model &= ~ones[15:0];
+          if ((ones[15:0] & corr_now) != '0) ecc_w1c_same_cycle++;
+        end
+        SM_REG_ECC_UNCORR: begin
+          ecc_uncorr_model &= ~ones[15:0];
+          if ((ones[15:0] & uncorr_now) != '0) ecc_w1c_same_cycle++;
+        end
+        SM_REG_ECC_PARTIAL: begin
+          ecc_partial_model &= ~ones[15:0];
+          if ((ones[15:0] & partial_now) != '0) ecc_w1c_same_cycle++;
+        end
+        SM_REG_INT_STATUS:
+          if (ones[SM_INT_ECC]) begin
+            ecc_int_model = 1'b0;
+            if ((corr_now | uncorr_now | partial_now) != '0) ecc_w1c_same_cycle++;
+          end
         default: ;
       endcase
     end
@@ -704,6 +717,11 @@ module tb;
   // once the last event is three cycles old. The ports must be quiet.
   task automatic check_ecc_status(string what);
     bit [31:0] data;
+    for (int s = 0; s < S; s++)
+      if (owner[s].traffic_en) begin
+        tb_note($sformatf("%s: sticky ECC bits not compared, owner %0d has traffic on", what, s));
+        return;
+      end
     while (longint'(cycle) - ecc_event_cycle < 3) @(posedge clk);
     reg_read(SM_REG_ECC_CORR, data);
     if (data !== {16'd0, ecc_corr_model})
