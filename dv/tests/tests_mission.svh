@@ -68,16 +68,31 @@ task automatic test_mission_traffic();
     check_shadow(s);
     check_spare(s, owner[s].addr_lo, owner[s].addr_hi);
     if (mem[s].bad_accesses != 0) tb_error($sformatf("mem%0d saw bad accesses", s));
+    if (slot_ecc(s) && owner[s].predicted_reads < 100)
+      tb_error($sformatf("owner%0d decoded only %0d reads", s, owner[s].predicted_reads));
   end
   check_owner_activity('1, 100);
+  check_ecc_status("after mission traffic");
 endtask
 
 // ----------------------------------------------------------------------------
 // Every byte-enable pattern of every slot, read back and checked in the macro
 // ----------------------------------------------------------------------------
+// An ECC slot stores the codeword when every data lane is set, whatever the
+// lanes above them, and leaves the word alone otherwise. Its patterns cover
+// all nine enables.
+function automatic bit [SM_PHYS_W-1:0] mission_be_expected(int s, bit [SM_PHYS_W-1:0] old_word,
+                                                           bit [SM_DATA_W-1:0] data,
+                                                           bit [SM_BE_W-1:0] be);
+  bit [SM_PHYS_W-1:0] word_mask = SM_PHYS_W'(slot_data_mask(s));
+  if (!slot_ecc(s)) return (old_word & ~be_to_mask(s, be)) | (SM_PHYS_W'(data) & be_to_mask(s, be));
+  if (ecc_write_kind(s, be) != ECC_WRITE_WHOLE) return old_word;
+  return (old_word & ~word_mask) | mission_codeword(s, data);
+endfunction
+
 task automatic test_mission_byte_enables();
   for (int s = 0; s < S; s++) begin
-    int                 bytes    = (slot_width(s) + 7) / 8;
+    int                 bytes    = slot_ecc(s) ? SM_BE_W : (slot_width(s) + 7) / 8;
     int                 patterns = 1 << bytes;
     int                 base     = $urandom_range(slot_words(s) - 1);
     bit [SM_PHYS_W-1:0] old_word;
@@ -93,15 +108,19 @@ task automatic test_mission_byte_enables();
       owners_drain();
       owner[s].push_read(addr);
       owners_drain();
-      expected = (old_word & ~be_to_mask(s, 9'(p))) |
-                 (SM_PHYS_W'(data) & be_to_mask(s, 9'(p)));
+      expected = mission_be_expected(s, old_word, data, 9'(p));
       if (mem[s].peek(addr) !== expected)
         tb_error($sformatf("mem%0d word %0d after a write with byte enables %03h: %h, expected %h",
                            s, addr, p, mem[s].peek(addr), expected));
     end
     check_shadow(s);
     check_owner_activity(16'h1 << s, patterns - 1);
+    if (slot_ecc(s))
+      tb_check(owner[s].partial_writes > 0 && ecc_partial_model[s],
+               $sformatf("mem%0d: %0d partial writes, ECC_PARTIAL model %b", s,
+                         owner[s].partial_writes, ecc_partial_model[s]));
   end
+  check_ecc_status("after every byte-enable pattern");
 endtask
 
 // ----------------------------------------------------------------------------
@@ -115,7 +134,8 @@ task automatic test_mission_two_port_collision();
       owner[s].push_write(addr, random_data(), 9'h1FF);
       owners_drain();
       // both ports issue in the same cycle from the directed queue
-      owner[s].push_write(addr, random_data(), 9'($urandom));
+      // a whole word on an ECC slot, which refuses any other write
+      owner[s].push_write(addr, random_data(), slot_ecc(s) ? 9'h1FF : 9'($urandom));
       owner[s].push_read(addr);
       owners_drain();
       owner[s].push_read(addr);

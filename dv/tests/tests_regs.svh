@@ -83,7 +83,7 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.delete();
   regs.push_back(reg_entry(SM_REG_ID, "ID", R_RO, SM_ID_VALUE, 0, 0));
   regs.push_back(reg_entry(SM_REG_CTRL, "CTRL", R_WO, 0, 0, 0));
-  regs.push_back(reg_entry(SM_REG_MODE, "MODE", R_RW, 0, 32'h3F, 1));
+  regs.push_back(reg_entry(SM_REG_MODE, "MODE", R_RW, 0, 32'h7F, 1));
   regs.push_back(reg_entry(SM_REG_PROG, "PROG", R_RW, 0, 32'h1F, 1));
   regs.push_back(reg_entry(SM_REG_BGSEL, "BGSEL", R_RW, 1, 32'h1F, 1));
   regs.push_back(reg_entry(SM_REG_LOOPS, "LOOPS", R_RW, 1, 32'hFFFF, 1));
@@ -101,7 +101,7 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.push_back(reg_entry(SM_REG_SLOT_DONE, "SLOT_DONE", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_UNSCHED, "UNSCHED", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_QTIMED, "QTIMED", R_RO, 0, 0, 0));
-  regs.push_back(reg_entry(SM_REG_INT_EN, "INT_EN", R_RW, 0, 32'hFF, 0));
+  regs.push_back(reg_entry(SM_REG_INT_EN, "INT_EN", R_RW, 0, 32'h1FF, 0));
   regs.push_back(reg_entry(SM_REG_INT_STATUS, "INT_STATUS", R_W1C, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_SESS_CYC, "SESS_CYC", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_RUN_CYC, "RUN_CYC", R_RO, 0, 0, 0));
@@ -116,6 +116,12 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.push_back(reg_entry(SM_REG_BD_DATA0, "BD_DATA0", R_RW, 0, 32'hFFFF_FFFF, 0, 0));
   regs.push_back(reg_entry(SM_REG_BD_DATA1, "BD_DATA1", R_RW, 0, 32'hFFFF_FFFF, 0, 0));
   regs.push_back(reg_entry(SM_REG_BD_DATA2, "BD_DATA2", R_RW, 0, 32'hFF, 0, 0));
+  regs.push_back(reg_entry(SM_REG_BD_FLAGS, "BD_FLAGS", R_RO, 0, 0, 0));
+  // the sticky ECC bits follow mission reads, checked against the bench's model
+  regs.push_back(reg_entry(SM_REG_ECC_CORR, "ECC_CORR", R_W1C, 0, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ECC_UNCORR, "ECC_UNCORR", R_W1C, 0, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ECC_PARTIAL, "ECC_PARTIAL", R_W1C, 0, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ECC_ENC_FAIL, "ECC_ENC_FAIL", R_W1C, 0, 0, 0));
   for (int n = 0; n < S; n++) begin
     regs.push_back(reg_entry(slot_reg(SM_REG_FAIL_CNT, n), $sformatf("FAIL_CNT%0d", n), R_RO,
                               0, 0, 0));
@@ -127,15 +133,18 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
                               32'hFFFF_FFFF, 1));
     regs.push_back(reg_entry(slot_reg(SM_REG_ROM, n), $sformatf("ROM%0d", n), R_RO,
                               rom_expected(n), 0, 0));
+    regs.push_back(reg_entry(slot_reg(SM_REG_ECC_GEOM, n), $sformatf("ECC_GEOM%0d", n), R_RO,
+                              slot_ecc_geom_word(n), 0, 0));
   end
 endtask
 
-// Offsets that hold no register
-// repair and fuse registers, mapped by the repair unit
-// Registers of the repair unit and the in-field engine (interface section 4)
-function automatic bit is_repair_reg(bit [11:0] addr);
+// Registers at 0x200 and above: repair unit, in-field engine and ECC window
+// (interface section 4)
+function automatic bit is_unit_reg(bit [11:0] addr);
   return (addr >= SM_REG_REPAIR_CTRL && addr <= SM_REG_FUSE_USED) ||
          (addr >= SM_REG_TE_CTRL && addr <= SM_REG_TE_QTIMED) ||
+         (addr >= SM_REG_ECC_CORR && addr <= SM_REG_ECC_ENC_FAIL) ||
+         (addr >= SM_REG_ECC_GEOM && addr < SM_REG_ECC_GEOM + 12'h040) ||
          (addr >= SM_REG_REPAIR_SLOT && addr < SM_REG_REPAIR_SLOT + 12'h200);
 endfunction
 
@@ -188,12 +197,15 @@ task automatic check_reset_values(string when);
   reg_info_t regs[$];
   build_reg_table(regs);
   // The end of a fuse load raises the REPAIR source, so that bit depends on
-  // which reset came last and is checked by the callers.
+  // which reset came last and is checked by the callers. The ECC source and
+  // sticky bits follow mission reads since the reset, as the model has them.
   foreach (regs[i])
     if (regs[i].check_reset)
       reg_check(regs[i].addr, regs[i].reset, $sformatf("%s reset value of %s", when,
                                                         regs[i].name),
-                (regs[i].addr == SM_REG_INT_STATUS) ? ~(32'h1 << SM_INT_REPAIR) : 32'hFFFF_FFFF);
+                (regs[i].addr == SM_REG_INT_STATUS) ?
+                    ~((32'h1 << SM_INT_REPAIR) | (32'h1 << SM_INT_ECC)) : 32'hFFFF_FFFF);
+  check_ecc_status($sformatf("%s reset", when));
 
   // repair and in-field registers, outside the table. REPAIR_STATUS bits 0,
   // 1 and 7 follow the fuse load and its contents.
@@ -321,9 +333,11 @@ task automatic test_regs_pslverr();
   for (int a = 0; a < 12'h200; a += 4) if (!is_mapped(12'(a), regs)) holes.push_back(12'(a));
   for (int k = 0; k < 24; k++) begin
     bit [11:0] hole;
-    do hole = 12'h200 + 12'(4 * $urandom_range(12'h37F)); while (is_repair_reg(hole));
+    do hole = 12'h200 + 12'(4 * $urandom_range(12'h37F)); while (is_unit_reg(hole));
     holes.push_back(hole);
   end
+  holes.push_back(12'h290);
+  holes.push_back(12'h2BC);
   holes.push_back(12'hFFC);
   foreach (holes[i]) begin
     apb.write(holes[i], $urandom, 4'hF, PROT_PRIV, err);
