@@ -20,6 +20,18 @@ package sm_tb_cov_pkg;
   localparam int COV_HOLD_TOKENS      = 2;
   localparam int COV_HOLD_QUIESCE     = 3;
 
+  // Check-bit cells of the ECC slots, numbered in slot order with check bit
+  // 0 of each slot first
+  function automatic int cov_check_base(int slot);
+    int base;
+    base = 0;
+    for (int s = 0; s < slot; s++) base += sm_ref_pkg::slot_check_bits(s);
+    return base;
+  endfunction
+
+  localparam int COV_CHECK_CELLS = cov_check_base(SM_SLOTS);
+  localparam int COV_CHECK_LAST  = (COV_CHECK_CELLS > 0) ? COV_CHECK_CELLS - 1 : 0;
+
   class sm_coverage;
     int unsigned samples;
 
@@ -78,7 +90,7 @@ package sm_tb_cov_pkg;
     // ------------------------------------------------------------------------
     // Faults and fail records
     // ------------------------------------------------------------------------
-    covergroup cg_fault with function sample(int fault_class, bit two_port);
+    covergroup cg_fault with function sample(int fault_class, bit two_port, bit check_victim);
       cp_class: coverpoint fault_class {
         bins stuck_at           = {0};
         bins transition         = {1};
@@ -90,6 +102,19 @@ package sm_tb_cov_pkg;
         bins retention          = {7};
       }
       cp_two_port: coverpoint two_port;
+      cp_check: coverpoint check_victim {
+        bins data_or_spare = {0};
+        bins check_bit     = {1};
+      }
+    endgroup
+
+    // Value of every check bit written by an encoder-path run
+    covergroup cg_check_bit with function sample(int check_cell, bit value);
+      cp_cell: coverpoint check_cell {
+        bins cell_index[] = {[0:COV_CHECK_LAST]};
+      }
+      cp_value: coverpoint value;
+      x_cell_value: cross cp_cell, cp_value;
     endgroup
 
     covergroup cg_record with function sample(int bg_kind, bit port, bit multi, bit pair);
@@ -161,6 +186,7 @@ package sm_tb_cov_pkg;
       cg_background   = new();
       cg_element      = new();
       cg_fault        = new();
+      cg_check_bit    = new();
       cg_record       = new();
       cg_slot         = new();
       cg_read_latency = new();
@@ -196,8 +222,13 @@ package sm_tb_cov_pkg;
       samples++;
     endfunction
 
-    function void sample_fault(int fault_class, int slot);
-      cg_fault.sample(fault_class, sm_cfg_two_port(slot) != 0);
+    function void sample_fault(int fault_class, int slot, bit check_victim = 1'b0);
+      cg_fault.sample(fault_class, sm_cfg_two_port(slot) != 0, check_victim);
+      samples++;
+    endfunction
+
+    function void sample_check_bit(int slot, int check_bit, bit value);
+      cg_check_bit.sample(cov_check_base(slot) + check_bit, value);
       samples++;
     endfunction
 
@@ -228,8 +259,8 @@ package sm_tb_cov_pkg;
       $display("coverage: fault %5.1f %%  record %5.1f %%  slot %5.1f %%  read latency %5.1f %%",
                cg_fault.get_coverage(), cg_record.get_coverage(), cg_slot.get_coverage(),
                cg_read_latency.get_coverage());
-      $display("coverage: hold %5.1f %%  corner %5.1f %%", cg_hold.get_coverage(),
-               cg_corner.get_coverage());
+      $display("coverage: hold %5.1f %%  corner %5.1f %%  check bits %5.1f %%",
+               cg_hold.get_coverage(), cg_corner.get_coverage(), cg_check_bit.get_coverage());
     endfunction
   endclass
 

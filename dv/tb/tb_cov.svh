@@ -123,3 +123,46 @@ always @(posedge clk) begin
   cov_token_wait   = token_wait;
   cov_quiesce_wait = quiesce_wait;
 end
+
+// ============================================================================
+// Check bits written in encoder-path runs
+// ============================================================================
+// Each test write of an ECC slot during an encoder-path run samples the
+// value its macro pins give every check bit, found through the repaired
+// column of a run that is not raw.
+bit cov_enc_active;
+int cov_enc_col   [S];
+int cov_data_bits [S];
+int cov_check_bits[S];
+
+initial
+  for (int s = 0; s < S; s++) begin
+    cov_data_bits[s]  = slot_data_bits(s);
+    cov_check_bits[s] = slot_check_bits(s);
+  end
+
+function automatic void cov_enc_watch(sm_ref_pkg::sm_ref_cfg c, sm_ref_pkg::sm_ref_model m);
+  cov_enc_active = c.enc_path;
+  for (int s = 0; s < S; s++) cov_enc_col[s] = (!c.raw && m.rep_col_valid[s]) ? m.rep_col_bit[s] : -1;
+endfunction
+
+function automatic void cov_enc_write(int s, logic [SM_PHYS_W-1:0] data, logic [SM_PHYS_W-1:0] mask);
+  for (int i = 0; i < cov_check_bits[s]; i++) begin
+    int p;
+    p = cov_data_bits[s] + i;
+    if (cov_enc_col[s] >= 0 && p >= cov_enc_col[s]) p++;
+    if (mask[p] === 1'b1 && !$isunknown(data[p])) cov.sample_check_bit(s, i, data[p]);
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (armed && cov_enc_active && cov != null && por_n === 1'b1)
+    for (int s = 0; s < S; s++) begin
+      if (cov_check_bits[s] == 0 || quiesce_ack[s] !== 1'b1) continue;
+      if (mem_en[s] === 1'b1 && mem_we[s] === 1'b1)
+        cov_enc_write(s, mem_wdata[s*SM_PHYS_W +: SM_PHYS_W], mem_wmask[s*SM_PHYS_W +: SM_PHYS_W]);
+      if (slot_two_port(s) != 0 && mem_b_en[s] === 1'b1 && mem_b_we[s] === 1'b1)
+        cov_enc_write(s, mem_b_wdata[s*SM_PHYS_W +: SM_PHYS_W],
+                      mem_b_wmask[s*SM_PHYS_W +: SM_PHYS_W]);
+    end
+end

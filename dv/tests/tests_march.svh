@@ -27,6 +27,7 @@ typedef struct {
   bit [31:0] sess_cyc;
   bit [31:0] sess_count;
   bit [15:0] slot_fail;
+  bit [15:0] enc_fail;
 } march_result_t;
 
 // Operations issued past the STOP_N-th failing one, at most
@@ -52,6 +53,12 @@ endfunction
 
 function automatic bit [31:0] uc(string text);
   return sm_ref_pkg::uc_elem(text);
+endfunction
+
+function automatic bit [15:0] march_ecc_slots();
+  bit [15:0] slots;
+  for (int s = 0; s < S; s++) slots[s] = (sm_cfg_ecc(s) != 0);
+  return slots;
 endfunction
 
 // ============================================================================
@@ -178,50 +185,57 @@ task automatic march_access_context(march_model_t m, int s, int seen_index, int 
   $display("  mem%0d model from access %0d:%s", s, seen_index, text);
 endtask
 
-// Each slot's macro accesses in order: the model's, or a prefix after an abort
+// Each slot's macro accesses in order: the model's, or a prefix after an
+// abort. A repaired test may serve a read of a spare-word address without the
+// macro, so such reads are left out on both sides.
 task automatic march_check_accesses(march_model_t m, bit prefix);
-  int next[S];
-  int bad[S];
+  int            next[S];
+  int            bad[S];
+  march_access_t seen[S][$];
   foreach (next[s]) begin
     next[s] = 0;
     bad[s]  = 0;
+    for (int n = 0; n < march_mon[s].size(); n++)
+      if (march_mon[s][n].we || m.spare_index(s, march_mon[s][n].addr) < 0)
+        seen[s].push_back(march_mon[s][n]);
   end
   foreach (m.trace[i]) begin
     sm_ref_pkg::access_t e;
     march_access_t       a;
+    march_word_t         mask;
     int                  s;
     bit                  ok;
     e = m.trace[i];
     s = e.slot;
     if (bad[s]) continue;
-    if (next[s] >= march_mon[s].size()) begin
+    if (e.kind != SM_OPK_WRITE && m.spare_index(s, e.addr) >= 0) continue;
+    if (next[s] >= seen[s].size()) begin
       if (!prefix) begin
         tb_error($sformatf("mem%0d: %0d macro accesses, model expects more (next: %s a%0d elem%0d phase%0d pair%0d, operation %0d)",
-                           s, march_mon[s].size(), e.kind == SM_OPK_WRITE ? "write" : "read",
+                           s, seen[s].size(), e.kind == SM_OPK_WRITE ? "write" : "read",
                            e.addr, e.elem, e.phase, e.pair, e.op_seq));
       end
       bad[s] = 1;
       continue;
     end
-    a  = march_mon[s][next[s]];
-    ok = a.we == (e.kind == SM_OPK_WRITE) && a.addr == e.addr && a.port == e.port;
-    if (ok && a.we)
-      ok = ((a.data ^ e.data) & slot_phys_mask(s)) == 0 &&
-           (a.mask & slot_phys_mask(s)) == slot_phys_mask(s);
+    a    = seen[s][next[s]];
+    mask = slot_phys_mask(s);
+    ok   = a.we == (e.kind == SM_OPK_WRITE) && a.addr == e.addr && a.port == e.port;
+    if (ok && a.we) ok = ((a.data ^ e.data) & e.mask) == 0 && (a.mask & mask) == e.mask;
     if (!ok) begin
-      tb_error($sformatf("mem%0d access %0d: seen %s a%0d port %s data %h mask %h, model %s a%0d port %s data %h (elem%0d phase%0d pair%0d, operation %0d)",
+      tb_error($sformatf("mem%0d access %0d: seen %s a%0d port %s data %h mask %h, model %s a%0d port %s data %h mask %h (elem%0d phase%0d pair%0d, operation %0d)",
                          s, next[s], a.we ? "write" : "read", a.addr, a.port ? "B" : "A",
-                         a.data & slot_phys_mask(s), a.mask & slot_phys_mask(s),
-                         e.kind == SM_OPK_WRITE ? "write" : "read", e.addr, e.port ? "B" : "A", e.kind == SM_OPK_WRITE ? e.data : '0, e.elem, e.phase, e.pair,
-                         e.op_seq));
+                         a.data & mask, a.mask & mask, e.kind == SM_OPK_WRITE ? "write" : "read",
+                         e.addr, e.port ? "B" : "A", e.kind == SM_OPK_WRITE ? e.data : '0,
+                         e.mask, e.elem, e.phase, e.pair, e.op_seq));
       march_access_context(m, s, next[s], i);
       bad[s] = 1;
     end
     next[s]++;
   end
   for (int s = 0; s < S; s++)
-    if (!bad[s] && march_mon[s].size() > next[s])
-      tb_error($sformatf("mem%0d: %0d macro accesses, model has %0d", s, march_mon[s].size(),
+    if (!bad[s] && seen[s].size() > next[s])
+      tb_error($sformatf("mem%0d: %0d macro accesses, model has %0d", s, seen[s].size(),
                          next[s]));
 endtask
 
@@ -404,6 +418,7 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
     march_mon[s].delete();
   end
   reg_write(SM_REG_INT_STATUS, 32'h1F);
+  cov_enc_watch(c, m);
   march_mon_en = 1'b1;
   reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_START);
   t0 = longint'(cycle);
@@ -461,6 +476,7 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
   wait_clk(64);
   march_drain(m, k, r, 0);
   march_mon_en = 1'b0;
+  cov_enc_active = 1'b0;
   if (!done) return;
   march_check_accesses(m, r.aborted);
   march_cover(c, m, r);
@@ -484,12 +500,15 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
   tb_check(fs[8] && fs[6:0] == 0 && !fs[10], $sformatf("FIFO_STAT %08h at the end", fs));
   reg_read(SM_REG_SESS_CYC, r.sess_cyc);
   reg_read(SM_REG_SESS_COUNT, r.sess_count);
+  reg_read(SM_REG_ECC_ENC_FAIL, data);
+  r.enc_fail = data[15:0];
   status_mon.read_status(seen_status);
   r.slot_fail = seen_status.slot_fail;
 
   if (!r.aborted) begin
     tb_check(st[SM_ST_PASS] == m.pass, $sformatf("STATUS %08h: PASS, expected %0d", st, m.pass));
     march_sb.compare_status(seen_status, march_sb.predicted_status(), "");
+    tb_check_eq(r.enc_fail, m.enc_fail, "ECC_ENC_FAIL");
     tb_check_eq(r.sess_count, m.sessions.size(), "SESS_COUNT");
     for (int s = 0; s < S; s++)
       if (c.enable[s]) march_sb.compare_image(s, c.addr_lo, c.addr_hi);
@@ -514,9 +533,11 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
       if (mem[s].writes != m.acc_writes[s])
         tb_error($sformatf("mem%0d saw %0d test writes, model %0d", s, mem[s].writes,
                            m.acc_writes[s]));
-      if (mem[s].reads + mem[s].reads_b != m.acc_reads[s])
-        tb_error($sformatf("mem%0d saw %0d test reads, model %0d", s,
-                           mem[s].reads + mem[s].reads_b, m.acc_reads[s]));
+      if (mem[s].reads + mem[s].reads_b > m.acc_reads[s] ||
+          mem[s].reads + mem[s].reads_b < m.acc_reads[s] - m.acc_spare_reads[s])
+        tb_error($sformatf("mem%0d saw %0d test reads, model %0d (%0d of them at spare words)", s,
+                           mem[s].reads + mem[s].reads_b, m.acc_reads[s],
+                           m.acc_spare_reads[s]));
     end
   end else begin
     tb_check(!st[SM_ST_PASS], "PASS set after an abort");
@@ -526,6 +547,8 @@ task automatic march_execute(march_cfg_t c, march_model_t m, march_opts_t o,
                            m.recs[n].session, r.sess_count));
     march_sb.compare_status(seen_status, march_sb.drained_status(k, int'(r.sess_count)),
                             " after abort (records drained, sessions completed)");
+    tb_check_eq(r.enc_fail, c.enc_path ? seen_status.slot_fail & march_ecc_slots() : 0,
+                "ECC_ENC_FAIL after abort");
     tb_check(int'(r.sess_count) < m.sessions.size(), "abort came after the last session");
   end
 endtask
@@ -649,29 +672,100 @@ task automatic march_test_time();
   march_time_run("ROM slot10", 16'h0400, rom, 5'h0C);
 endtask
 
-// March C- plus retention pauses against one fault per slot per run
+// One raw run of the campaign with a fault of class cls[s] in each slot
+// that has one (-1 for none), tallied by class
+task automatic march_detect_run(bit [31:0] prog[$], int win, int pause, int cls[S],
+                                ref int tot_class[sm_ref_pkg::FC_ALL_CLASSES],
+                                ref int det_class[sm_ref_pkg::FC_ALL_CLASSES],
+                                ref string misses[$], ref int total, ref int found,
+                                ref int agree);
+  march_cfg_t    c;
+  march_model_t  m;
+  march_result_t r;
+  fault_t        flt[S];
+  bit            placed[S];
+  c          = new();
+  m          = new();
+  c.parallel = 1'b1;
+  c.log_en   = 1'b0;
+  c.set_program(prog);
+  c.bgsel    = 5'h11;
+  c.pause    = pause;
+  c.addr_lo  = $urandom_range(64 - win, 0);
+  c.addr_hi  = c.addr_lo + win - 1;
+  foreach (c.enable[s]) c.enable[s] = (cls[s] >= 0);
+  march_load(m, 1'b1);
+  for (int s = 0; s < S; s++) begin
+    bit used[int];
+    bit ok;
+    placed[s] = 1'b0;
+    if (cls[s] < 0) continue;
+    used.delete();
+    if (cls[s] >= sm_ref_pkg::FC_CHK_SAF)
+      ok = sm_ref_pkg::draw_check_fault(cls[s], s, c.addr_lo, c.addr_hi, used, flt[s]);
+    else
+      ok = sm_ref_pkg::draw_fault(cls[s], s, c.addr_lo, c.addr_hi, pause * 55 / 100,
+                                  pause * 85 / 100, used, flt[s]);
+    if (!ok) begin
+      tb_error($sformatf("could not place a %s fault in slot %0d",
+                         sm_ref_pkg::fault_class_name(cls[s]), s));
+      continue;
+    end
+    march_fault(m, flt[s]);
+    placed[s] = 1'b1;
+  end
+  // A raw test writes and compares the spare column too, where faults are
+  // also placed (interface section 13.2).
+  c.raw = 1'b1;
+  reg_write(SM_REG_REPAIR_MODE, 32'h1);
+  march_execute(c, m, march_default_opts(), r);
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+  for (int s = 0; s < S; s++) begin
+    if (!placed[s]) continue;
+    total++;
+    tot_class[cls[s]]++;
+    if (r.slot_fail[s]) begin
+      found++;
+      det_class[cls[s]]++;
+    end else begin
+      misses.push_back($sformatf("%s: %s", sm_ref_pkg::fault_class_name(cls[s]),
+                                 fault_name(flt[s])));
+    end
+    if (r.slot_fail[s] == m.slot_fail[s]) agree++;
+  end
+endtask
+
+// March C- plus retention pauses against one fault per slot per run. The
+// runs after the first RUNS place a fault of a check-bit class in each ECC
+// slot only.
 task automatic march_fault_detect();
   int        runs;
+  int        check_runs;
   int        win;
   int        pause;
   int        total;
   int        found;
   int        agree;
-  int        tot_class[sm_ref_pkg::FC_CLASSES];
-  int        det_class[sm_ref_pkg::FC_CLASSES];
+  int        tot_class[sm_ref_pkg::FC_ALL_CLASSES];
+  int        det_class[sm_ref_pkg::FC_ALL_CLASSES];
+  int        ecc_slots[$];
+  int        check_classes;
   string     misses[$];
   bit [31:0] prog[$];
 
   if (!$value$plusargs("RUNS=%d", runs)) runs = 40;
-  win   = 8;
-  pause = 200;
-  total = 0;
-  found = 0;
-  agree = 0;
+  if (!$value$plusargs("CHECK_RUNS=%d", check_runs)) check_runs = 20;
+  win           = 8;
+  pause         = 200;
+  total         = 0;
+  found         = 0;
+  agree         = 0;
+  check_classes = sm_ref_pkg::FC_ALL_CLASSES - sm_ref_pkg::FC_CHK_SAF;
   foreach (tot_class[n]) begin
     tot_class[n] = 0;
     det_class[n] = 0;
   end
+  for (int s = 0; s < S; s++) if (sm_cfg_ecc(s) != 0) ecc_slots.push_back(s);
   sm_ref_pkg::rom_program(SM_ALGO_MARCHC, prog);
   prog.push_back(uc("pause"));
   prog.push_back(uc("up col r0 w1"));
@@ -679,63 +773,30 @@ task automatic march_fault_detect();
   prog.push_back(uc("up col r1"));
 
   for (int run = 0; run < runs; run++) begin
-    march_cfg_t    c;
-    march_model_t  m;
-    march_result_t r;
-    march_opts_t   o;
-    int            cls[S];
-    fault_t        flt[S];
-    c          = new();
-    m          = new();
-    c.parallel = 1'b1;
-    c.log_en   = 1'b0;
-    c.set_program(prog);
-    c.bgsel    = 5'h11;
-    c.pause    = pause;
-    c.addr_lo  = $urandom_range(64 - win, 0);
-    c.addr_hi  = c.addr_lo + win - 1;
-    march_load(m, 1'b1);
-    for (int s = 0; s < S; s++) begin
-      bit used[int];
-      used.delete();
-      cls[s] = (run * S + s) % sm_ref_pkg::FC_CLASSES;
-      if (!sm_ref_pkg::draw_fault(cls[s], s, c.addr_lo, c.addr_hi, pause * 55 / 100,
-                                  pause * 85 / 100, used, flt[s])) begin
-        tb_error($sformatf("could not place a %s fault in slot %0d",
-                           sm_ref_pkg::fault_class_name(cls[s]), s));
-        continue;
-      end
-      march_fault(m, flt[s]);
-    end
-    // A raw test writes and compares the spare column too, where faults are
-    // also placed (interface section 13.2).
-    c.raw = 1'b1;
-    reg_write(SM_REG_REPAIR_MODE, 32'h1);
-    o = march_default_opts();
-    march_execute(c, m, o, r);
-    reg_write(SM_REG_REPAIR_MODE, 32'h0);
-    for (int s = 0; s < S; s++) begin
-      total++;
-      tot_class[cls[s]]++;
-      if (r.slot_fail[s]) begin
-        found++;
-        det_class[cls[s]]++;
-      end else begin
-        misses.push_back($sformatf("%s: %s", sm_ref_pkg::fault_class_name(cls[s]),
-                                   fault_name(flt[s])));
-      end
-      if (r.slot_fail[s] == m.slot_fail[s]) agree++;
-    end
+    int cls[S];
+    for (int s = 0; s < S; s++) cls[s] = (run * S + s) % sm_ref_pkg::FC_CLASSES;
+    march_detect_run(prog, win, pause, cls, tot_class, det_class, misses, total, found, agree);
+  end
+  for (int run = 0; run < check_runs; run++) begin
+    int cls[S];
+    foreach (cls[s]) cls[s] = -1;
+    foreach (ecc_slots[i])
+      cls[ecc_slots[i]] = sm_ref_pkg::FC_CHK_SAF + (run * ecc_slots.size() + i) % check_classes;
+    march_detect_run(prog, win, pause, cls, tot_class, det_class, misses, total, found, agree);
   end
 
-  for (int n = 0; n < sm_ref_pkg::FC_CLASSES; n++)
-    $display("fault class %s detected %3d of %3d", march_pad(sm_ref_pkg::fault_class_name(n), 28),
+  for (int n = 0; n < sm_ref_pkg::FC_ALL_CLASSES; n++)
+    $display("fault class %s detected %3d of %3d", march_pad(sm_ref_pkg::fault_class_name(n), 36),
              det_class[n], tot_class[n]);
   foreach (misses[n]) $display("fault missed: %s", misses[n]);
   $display("fault detection: %0d of %0d (%0.2f%%)", found, total,
            total == 0 ? 0.0 : 100.0 * found / total);
   $display("fault model agreement: design and model agree on %0d of %0d", agree, total);
   if (total < 600) tb_error($sformatf("only %0d faults injected, at least 600 needed", total));
+  if (check_runs > 0 && ecc_slots.size() > 0)
+    for (int n = sm_ref_pkg::FC_CHK_SAF; n < sm_ref_pkg::FC_ALL_CLASSES; n++)
+      if (tot_class[n] == 0)
+        tb_error($sformatf("no %s fault injected", sm_ref_pkg::fault_class_name(n)));
   if (found * 100 < total * 99) tb_error("fault detection below 99%");
 endtask
 

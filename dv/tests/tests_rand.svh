@@ -12,8 +12,14 @@ task automatic march_cover(march_cfg_t c, march_model_t m, march_result_t r);
   for (int s = 0; s < S; s++) begin
     if (!c.enable[s]) continue;
     cov.sample_slot(s);
-    foreach (m.mem[s].faults[i])
-      cov.sample_fault(sm_tb_cfg_pkg::fault_class_of(m.mem[s].faults[i]), s);
+    foreach (m.mem[s].faults[i]) begin
+      fault_t f;
+      bit     check_victim;
+      f            = m.mem[s].faults[i];
+      check_victim = f.kind inside {FK_SAF, FK_TF, FK_CFIN, FK_CFID, FK_DRF} &&
+                     f.bit_idx >= slot_data_bits(s) && f.bit_idx < slot_width(s);
+      cov.sample_fault(sm_tb_cfg_pkg::fault_class_of(f), s, check_victim);
+    end
     if (mem[s].reads > 0) cov.sample_reads(s, 1'b0);
     if (mem[s].reads_b > 0) cov.sample_reads(s, 1'b1);
   end
