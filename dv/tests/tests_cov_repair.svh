@@ -490,6 +490,7 @@ task automatic cov_func_column_repair();
   end
   rp_por_reload("column repair");
   foreach (slots[i]) mission_col[slots[i]] = cols[i];
+  foreach (slots[i]) if (slot_ecc(slots[i])) mission_spare_load(slots[i], spares[i]);
 
   foreach (slots[i]) begin
     int     m = slots[i];
@@ -553,6 +554,7 @@ task automatic cov_func_column_repair();
     end
   end
   foreach (slots[i]) mission_col[slots[i]] = -1;
+  mission_spare_clear();
 endtask
 
 // ============================================================================

@@ -550,6 +550,8 @@ task automatic test_repair_spare_read_write();
   // functional path: write X, then a read and a write of Y in consecutive
   // cycles on one port. On a two-port slot port B reads while port A writes,
   // and the owner model expects the data as of the cycle its read is taken.
+  // An ECC slot's reads there decode the spare register.
+  foreach (slots[i]) if (slot_ecc(slots[i])) mission_spare_load(slots[i], addr[i]);
   foreach (slots[i]) begin
     int                 m = slots[i];
     bit [SM_DATA_W-1:0] x = {$urandom, $urandom, $urandom};
@@ -579,6 +581,7 @@ task automatic test_repair_spare_read_write();
              $sformatf("slot %0d: %0d of %0d spare-word reads wrong, %0d compared", slots[i],
                        owner[slots[i]].mismatches, owner[slots[i]].reads_checked,
                        owner[slots[i]].reads_compared));
+  mission_spare_clear();
 endtask
 
 task automatic owner_drain_one(int m, int max_cycles = 2000);
