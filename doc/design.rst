@@ -50,6 +50,7 @@ APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
                                      ``sm_rom``
 Access manager and backdoor          ``sm_access``, ``sm_reg_decode``,
                                      ``sm_reg_target``
+ECC registers                        ``sm_ecc_regs``
 Nested test-control sequencer        ``sm_seq``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
@@ -358,7 +359,8 @@ TAP and its crossing                ``tap_``
 ``sm_access`` passes every register access that is not a backdoor register to
 ``sm_reg_decode``, which hands it to one target by address: the repair unit
 for 0x200 to 0x23F and 0x300 to 0x4FF, the in-field engine for 0x240 to
-0x27F, and the register file for every other offset. Each target has the
+0x27F, ``sm_ecc_regs`` for 0x280 to 0x2FF, and the register file for every
+other offset. Each target has the
 protocol of the register file. It takes an access in the cycle ``valid`` is
 high (it is always ready) and answers in the next cycle with ``rvalid``,
 ``rdata`` (0 unless a read hits) and ``err``.
@@ -549,6 +551,50 @@ column leaves one of the first ``k+1`` data-failing words fully covered, and
 that word then proposed it, so the choice is exact. Every address field is
 written only while its entry is invalid. The output stage therefore reads the
 addresses one cycle after the choice that selected them.
+
+10.5 ECC registers and backdoor
+-------------------------------
+
+``sm_ecc_regs`` holds the four sticky registers and the ECC_GEOM table. The
+collar flags of both ports, the refused partial writes and the encoder-path
+fails are registered once, masked with the ECC flags of the slot table, and
+then set the sticky bits. A flag raised in cycle t is in its sticky bit from
+cycle t+2, so a register read, which samples in its setup cycle, sees it when
+it starts in cycle t+3 as the interface requires. The same registered events
+form ``ecc_event``, which sets INT_STATUS.ECC in the register file one cycle
+later. The encoder-path bits are cleared by ``cmd_start``, the pulse that
+also clears SLOT_FAIL and FAIL_CNT in the failure capture. ECC_GEOM and GEOM
+bit 29 are constants of the slot table, built at elaboration.
+
+The register file checks the encoder-path rules of START, for which it takes
+``bira_en`` (REPAIR_MODE.BIRA_EN) from the repair unit, and drives MODE.ENC_PATH
+to every collar as ``enc_path``. MODE is locked while BUSY, so the bit is
+stable through a run.
+
+``sm_access`` keeps BD_FLAGS beside the other backdoor registers. DECODE and
+PORT are latched with the command and checked in the cycle after it, with the
+rules of interface section 17.7, against the ECC and two-port flags of
+the slot table. A decoded read is sent as ``SM_DOP_DREAD`` with ``dir_port``
+selecting the decoder, and the collar returns the decoded data on
+``dir_rdata`` with ``dir_corr`` and ``dir_uncorr`` in its ``dir_rvalid``
+cycle. The top passes ``dir_port`` from the in-field engine while it is busy
+and from the backdoor otherwise. The table below lists the ECC ports of each
+unit.
+
+================= ============================ ====== =============================================
+Unit              Port                         Dir    Meaning
+================= ============================ ====== =============================================
+``sm_regfile``    ``enc_path``                 out    MODE.ENC_PATH, to every collar
+``sm_regfile``    ``rep_bira_en``              in     REPAIR_MODE.BIRA_EN, for the START rule
+``sm_regfile``    ``ecc_event``                in     sets INT_STATUS.ECC
+``sm_ecc_regs``   ``corr_a``, ``corr_b``       in     corrected read flag of each port, per slot
+``sm_ecc_regs``   ``uncorr_a``, ``uncorr_b``   in     uncorrectable read flag of each port, per slot
+``sm_ecc_regs``   ``partial``                  in     partial write refused, per slot
+``sm_ecc_regs``   ``enc_fail``                 in     failing encoder-path compare, per slot
+``sm_ecc_regs``   ``start``                    in     accepted START, clears ECC_ENC_FAIL
+``sm_access``     ``dir_op``, ``dir_port``     out    direct operation and the port of a decoded read
+``sm_access``     ``dir_corr``, ``dir_uncorr`` in     flags of a decoded read, per slot
+================= ============================ ====== =============================================
 
 11. TAP and its crossing
 ========================

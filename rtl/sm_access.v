@@ -34,16 +34,20 @@ module sm_access (
     sess_active,
     te_busy,
     dir_req,
-    dir_we,
+    dir_op,
+    dir_port,
     dir_addr,
     dir_wdata,
     dir_be,
     dir_ready,
     dir_rvalid,
-    dir_rdata
+    dir_rdata,
+    dir_corr,
+    dir_uncorr
 );
 
   `include "sm_defs.vh"
+  `include "sm_config.vh"
 
   // ==========================================================================
   // Ports
@@ -95,13 +99,16 @@ module sm_access (
 
   // collar direct-access port
   output wire [S-1:0] dir_req;
-  output wire dir_we;
+  output wire [SM_DOP_W-1:0] dir_op;
+  output wire dir_port;
   output wire [SM_ADDR_W-1:0] dir_addr;
   output wire [SM_DATA_W-1:0] dir_wdata;
   output wire [SM_BE_W-1:0] dir_be;
   input wire [S-1:0] dir_ready;
   input wire [S-1:0] dir_rvalid;
   input wire [S*SM_DATA_W-1:0] dir_rdata;
+  input wire [S-1:0] dir_corr;
+  input wire [S-1:0] dir_uncorr;
 
   // ==========================================================================
   // Local definitions
@@ -111,15 +118,21 @@ module sm_access (
   localparam [1:0] BD_REQ = 2'd2;
   localparam [1:0] BD_WAIT = 2'd3;
 
-  localparam BD_CMD_GO = 0;
-  localparam BD_CMD_WRITE = 1;
-  localparam BD_CMD_BE_LO = 4;
+  localparam BD_CMD_GO = SM_BD_GO;
+  localparam BD_CMD_WRITE = SM_BD_WRITE;
+  localparam BD_CMD_BE_LO = SM_BD_BE_LSB;
   localparam BD_SLOT_LSB = 16;
   localparam DATA2_W = SM_DATA_W - 64;
+  localparam SLOT_N = 1 << SM_SLOT_W;
 
   reg [1:0] acc_bd_state_q;
   reg acc_bd_tap_q;
   reg acc_bd_we_q;
+  reg acc_bd_decode_q;
+  reg acc_bd_port_q;
+  reg acc_bd_corr_q;
+  reg acc_bd_uncorr_q;
+  reg acc_bd_decoded_q;
   reg [SM_BE_W-1:0] acc_bd_be_q;
   reg [SM_ADDR_W-1:0] acc_bd_addr_q;
   reg [SM_SLOT_W-1:0] acc_bd_slot_q;
@@ -160,9 +173,15 @@ module sm_access (
   wire acc_hit_bd_data0 = (acc_sel_word == SM_REG_BD_DATA0);
   wire acc_hit_bd_data1 = (acc_sel_word == SM_REG_BD_DATA1);
   wire acc_hit_bd_data2 = (acc_sel_word == SM_REG_BD_DATA2);
-  wire acc_hit_bd = acc_hit_bd_addr | acc_hit_bd_cmd | acc_hit_bd_data0 | acc_hit_bd_data1 | acc_hit_bd_data2;
+  wire acc_hit_bd_flags = (acc_sel_word == SM_REG_BD_FLAGS);
+  wire acc_hit_bd = acc_hit_bd_addr | acc_hit_bd_cmd | acc_hit_bd_data0 | acc_hit_bd_data1 |
+      acc_hit_bd_data2 | acc_hit_bd_flags;
 
+  // BD_FLAGS is read-only, and a write without byte lanes completes without
+  // error as it does in the register targets.
   wire acc_unpriv_write = acc_sel_write & ~acc_sel_priv;
+  wire acc_ro_write = acc_sel_write & acc_hit_bd_flags & (|acc_sel_strb);
+  wire acc_local_err = acc_unpriv_write | acc_ro_write;
   wire acc_local_req = acc_hit_bd | acc_unpriv_write;
   wire acc_take = acc_sel_cand & (acc_local_req | reg_ready);
   wire acc_tap_take = acc_take & acc_pick_tap;
@@ -170,7 +189,7 @@ module sm_access (
 
   wire [31:0] acc_lane_mask = {{8{acc_sel_strb[3]}}, {8{acc_sel_strb[2]}}, {8{acc_sel_strb[1]}}, {8{acc_sel_strb[0]}}};
   wire [31:0] acc_wr_bits = acc_sel_wdata & acc_lane_mask;
-  wire acc_local_write = acc_take & ~acc_unpriv_write & acc_sel_write;
+  wire acc_local_write = acc_take & ~acc_local_err & acc_sel_write;
   wire acc_bd_go = acc_local_write & acc_hit_bd_cmd & acc_wr_bits[BD_CMD_GO];
 
   // ==========================================================================
@@ -201,18 +220,49 @@ module sm_access (
       if (acc_hit_bd_data0) acc_local_rdata = acc_bd_data0_q;
       if (acc_hit_bd_data1) acc_local_rdata = acc_bd_data1_q;
       if (acc_hit_bd_data2) acc_local_rdata = {{(32 - DATA2_W) {1'b0}}, acc_bd_data2_q};
+      if (acc_hit_bd_flags) begin
+        acc_local_rdata[SM_BDF_CORR]    = acc_bd_corr_q;
+        acc_local_rdata[SM_BDF_UNCORR]  = acc_bd_uncorr_q;
+        acc_local_rdata[SM_BDF_DECODED] = acc_bd_decoded_q;
+      end
     end
   end
 
   // ==========================================================================
+  // Slot kinds
+  // ==========================================================================
+  wire [SLOT_N-1:0] acc_ecc_slots;
+  wire [SLOT_N-1:0] acc_two_port_slots;
+
+  genvar n;
+  generate
+    for (n = 0; n < SLOT_N; n = n + 1) begin : g_slot_kind
+      if (n < S) begin : g_present
+        localparam integer ECC = sm_cfg_ecc(n);
+        localparam integer TWO_PORT = sm_cfg_two_port(n);
+        assign acc_ecc_slots[n]      = (ECC != 0);
+        assign acc_two_port_slots[n] = (TWO_PORT != 0);
+      end else begin : g_absent
+        assign acc_ecc_slots[n]      = 1'b0;
+        assign acc_two_port_slots[n] = 1'b0;
+      end
+    end
+  endgenerate
+
+  // ==========================================================================
   // Backdoor command
   // ==========================================================================
+  wire acc_bd_cmd_bad = (acc_bd_decode_q & acc_bd_we_q) |
+      (acc_bd_decode_q & ~acc_ecc_slots[acc_bd_slot_q]) | (acc_bd_port_q & ~acc_bd_decode_q) |
+      (acc_bd_port_q & ~acc_two_port_slots[acc_bd_slot_q]);
+
   // Acceptance is checked the cycle after the command is taken, when a START
   // accepted just before it has already raised the run state.
   wire                 acc_bd_slot_test = slot_test[acc_bd_slot_q];
   wire                 acc_bd_slot_ready = dir_ready[acc_bd_slot_q];
   wire                 acc_bd_slot_rvalid = dir_rvalid[acc_bd_slot_q];
-  wire                 acc_bd_allowed = ~busy & ~sess_active & ~te_busy & acc_bd_slot_test;
+  wire                 acc_bd_allowed = ~busy & ~sess_active & ~te_busy & acc_bd_slot_test &
+      ~acc_bd_cmd_bad;
   wire                 acc_bd_refuse = (acc_bd_state_q == BD_CHECK) & ~acc_bd_allowed;
   wire                 acc_bd_asking = ((acc_bd_state_q == BD_CHECK) & acc_bd_allowed) | (acc_bd_state_q == BD_REQ);
   wire                 acc_bd_lost = (acc_bd_state_q == BD_REQ) & ~acc_bd_slot_ready & ~acc_bd_slot_test;
@@ -224,6 +274,8 @@ module sm_access (
       acc_bd_state_q <= BD_IDLE;
       acc_bd_tap_q <= 1'b0;
       acc_bd_we_q  <= 1'b0;
+      acc_bd_decode_q <= 1'b0;
+      acc_bd_port_q <= 1'b0;
       acc_bd_be_q  <= {SM_BE_W{1'b0}};
     end else begin
       case (acc_bd_state_q)
@@ -232,6 +284,8 @@ module sm_access (
             acc_bd_state_q <= BD_CHECK;
             acc_bd_tap_q <= acc_pick_tap;
             acc_bd_we_q  <= acc_wr_bits[BD_CMD_WRITE];
+            acc_bd_decode_q <= acc_wr_bits[SM_BD_DECODE];
+            acc_bd_port_q <= acc_wr_bits[SM_BD_PORT];
             acc_bd_be_q  <= acc_wr_bits[BD_CMD_BE_LO+:SM_BE_W];
           end
         end
@@ -259,6 +313,9 @@ module sm_access (
       acc_bd_data0_q <= 32'd0;
       acc_bd_data1_q <= 32'd0;
       acc_bd_data2_q <= {DATA2_W{1'b0}};
+      acc_bd_corr_q <= 1'b0;
+      acc_bd_uncorr_q <= 1'b0;
+      acc_bd_decoded_q <= 1'b0;
     end else begin
       if (acc_local_write & acc_hit_bd_addr) begin
         acc_bd_addr_q <= (acc_bd_addr_q & ~acc_lane_mask[SM_ADDR_W-1:0]) | acc_wr_bits[SM_ADDR_W-1:0];
@@ -277,6 +334,11 @@ module sm_access (
         acc_bd_data1_q <= acc_bd_rdata[63:32];
         acc_bd_data2_q <= acc_bd_rdata[SM_DATA_W-1:64];
       end
+      if (acc_bd_finish) begin
+        acc_bd_corr_q <= acc_bd_decode_q & dir_corr[acc_bd_slot_q];
+        acc_bd_uncorr_q <= acc_bd_decode_q & dir_uncorr[acc_bd_slot_q];
+        acc_bd_decoded_q <= acc_bd_decode_q;
+      end
     end
   end
 
@@ -287,7 +349,8 @@ module sm_access (
 
   assign dir_req   = {S{acc_bd_asking}} & acc_bd_slot_hot;
 
-  assign dir_we    = acc_bd_we_q;
+  assign dir_op    = acc_bd_we_q ? SM_DOP_WRITE : (acc_bd_decode_q ? SM_DOP_DREAD : SM_DOP_READ);
+  assign dir_port  = acc_bd_port_q;
   assign dir_addr  = acc_bd_addr_q;
   assign dir_wdata = {acc_bd_data2_q, acc_bd_data1_q, acc_bd_data0_q};
   assign dir_be    = acc_bd_be_q;
@@ -316,7 +379,7 @@ module sm_access (
       end else if (acc_local_done) begin
         acc_rsp_tap_q   <= acc_pick_tap;
         acc_rsp_rdata_q <= acc_local_rdata;
-        acc_rsp_err_q   <= acc_unpriv_write;
+        acc_rsp_err_q   <= acc_local_err;
       end
       if (reg_valid & reg_ready) acc_reg_tap_q <= acc_pick_tap;
     end

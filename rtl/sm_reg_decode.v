@@ -22,7 +22,12 @@ module sm_reg_decode (
     te_ready,
     te_rvalid,
     te_rdata,
-    te_err
+    te_err,
+    ecc_valid,
+    ecc_ready,
+    ecc_rvalid,
+    ecc_rdata,
+    ecc_err
 );
 
   // Without the in-field engine its window goes to the register file, which
@@ -63,6 +68,13 @@ module sm_reg_decode (
   input  wire                  te_rvalid;
   input  wire [31:0]           te_rdata;
   input  wire                  te_err;
+
+  // ECC registers
+  output wire                  ecc_valid;
+  input  wire                  ecc_ready;
+  input  wire                  ecc_rvalid;
+  input  wire [31:0]           ecc_rdata;
+  input  wire                  ecc_err;
   // verilog_format: on
 
   // ==========================================================================
@@ -71,19 +83,21 @@ module sm_reg_decode (
   wire rd_in_repair = ((reg_addr >= SM_WIN_REPAIR_LO) && (reg_addr <= SM_WIN_REPAIR_HI)) ||
                       ((reg_addr >= SM_WIN_SLOT_LO) && (reg_addr <= SM_WIN_SLOT_HI));
   wire rd_in_te = (TE_PRESENT != 0) && (reg_addr >= SM_WIN_TE_LO) && (reg_addr <= SM_WIN_TE_HI);
+  wire rd_in_ecc = (reg_addr >= SM_WIN_ECC_LO) && (reg_addr <= SM_WIN_ECC_HI);
 
   assign rep_valid = reg_valid && rd_in_repair;
   assign te_valid  = reg_valid && rd_in_te;
-  assign rf_valid  = reg_valid && !rd_in_repair && !rd_in_te;
+  assign ecc_valid = reg_valid && rd_in_ecc;
+  assign rf_valid  = reg_valid && !rd_in_repair && !rd_in_te && !rd_in_ecc;
 
   // ==========================================================================
   // Responses
   // ==========================================================================
   // Every target answers only the access it took, one cycle later, and
   // returns zeros otherwise, so the answers are merged with an OR.
-  assign reg_ready  = rf_ready && rep_ready && te_ready;
-  assign reg_rvalid = rf_rvalid || rep_rvalid || te_rvalid;
-  assign reg_rdata  = rf_rdata | rep_rdata | te_rdata;
-  assign reg_err    = rf_err || rep_err || te_err;
+  assign reg_ready  = rf_ready && rep_ready && te_ready && ecc_ready;
+  assign reg_rvalid = rf_rvalid || rep_rvalid || te_rvalid || ecc_rvalid;
+  assign reg_rdata  = rf_rdata | rep_rdata | te_rdata | ecc_rdata;
+  assign reg_err    = rf_err || rep_err || te_err || ecc_err;
 
 endmodule

@@ -16,6 +16,7 @@ module sm_regfile (
     parallel,
     log_en,
     port_mode,
+    enc_path,
     bg_sel,
     loops,
     addr_lo,
@@ -66,6 +67,8 @@ module sm_regfile (
     rep_loading,
     rep_busy,
     rep_event,
+    rep_bira_en,
+    ecc_event,
     run_busy,
     irq,
     run_done,
@@ -98,6 +101,7 @@ module sm_regfile (
   output wire parallel;
   output wire log_en;
   output wire [1:0] port_mode;
+  output wire enc_path;
   output wire [SM_BG_KINDS-1:0] bg_sel;
   output wire [15:0] loops;
   output wire [SM_ADDR_W-1:0] addr_lo;
@@ -163,6 +167,8 @@ module sm_regfile (
   input wire rep_loading;
   input wire rep_busy;
   input wire rep_event;
+  input wire rep_bira_en;
+  input wire ecc_event;
 
   // outputs
   output wire irq;
@@ -173,9 +179,9 @@ module sm_regfile (
   // ==========================================================================
   // Field layout and reset values
   // ==========================================================================
-  localparam MODE_W = 6;
+  localparam MODE_W = SM_MODE_ENC_PATH + 1;
   localparam PROG_W = SM_ELEM_W + 1;
-  localparam INT_W = 8;
+  localparam INT_W = SM_INT_W;
   localparam REC0_W = 31;
   localparam REC1_W = SM_REC_W - 32;
   localparam SLOT_CFG_GROUP_LSB = 4;
@@ -254,31 +260,6 @@ module sm_regfile (
   wire [1:0] rf_algo = rf_mode_q[SM_MODE_ALGO_LSB+:2];
 
   // ==========================================================================
-  // Slot geometry
-  // ==========================================================================
-  // The geometry accessors return integers, so only their low bits are used.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function [31:0] geom_word;
-    input integer slot;
-    integer words;
-    integer width;
-    integer two_port;
-    integer rd_lat;
-    integer fold;
-    integer mirror;
-    begin
-      words     = sm_cfg_words(slot);
-      width     = sm_cfg_width(slot);
-      two_port  = sm_cfg_two_port(slot);
-      rd_lat    = sm_cfg_rd_lat(slot);
-      fold      = sm_cfg_fold_log2(slot);
-      mirror    = sm_cfg_mirror(slot);
-      geom_word = {3'd0, mirror[0], fold[2:0], rd_lat[1:0], two_port[0], width[6:0], words[14:0]};
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // ==========================================================================
   // Slot geometry table
   // ==========================================================================
   wire [S*32-1:0] rf_geom_table;
@@ -286,7 +267,18 @@ module sm_regfile (
   genvar n;
   generate
     for (n = 0; n < S; n = n + 1) begin : g_entry
-      assign rf_geom_table[n*32+:32] = geom_word(n);
+      localparam integer WORDS = sm_cfg_words(n);
+      localparam integer WIDTH = sm_cfg_width(n);
+      localparam integer TWO_PORT = sm_cfg_two_port(n);
+      localparam integer RD_LAT = sm_cfg_rd_lat(n);
+      localparam integer FOLD = sm_cfg_fold_log2(n);
+      localparam integer MIRROR = sm_cfg_mirror(n);
+      localparam integer ECC = sm_cfg_ecc(n);
+      localparam [31:0] WORD = (ECC << SM_GEOM_ECC) | (MIRROR << SM_GEOM_MIRROR) |
+          (FOLD << SM_GEOM_FOLD_LSB) | (RD_LAT << SM_GEOM_LAT_LSB) | (TWO_PORT << SM_GEOM_TWO_PORT) |
+          (WIDTH << SM_GEOM_WIDTH_LSB) | (WORDS << SM_GEOM_WORDS_LSB);
+
+      assign rf_geom_table[n*32+:32] = WORD;
     end
   endgenerate
 
@@ -311,10 +303,14 @@ module sm_regfile (
   // ==========================================================================
   // START checks
   // ==========================================================================
+  // An encoder-path run must not feed the analyzers and needs the walking
+  // background, the only one that drives every check bit both ways.
   wire rf_unit_busy = te_busy | rep_loading | rep_busy;
+  wire rf_enc_path = rf_mode_q[SM_MODE_ENC_PATH];
+  wire rf_enc_path_ok = ~rf_enc_path | (~rep_bira_en & rf_bgsel_q[SM_BG_WALK]);
   wire rf_start_ok = ~rf_busy & ~rf_tm_en_q & ~rf_unit_busy & (|rf_bgsel_q) &
                      (rf_addr_lo_q <= rf_addr_hi_q) & (|rf_enable_q) & (rf_algo != SM_ALGO_RSVD) &
-                     ((rf_algo != SM_ALGO_UCODE) | rf_ucode_ok);
+                     ((rf_algo != SM_ALGO_UCODE) | rf_ucode_ok) & rf_enc_path_ok;
 
   wire rf_ctrl_wr = rf_wr & (rf_word == SM_REG_CTRL);
   wire rf_go_start = rf_wr_bits[SM_CMD_START];
@@ -660,6 +656,7 @@ module sm_regfile (
   assign rf_int_set[SM_INT_REPAIR]    = rep_event;
   assign rf_int_set[SM_INT_TE_DONE]   = te_done_event;
   assign rf_int_set[SM_INT_TE_FAIL]   = te_fail_event;
+  assign rf_int_set[SM_INT_ECC]       = ecc_event;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -706,6 +703,7 @@ module sm_regfile (
   assign parallel      = rf_mode_q[SM_MODE_PARALLEL];
   assign log_en        = rf_mode_q[SM_MODE_LOG_EN];
   assign port_mode     = rf_mode_q[SM_MODE_PORT_LSB+:2];
+  assign enc_path      = rf_enc_path;
   assign bg_sel        = rf_bgsel_q;
   assign loops         = rf_loops_q;
   assign addr_lo       = rf_addr_lo_q;

@@ -219,19 +219,23 @@ module sm_top (
   wire                                 rd_rf_valid;
   wire                                 rd_rep_valid;
   wire                                 rd_te_valid;
+  wire                                 rd_ecc_valid;
   wire                                 rep_reg_ready;
   wire                                 rep_reg_rvalid;
   wire [31:0]                          rep_reg_rdata;
   wire                                 rep_reg_err;
 
   wire [S-1:0]                         acc_dir_req;
-  wire                                 acc_dir_we;
+  wire [SM_DOP_W-1:0]                  acc_dir_op;
+  wire                                 acc_dir_port;
   wire [SM_ADDR_W-1:0]                 acc_dir_addr;
   wire [SM_DATA_W-1:0]                 acc_dir_wdata;
   wire [SM_BE_W-1:0]                   acc_dir_be;
   wire [S-1:0]                         col_dir_ready;
   wire [S-1:0]                         col_dir_rvalid;
   wire [S*SM_DATA_W-1:0]               col_dir_rdata;
+  wire [S-1:0]                         col_dir_corr = {S{1'b0}};
+  wire [S-1:0]                         col_dir_uncorr = {S{1'b0}};
 
   // TAP crossing
   wire                                 tap_req_valid;
@@ -246,6 +250,9 @@ module sm_top (
   wire                                 rf_parallel;
   wire                                 rf_log_en;
   wire [1:0]                           rf_port_mode;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                                 rf_enc_path;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SM_BG_KINDS-1:0]               rf_bg_sel;
   wire [15:0]                          rf_loops;
   wire [SM_ADDR_W-1:0]                 rf_addr_lo;
@@ -301,6 +308,8 @@ module sm_top (
   wire                                 rep_loading;
   wire                                 rep_busy;
   wire                                 rep_event;
+  wire                                 rep_bira_en;
+  wire                                 ecc_event;
 
   sm_apb u_apb (
       .clk          (clk),
@@ -354,24 +363,31 @@ module sm_top (
       .reg_rvalid   (rd_reg_rvalid),
       .reg_rdata    (rd_reg_rdata),
       .reg_err      (rd_reg_err),
-      .busy         (seq_busy),
+      .busy         (rf_run_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
       .te_busy      (te_busy),
       .dir_req      (acc_dir_req),
-      .dir_we       (acc_dir_we),
+      .dir_op       (acc_dir_op),
+      .dir_port     (acc_dir_port),
       .dir_addr     (acc_dir_addr),
       .dir_wdata    (acc_dir_wdata),
       .dir_be       (acc_dir_be),
       .dir_ready    (col_dir_ready),
       .dir_rvalid   (col_dir_rvalid),
-      .dir_rdata    (col_dir_rdata)
+      .dir_rdata    (col_dir_rdata),
+      .dir_corr     (col_dir_corr),
+      .dir_uncorr   (col_dir_uncorr)
   );
 
   wire                                 te_reg_ready;
   wire                                 te_reg_rvalid;
   wire [31:0]                          te_reg_rdata;
   wire                                 te_reg_err;
+  wire                                 ecc_reg_ready;
+  wire                                 ecc_reg_rvalid;
+  wire [31:0]                          ecc_reg_rdata;
+  wire                                 ecc_reg_err;
 
   sm_reg_decode #(
       .TE_PRESENT(1)
@@ -396,7 +412,12 @@ module sm_top (
       .te_ready     (te_reg_ready),
       .te_rvalid    (te_reg_rvalid),
       .te_rdata     (te_reg_rdata),
-      .te_err       (te_reg_err)
+      .te_err       (te_reg_err),
+      .ecc_valid    (rd_ecc_valid),
+      .ecc_ready    (ecc_reg_ready),
+      .ecc_rvalid   (ecc_reg_rvalid),
+      .ecc_rdata    (ecc_reg_rdata),
+      .ecc_err      (ecc_reg_err)
   );
 
   sm_regfile u_regfile (
@@ -414,6 +435,7 @@ module sm_top (
       .parallel     (rf_parallel),
       .log_en       (rf_log_en),
       .port_mode    (rf_port_mode),
+      .enc_path     (rf_enc_path),
       .bg_sel       (rf_bg_sel),
       .loops        (rf_loops),
       .addr_lo      (rf_addr_lo),
@@ -464,10 +486,40 @@ module sm_top (
       .rep_loading  (rep_loading),
       .rep_busy     (rep_busy),
       .rep_event    (rep_event),
+      .rep_bira_en  (rep_bira_en),
+      .ecc_event    (ecc_event),
       .run_busy     (rf_run_busy),
       .irq          (irq),
       .run_done     (run_done),
       .run_pass     (run_pass)
+  );
+
+  // ==========================================================================
+  // ECC sticky bits and code geometry
+  // ==========================================================================
+  wire [S-1:0]                         col_ecc_partial = {S{1'b0}};
+  wire [S-1:0]                         col_ecc_enc_fail = {S{1'b0}};
+
+  sm_ecc_regs u_ecc_regs (
+      .clk          (clk),
+      .rst_n        (rst_core_n),
+      .reg_valid    (rd_ecc_valid),
+      .reg_write    (acc_reg_write),
+      .reg_addr     (acc_reg_addr),
+      .reg_wdata    (acc_reg_wdata),
+      .reg_strb     (acc_reg_strb),
+      .reg_ready    (ecc_reg_ready),
+      .reg_rvalid   (ecc_reg_rvalid),
+      .reg_rdata    (ecc_reg_rdata),
+      .reg_err      (ecc_reg_err),
+      .start        (rf_cmd_start),
+      .corr_a       ({S{1'b0}}),
+      .corr_b       ({S{1'b0}}),
+      .uncorr_a     ({S{1'b0}}),
+      .uncorr_b     ({S{1'b0}}),
+      .partial      (col_ecc_partial),
+      .enc_fail     (col_ecc_enc_fail),
+      .ecc_event    (ecc_event)
   );
 
   // ==========================================================================
@@ -642,7 +694,6 @@ module sm_top (
   wire [S-1:0]                         rep_col_valid;
   wire [S*SM_BIT_W-1:0]                rep_col_bit;
   wire                                 rep_raw;
-  wire                                 rep_bira_en;
   wire                                 rep_bira_clear;
   wire                                 rep_load_alarm;
 
@@ -656,8 +707,7 @@ module sm_top (
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
   // Direct-access port: the in-field engine while it is busy, otherwise the
-  // backdoor on port A. They never meet, as the backdoor needs test mode.
-  wire [SM_DOP_W-1:0]                  acc_dir_op = acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ;
+  // backdoor. They never meet, as the backdoor needs test mode.
   wire [S-1:0]                         te_dir_req;
   wire [SM_DOP_W-1:0]                  te_dir_op;
   wire                                 te_dir_port;
@@ -667,7 +717,7 @@ module sm_top (
 
   wire [S-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
   wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
-  wire                                 col_dir_port  = te_busy & te_dir_port;
+  wire                                 col_dir_port  = te_busy ? te_dir_port : acc_dir_port;
   wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
   wire [SM_DATA_W-1:0]                 col_dir_wdata = te_busy ? te_dir_wdata : acc_dir_wdata;
   wire [SM_BE_W-1:0]                   col_dir_be    = te_busy ? te_dir_be : acc_dir_be;

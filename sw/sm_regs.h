@@ -55,6 +55,7 @@
 #define SM_BD_DATA0               0x080u
 #define SM_BD_DATA1               0x084u
 #define SM_BD_DATA2               0x088u
+#define SM_BD_FLAGS               0x08Cu
 #define SM_FAIL_CNT(n)            (0x0C0u + 4u * (uint32_t)(n))
 #define SM_GEOM(n)                (0x100u + 4u * (uint32_t)(n))
 #define SM_SLOT_CFG(n)            (0x140u + 4u * (uint32_t)(n))
@@ -74,9 +75,14 @@
 #define SM_TE_FAIL                0x250u
 #define SM_TE_FAIL_ADDR           0x254u
 #define SM_TE_QTIMED              0x258u
+#define SM_ECC_CORR               0x280u
+#define SM_ECC_UNCORR             0x284u
+#define SM_ECC_PARTIAL            0x288u
+#define SM_ECC_ENC_FAIL           0x28Cu
+#define SM_ECC_GEOM(n)            (0x2C0u + 4u * (uint32_t)(n))
 #define SM_REPAIR(m, k)           (0x300u + 32u * (uint32_t)(m) + 4u * (uint32_t)(k))
 
-#define SM_ID_VALUE               0x534D0200u
+#define SM_ID_VALUE               0x534D0300u
 
 /* ----------------------------------------------------------------------------
  * Field helpers
@@ -104,6 +110,7 @@
 #define SM_MODE_LOG_EN            (1u << 3)
 #define SM_MODE_PORT_SHIFT        4u
 #define SM_MODE_PORT_MASK         0x00000030u
+#define SM_MODE_ENC_PATH          (1u << 6)
 
 #define SM_PORT_MODE_ELEMENT      0u
 #define SM_PORT_MODE_A            1u
@@ -169,7 +176,8 @@
 #define SM_INT_REPAIR             (1u << 5)
 #define SM_INT_TE_DONE            (1u << 6)
 #define SM_INT_TE_FAIL            (1u << 7)
-#define SM_INT_ALL                0x000000FFu
+#define SM_INT_ECC                (1u << 8)
+#define SM_INT_ALL                0x000001FFu
 
 /* ----------------------------------------------------------------------------
  * Fail FIFO window
@@ -212,10 +220,16 @@
 
 #define SM_BD_CMD_GO              (1u << 0)
 #define SM_BD_CMD_WRITE           (1u << 1)
+#define SM_BD_CMD_DECODE          (1u << 2)
+#define SM_BD_CMD_PORT_B          (1u << 3)
 #define SM_BD_CMD_BE_SHIFT        4u
 #define SM_BD_CMD_BE_MASK         0x00001FF0u
 
 #define SM_BD_DATA2_MASK          0x000000FFu
+
+#define SM_BD_FLAGS_CORRECTED     (1u << 0)
+#define SM_BD_FLAGS_UNCORRECTABLE (1u << 1)
+#define SM_BD_FLAGS_DECODED       (1u << 8)
 
 /* ----------------------------------------------------------------------------
  * Counters and geometry
@@ -234,6 +248,20 @@
 #define SM_GEOM_FOLD_LOG2_SHIFT   25u
 #define SM_GEOM_FOLD_LOG2_MASK    0x0E000000u
 #define SM_GEOM_MIRROR            (1u << 28)
+#define SM_GEOM_ECC               (1u << 29)
+
+/* ----------------------------------------------------------------------------
+ * ECC slots (ECC_CORR, ECC_UNCORR, ECC_PARTIAL and ECC_ENC_FAIL are
+ * write-one-to-clear, one bit per memory)
+ * ----------------------------------------------------------------------------
+ */
+#define SM_ECC_SLOT_MASK          0x0000FFFFu
+
+#define SM_ECC_GEOM_K_SHIFT       0u
+#define SM_ECC_GEOM_K_MASK        0x0000007Fu
+#define SM_ECC_GEOM_C_SHIFT       8u
+#define SM_ECC_GEOM_C_MASK        0x00000F00u
+#define SM_ECC_GEOM_ECC           (1u << 16)
 
 /* ----------------------------------------------------------------------------
  * March microcode element (UCODE, ROM)

@@ -26,11 +26,24 @@ module sm_access_chk (
     input logic [15:0] slot_test,
     input logic [15:0] dir_req,
     input logic [15:0] dir_ready,
-    input logic        dir_we,
+    input logic [ 2:0] dir_op,
+    input logic        dir_port,
     input logic [13:0] dir_addr,
     input logic [71:0] dir_wdata,
-    input logic [ 8:0] dir_be
+    input logic [ 8:0] dir_be,
+    input logic [15:0] ecc_slots,
+    input logic [15:0] two_port_slots,
+    input logic        bd_finish,
+    input logic        bd_decode,
+    input logic        bd_we,
+    input logic        flags_corr,
+    input logic        flags_uncorr,
+    input logic        flags_decoded
 );
+
+  localparam logic [2:0] DOP_READ = 3'd0;
+  localparam logic [2:0] DOP_WRITE = 3'd1;
+  localparam logic [2:0] DOP_DREAD = 3'd6;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -74,13 +87,33 @@ module sm_access_chk (
 
   a_dir_stable :
   assert property ((dir_req & ~dir_ready) != 0 |=>
-    $stable(dir_we) && $stable(dir_addr) && $stable(dir_wdata) && $stable(dir_be));
+    $stable(dir_op) && $stable(dir_port) && $stable(dir_addr) && $stable(dir_wdata) && $stable(dir_be));
 
   a_dir_allowed :
   assert property ((dir_req != 0) && $past(dir_req) == 0 |->
     !busy && !sess_active && !te_busy && (dir_req & slot_test) != 0);
 
+  // The backdoor asks for a raw read, a write or a decoded read, a decoded
+  // read only of an ECC memory, and port B only for its decoder.
+  a_dir_ops : assert property (dir_req != 0 |-> dir_op inside {DOP_READ, DOP_WRITE, DOP_DREAD});
+
+  a_dread_ecc : assert property (dir_req != 0 && dir_op == DOP_DREAD |-> (dir_req & ecc_slots) != 0);
+
+  a_port_b_dread :
+  assert property (dir_req != 0 && dir_port |-> dir_op == DOP_DREAD && (dir_req & two_port_slots) != 0);
+
+  // BD_FLAGS holds the flags of the last decoded read only
+  a_flags_decoded : assert property (flags_corr || flags_uncorr |-> flags_decoded);
+
+  a_flags_cleared : assert property (bd_finish && !bd_decode |=> !flags_decoded);
+
+  a_flags_set : assert property (bd_finish && bd_decode |=> flags_decoded);
+
+  a_decode_no_write : assert property (bd_finish |-> !(bd_decode && bd_we));
+
   c_dir_stall : cover property ((dir_req & ~dir_ready) != 0);
+  c_dread_port_b : cover property ((dir_req & dir_ready) != 0 && dir_op == DOP_DREAD && dir_port);
+  c_dread_uncorr : cover property (bd_finish && bd_decode ##1 flags_uncorr);
   c_both_masters : cover property (apb_valid && tap_valid && !tap_pend_q && bd_state == 2'd0);
 
   // TAP and APB writing one register in the same cycle
@@ -115,8 +148,17 @@ bind sm_access sm_access_chk u_sm_access_chk (
     .slot_test    (slot_test),
     .dir_req      (dir_req),
     .dir_ready    (dir_ready),
-    .dir_we       (dir_we),
+    .dir_op       (dir_op),
+    .dir_port     (dir_port),
     .dir_addr     (dir_addr),
     .dir_wdata    (dir_wdata),
-    .dir_be       (dir_be)
+    .dir_be       (dir_be),
+    .ecc_slots    (acc_ecc_slots),
+    .two_port_slots(acc_two_port_slots),
+    .bd_finish    (acc_bd_finish),
+    .bd_decode    (acc_bd_decode_q),
+    .bd_we        (acc_bd_we_q),
+    .flags_corr   (acc_bd_corr_q),
+    .flags_uncorr (acc_bd_uncorr_q),
+    .flags_decoded(acc_bd_decoded_q)
 );

@@ -15,12 +15,16 @@ module sm_regfile_chk (
     input logic       fc_stopped,
     input logic       fifo_pop,
     input logic [6:0] fc_fifo_level,
-    input logic [7:0] int_st_q,
-    input logic [7:0] int_en_q,
+    input logic [8:0] int_st_q,
+    input logic [8:0] int_en_q,
     input logic       unit_busy,
     input logic       rep_event,
     input logic       te_done_event,
     input logic       te_fail_event,
+    input logic       ecc_event,
+    input logic       enc_path,
+    input logic       bira_en,
+    input logic [4:0] bgsel,
     input logic       irq,
     input logic       run_done,
     input logic       run_pass
@@ -50,6 +54,11 @@ module sm_regfile_chk (
 
   a_cmd_not_refused : assert property (cmd_start || cmd_abort || cmd_resume |-> !reg_err);
 
+  // an encoder-path run never feeds the analyzers and always walks
+  a_start_enc_path : assert property (cmd_start |-> $past(!enc_path || (!bira_en && bgsel[4])));
+
+  a_enc_path_locked : assert property (busy && $past(busy) |-> $stable(enc_path));
+
   // ==========================================================================
   // FIFO window and outputs
   // ==========================================================================
@@ -57,9 +66,11 @@ module sm_regfile_chk (
 
   a_irq : assert property (irq == ((int_st_q & int_en_q) != 0));
 
-  a_unit_events : assert property ({te_fail_event, te_done_event, rep_event} != 0 |=>
-                                   (int_st_q[7:5] & $past({te_fail_event, te_done_event, rep_event})) ==
-                                   $past({te_fail_event, te_done_event, rep_event}));
+  a_unit_events : assert property ({ecc_event, te_fail_event, te_done_event, rep_event} != 0 |=>
+                                   ({int_st_q[8:5]} & $past({ecc_event, te_fail_event, te_done_event, rep_event})) ==
+                                   $past({ecc_event, te_fail_event, te_done_event, rep_event}));
+
+  c_start_enc_path : cover property (cmd_start && enc_path);
 
   a_pass_with_done : assert property (run_pass |-> run_done);
 
@@ -87,6 +98,10 @@ bind sm_regfile sm_regfile_chk u_sm_regfile_chk (
     .rep_event    (rep_event),
     .te_done_event(te_done_event),
     .te_fail_event(te_fail_event),
+    .ecc_event    (ecc_event),
+    .enc_path     (rf_enc_path),
+    .bira_en      (rep_bira_en),
+    .bgsel        (rf_bgsel_q),
     .irq          (irq),
     .run_done     (run_done),
     .run_pass     (run_pass)

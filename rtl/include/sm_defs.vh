@@ -383,7 +383,13 @@ localparam SM_BDF_UNCORR    = 1;
 localparam SM_BDF_DECODED   = 8;
 
 // GEOM and ECC_GEOM fields
-localparam SM_GEOM_ECC      = 29;
+localparam SM_GEOM_WORDS_LSB = 0;   // [14:0] word count
+localparam SM_GEOM_WIDTH_LSB = 15;  // [21:15] data width
+localparam SM_GEOM_TWO_PORT  = 22;
+localparam SM_GEOM_LAT_LSB   = 23;  // [24:23] read latency
+localparam SM_GEOM_FOLD_LSB  = 25;  // [27:25] log2 of the column fold
+localparam SM_GEOM_MIRROR    = 28;
+localparam SM_GEOM_ECC       = 29;
 localparam SM_EGEOM_K_LSB   = 0;    // [6:0] data bits
 localparam SM_EGEOM_C_LSB   = 8;    // [11:8] check bits
 localparam SM_EGEOM_ECC     = 16;

@@ -76,6 +76,7 @@ module tb;
   logic                     rep_loading = 0;
   logic                     rep_busy = 0;
   logic                     rep_event = 0;
+  logic                     rep_bira_en = 0;
   wire                      run_busy;
   logic [SM_ELEM_W-1:0]     prog_idx = 0;
 
@@ -98,8 +99,36 @@ module tb;
   wire  [31:0]              reg_rdata;
   wire                      reg_err;
 
+  wire                      rf_valid;
+  wire                      rf_ready;
+  wire                      rf_rvalid;
+  wire  [31:0]              rf_rdata;
+  wire                      rf_err;
+  wire                      rep_valid;
+  wire                      rep_ready;
+  wire                      rep_rvalid;
+  wire  [31:0]              rep_rdata;
+  wire                      rep_err;
+  wire                      te_valid;
+  wire                      ecc_valid;
+  wire                      ecc_ready;
+  wire                      ecc_rvalid;
+  wire  [31:0]              ecc_rdata;
+  wire                      ecc_err;
+  wire                      ecc_event;
+  wire                      enc_path;
+
+  // collar ECC events, one bit per slot
+  logic [S-1:0]             ev_corr_a = 0;
+  logic [S-1:0]             ev_corr_b = 0;
+  logic [S-1:0]             ev_uncorr_a = 0;
+  logic [S-1:0]             ev_uncorr_b = 0;
+  logic [S-1:0]             ev_partial = 0;
+  logic [S-1:0]             ev_enc_fail = 0;
+
   wire  [S-1:0]             dir_req;
-  wire                      dir_we;
+  wire  [SM_DOP_W-1:0]      dir_op;
+  wire                      dir_port;
   wire  [SM_ADDR_W-1:0]     dir_addr;
   wire  [SM_DATA_W-1:0]     dir_wdata;
   wire  [SM_BE_W-1:0]       dir_be;
@@ -107,6 +136,8 @@ module tb;
   wire  [S-1:0]             dir_ready = sch_slot_test & ~dir_stall & {S{rst_n}};
   logic [S-1:0]             dir_rvalid;
   logic [S*SM_DATA_W-1:0]   dir_rdata;
+  logic [S-1:0]             dir_corr;
+  logic [S-1:0]             dir_uncorr;
 
   wire                      parallel;
   wire                      log_en;
@@ -193,35 +224,125 @@ module tb;
       .reg_rvalid   (reg_rvalid),
       .reg_rdata    (reg_rdata),
       .reg_err      (reg_err),
-      .busy         (seq_busy),
+      .busy         (run_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
       .te_busy      (te_busy),
       .dir_req      (dir_req),
-      .dir_we       (dir_we),
+      .dir_op       (dir_op),
+      .dir_port     (dir_port),
       .dir_addr     (dir_addr),
       .dir_wdata    (dir_wdata),
       .dir_be       (dir_be),
       .dir_ready    (dir_ready),
       .dir_rvalid   (dir_rvalid),
-      .dir_rdata    (dir_rdata)
+      .dir_rdata    (dir_rdata),
+      .dir_corr     (dir_corr),
+      .dir_uncorr   (dir_uncorr)
+  );
+
+  // The in-field window goes to the register file, as in a build without
+  // the engine, and the repair window to a target with no register.
+  sm_reg_decode #(
+      .TE_PRESENT(0)
+  ) u_reg_decode (
+      .reg_valid (reg_valid),
+      .reg_addr  (reg_addr),
+      .reg_ready (reg_ready),
+      .reg_rvalid(reg_rvalid),
+      .reg_rdata (reg_rdata),
+      .reg_err   (reg_err),
+      .rf_valid  (rf_valid),
+      .rf_ready  (rf_ready),
+      .rf_rvalid (rf_rvalid),
+      .rf_rdata  (rf_rdata),
+      .rf_err    (rf_err),
+      .rep_valid (rep_valid),
+      .rep_ready (rep_ready),
+      .rep_rvalid(rep_rvalid),
+      .rep_rdata (rep_rdata),
+      .rep_err   (rep_err),
+      .te_valid  (te_valid),
+      .te_ready  (1'b1),
+      .te_rvalid (1'b0),
+      .te_rdata  (32'd0),
+      .te_err    (1'b0),
+      .ecc_valid (ecc_valid),
+      .ecc_ready (ecc_ready),
+      .ecc_rvalid(ecc_rvalid),
+      .ecc_rdata (ecc_rdata),
+      .ecc_err   (ecc_err)
+  );
+
+  wire [SM_PADDR_W-1:0] rep_word;
+  wire                  rep_wr;
+  wire [31:0]           rep_lane_mask;
+  wire [31:0]           rep_wr_bits;
+  wire                  rep_wr_ok;
+
+  sm_reg_target u_rep_stub (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_valid (rep_valid),
+      .reg_write (reg_write),
+      .reg_addr  (reg_addr),
+      .reg_wdata (reg_wdata),
+      .reg_strb  (reg_strb),
+      .reg_ready (rep_ready),
+      .reg_rvalid(rep_rvalid),
+      .reg_rdata (rep_rdata),
+      .reg_err   (rep_err),
+      .word      (rep_word),
+      .wr        (rep_wr),
+      .lane_mask (rep_lane_mask),
+      .wr_bits   (rep_wr_bits),
+      .hit       (1'b0),
+      .read_only (1'b0),
+      .locked    (1'b0),
+      .lock      (1'b0),
+      .refused   (1'b0),
+      .rd_val    (32'd0),
+      .wr_ok     (rep_wr_ok)
+  );
+
+  sm_ecc_regs u_ecc_regs (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reg_valid (ecc_valid),
+      .reg_write (reg_write),
+      .reg_addr  (reg_addr),
+      .reg_wdata (reg_wdata),
+      .reg_strb  (reg_strb),
+      .reg_ready (ecc_ready),
+      .reg_rvalid(ecc_rvalid),
+      .reg_rdata (ecc_rdata),
+      .reg_err   (ecc_err),
+      .start     (cmd_start),
+      .corr_a    (ev_corr_a),
+      .corr_b    (ev_corr_b),
+      .uncorr_a  (ev_uncorr_a),
+      .uncorr_b  (ev_uncorr_b),
+      .partial   (ev_partial),
+      .enc_fail  (ev_enc_fail),
+      .ecc_event (ecc_event)
   );
 
   sm_regfile u_regfile (
       .clk             (clk),
       .rst_n           (rst_n),
-      .reg_valid       (reg_valid),
+      .reg_valid       (rf_valid),
       .reg_write       (reg_write),
       .reg_addr        (reg_addr),
       .reg_wdata       (reg_wdata),
       .reg_strb        (reg_strb),
-      .reg_ready       (reg_ready),
-      .reg_rvalid      (reg_rvalid),
-      .reg_rdata       (reg_rdata),
-      .reg_err         (reg_err),
+      .reg_ready       (rf_ready),
+      .reg_rvalid      (rf_rvalid),
+      .reg_rdata       (rf_rdata),
+      .reg_err         (rf_err),
       .parallel        (parallel),
       .log_en          (log_en),
       .port_mode       (port_mode),
+      .enc_path        (enc_path),
       .bg_sel          (bg_sel),
       .loops           (loops),
       .addr_lo         (addr_lo),
@@ -272,6 +393,8 @@ module tb;
       .rep_loading     (rep_loading),
       .rep_busy        (rep_busy),
       .rep_event       (rep_event),
+      .rep_bira_en     (rep_bira_en),
+      .ecc_event       (ecc_event),
       .run_busy        (run_busy),
       .irq             (irq),
       .run_done        (run_done),
@@ -309,32 +432,50 @@ module tb;
   // ==========================================================================
   // Direct-access port stand-in
   // ==========================================================================
+  // A decoded read returns the decoded data bits and its two flags, which
+  // are random in every other cycle.
   logic [SM_DIR_LAT-1:0] dir_pipe  [S];
+  logic [SM_DIR_LAT-1:0] dir_dec_pipe [S];
   logic [SM_DATA_W-1:0]  dir_words [S][SM_DIR_LAT];
+  logic [1:0]            dir_flags [S][SM_DIR_LAT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < S; s++) dir_pipe[s] <= '0;
+      for (int s = 0; s < S; s++) begin
+        dir_pipe[s]     <= '0;
+        dir_dec_pipe[s] <= '0;
+      end
     end else begin
       for (int s = 0; s < S; s++) begin
         bit take;
         bit [71:0] word;
-        take = dir_req[s] & dir_ready[s];
-        word = '0;
+        bit corr;
+        bit uncorr;
+        take   = dir_req[s] & dir_ready[s];
+        word   = '0;
+        corr   = 0;
+        uncorr = 0;
         if (take) begin
           dir_op_t op;
           op.slot  = s;
-          op.we    = dir_we;
+          op.op    = dir_op;
+          op.port  = dir_port;
           op.addr  = dir_addr;
           op.wdata = dir_wdata;
           op.be    = dir_be;
           mem.log.push_back(op);
-          if (dir_we) mem.write(s, int'(dir_addr), dir_wdata, dir_be);
+          if (dir_op == OP_WRITE) mem.write(s, int'(dir_addr), dir_wdata, dir_be);
+          else if (dir_op == OP_DREAD) decode(s, mem.read(s, int'(dir_addr)), word, corr, uncorr);
           else word = mem.read(s, int'(dir_addr));
         end
-        dir_pipe[s] <= {dir_pipe[s][SM_DIR_LAT-2:0], take};
+        dir_pipe[s]     <= {dir_pipe[s][SM_DIR_LAT-2:0], take};
+        dir_dec_pipe[s] <= {dir_dec_pipe[s][SM_DIR_LAT-2:0], take && (dir_op == OP_DREAD)};
         dir_words[s][0] <= word;
-        for (int k = 1; k < SM_DIR_LAT; k++) dir_words[s][k] <= dir_words[s][k-1];
+        dir_flags[s][0] <= {uncorr, corr};
+        for (int k = 1; k < SM_DIR_LAT; k++) begin
+          dir_words[s][k] <= dir_words[s][k-1];
+          dir_flags[s][k] <= dir_flags[s][k-1];
+        end
       end
     end
   end
@@ -344,6 +485,8 @@ module tb;
       dir_rvalid[s] = dir_pipe[s][SM_DIR_LAT-1];
       dir_rdata[s*SM_DATA_W+:SM_DATA_W] = dir_pipe[s][SM_DIR_LAT-1] ? dir_words[s][SM_DIR_LAT-1] :
                                           SM_DATA_W'({$urandom, $urandom, $urandom});
+      if (dir_dec_pipe[s][SM_DIR_LAT-1]) {dir_uncorr[s], dir_corr[s]} = dir_flags[s][SM_DIR_LAT-1];
+      else {dir_uncorr[s], dir_corr[s]} = 2'($urandom);
     end
   end
 
@@ -472,10 +615,12 @@ module tb;
       dir_op_t want;
       seen = mem.log.pop_front();
       want = model.dir_expect.pop_front();
-      check(seen.slot == want.slot && seen.we == want.we && seen.addr == want.addr &&
-            seen.be == want.be && (!want.we || seen.wdata == want.wdata),
-            $sformatf("direct access slot %0d we %0d addr %0h be %0h, expected slot %0d we %0d addr %0h be %0h",
-                      seen.slot, seen.we, seen.addr, seen.be, want.slot, want.we, want.addr, want.be));
+      check(seen.slot == want.slot && seen.op == want.op && seen.port == want.port &&
+            seen.addr == want.addr && seen.be == want.be &&
+            (want.op != OP_WRITE || seen.wdata == want.wdata),
+            $sformatf("direct access slot %0d op %0d port %0d addr %0h be %0h, expected slot %0d op %0d port %0d addr %0h be %0h",
+                      seen.slot, seen.op, seen.port, seen.addr, seen.be, want.slot, want.op, want.port,
+                      want.addr, want.be));
     end
     mem.log.delete();
     model.dir_expect.delete();
@@ -540,6 +685,7 @@ module tb;
     check(parallel == (model.get(A_MODE) & 1), "parallel output");
     check(log_en == (model.get(A_MODE) >> 3 & 1), "log_en output");
     check(port_mode == (model.get(A_MODE) >> 4 & 3), "port_mode output");
+    check(enc_path == (model.get(A_MODE) >> 6 & 1), "enc_path output");
     check(run_busy == model.busy(), "run_busy output");
     check(bg_sel == model.get(A_BGSEL), "bg_sel output");
     check(loops == model.get(A_LOOPS), "loops output");
@@ -607,6 +753,7 @@ module tb;
     fifo.overflow   = model.overflow;
     rep_loading     = model.rep_loading;
     rep_busy        = model.rep_busy;
+    rep_bira_en     = model.bira_en;
     settle();
   endtask
 
@@ -693,7 +840,7 @@ module tb;
   bit [11:0] all_addrs[$];
 
   task automatic t_reset_values();
-    for (int a = 0; a < 12'h200; a += 4) rd_check(12'(a));
+    for (int a = 0; a < MAP_END; a += 4) rd_check(12'(a));
     rd_check(12'h200);
     rd_check(12'h3FC);
     rd_check(12'hFFC);
@@ -715,7 +862,7 @@ module tb;
         rd_check(all_addrs[i]);
         wr(all_addrs[i], $urandom);
         rd_check(all_addrs[i]);
-      end else if (kind == K_RO) begin
+      end else if (kind == K_RO || kind == K_STICKY) begin
         wr(all_addrs[i], $urandom);
         rd_check(all_addrs[i]);
       end
@@ -746,7 +893,8 @@ module tb;
     bit [31:0] rdata;
     bit        err;
     // unmapped
-    bit [11:0] holes[6] = '{12'h08C, 12'h090, 12'h0BC, 12'h200, 12'h400, 12'hFFC};
+    bit [11:0] holes[9] = '{12'h090, 12'h0BC, 12'h200, 12'h290, 12'h2A0, 12'h2BC, 12'h400, 12'h8C0,
+                            12'hFFC};
     foreach (holes[i]) begin
       wr(holes[i], 32'h1);
       rd_check(holes[i]);
@@ -760,6 +908,12 @@ module tb;
     // write-only registers read as zero
     rd_check(A_CTRL);
     rd_check(A_BD_CMD);
+    // BD_FLAGS and ECC_GEOM are read-only
+    wr(A_BD_FLAGS, 32'h103);
+    tap(1, A_BD_FLAGS, 32'h103);
+    wr(A_BD_FLAGS, 32'h103, 4'h0);
+    wr(A_ECC_GEOM, 32'h0);
+    wr(A_ECC_GEOM + 12'h3C, 32'h0);
     // unprivileged writes refused, reads allowed
     apb(1, A_MODE, 32'h3, 4'hF, 3'b000, rdata, err);
     apb(1, A_INT_EN, 32'h1F, 4'hF, 3'b010, rdata, err);
@@ -1239,6 +1393,344 @@ module tb;
     dir_stall[slot] = value;
   endtask
 
+  // ==========================================================================
+  // ECC events, sticky bits and backdoor
+  // ==========================================================================
+  // One cycle of collar events, bit m for slot m. The task returns so that
+  // the next access starts its setup phase exactly three cycles after the
+  // event cycle, the earliest read that must see it.
+  task automatic ecc_events(input bit [S-1:0] corr_a, input bit [S-1:0] corr_b,
+                            input bit [S-1:0] uncorr_a, input bit [S-1:0] uncorr_b,
+                            input bit [S-1:0] partial, input bit [S-1:0] enc_fail);
+    @(negedge clk);
+    ev_corr_a   = corr_a;
+    ev_corr_b   = corr_b;
+    ev_uncorr_a = uncorr_a;
+    ev_uncorr_b = uncorr_b;
+    ev_partial  = partial;
+    ev_enc_fail = enc_fail;
+    if (rst_n) begin
+      model.ecc_event(EV_CORR, corr_a | corr_b);
+      model.ecc_event(EV_UNCORR, uncorr_a | uncorr_b);
+      model.ecc_event(EV_PARTIAL, partial);
+      model.ecc_event(EV_ENC_FAIL, enc_fail);
+    end
+    @(negedge clk);
+    ev_corr_a   = 0;
+    ev_corr_b   = 0;
+    ev_uncorr_a = 0;
+    ev_uncorr_b = 0;
+    ev_partial  = 0;
+    ev_enc_fail = 0;
+    @(negedge clk);
+  endtask
+
+  task automatic ecc_one(input int kind, input int slot, input bit port_b);
+    bit [S-1:0] hot;
+    hot = S'(1) << slot;
+    case (kind)
+      EV_CORR:    ecc_events(port_b ? '0 : hot, port_b ? hot : '0, '0, '0, '0, '0);
+      EV_UNCORR:  ecc_events('0, '0, port_b ? '0 : hot, port_b ? hot : '0, '0, '0);
+      EV_PARTIAL: ecc_events('0, '0, '0, '0, hot, '0);
+      default:    ecc_events('0, '0, '0, '0, '0, hot);
+    endcase
+  endtask
+
+  task automatic ecc_read_all();
+    rd_check(A_ECC_CORR);
+    rd_check(A_ECC_UNCORR);
+    rd_check(A_ECC_PARTIAL);
+    rd_check(A_ECC_ENC_FAIL);
+    rd_check(A_INT_STATUS);
+  endtask
+
+  task automatic t_ecc_regs();
+    bit [15:0] ecc_mask;
+    ecc_mask = model.ecc_slots();
+    wr(A_INT_STATUS, 32'h1FF);
+    wr(A_INT_EN, 32'h100);
+    for (int n = 0; n < 16; n++) rd_check(A_ECC_GEOM + 12'(4 * n));
+    for (int n = 0; n < 16; n++) rd_check(A_GEOM + 12'(4 * n));
+    ecc_read_all();
+    check_outputs();
+
+    // each event kind on each slot and port, read at the earliest cycle
+    for (int kind = 0; kind < 4; kind++) begin
+      for (int slot = 0; slot < S; slot++) begin
+        for (int port_b = 0; port_b < 2; port_b++) begin
+          ecc_one(kind, slot, port_b[0]);
+          rd_check(A_ECC_CORR + 12'(4 * kind));
+          rd_check(A_INT_STATUS);
+          check_outputs();
+          wr(A_INT_STATUS, 32'h100);
+        end
+      end
+      // W1C by lane and bit
+      wr(A_ECC_CORR + 12'(4 * kind), 32'h0000_0004);
+      rd_check(A_ECC_CORR + 12'(4 * kind));
+      wr(A_ECC_CORR + 12'(4 * kind), 32'hFFFF_FFFF, 4'h2);
+      rd_check(A_ECC_CORR + 12'(4 * kind));
+      wr(A_ECC_CORR + 12'(4 * kind), 32'hFFFF_FFFF, 4'hC);
+      rd_check(A_ECC_CORR + 12'(4 * kind));
+      wr(A_ECC_CORR + 12'(4 * kind), 32'hFFFF_FFFF);
+      rd_check(A_ECC_CORR + 12'(4 * kind));
+    end
+
+    // every slot at once, and every kind in one cycle
+    ecc_events('1, '0, '0, '1, '1, '1);
+    ecc_read_all();
+    ecc_events('0, '1, '1, '0, '0, '0);
+    ecc_read_all();
+
+    // the interrupt is raised again while the sticky bit is still set
+    wr(A_INT_STATUS, 32'h100);
+    rd_check(A_INT_STATUS);
+    check_outputs();
+    ecc_one(EV_CORR, 0, 1);
+    rd_check(A_INT_STATUS);
+    check_outputs();
+    wr(A_INT_STATUS, 32'h100);
+    ecc_one(EV_ENC_FAIL, 2, 0);
+    rd_check(A_INT_STATUS);
+    check_outputs();
+
+    // an event in the setup or the access cycle of its clear stays set
+    for (int at = 0; at < 2; at++) begin
+      fork
+        wr(A_ECC_UNCORR, 32'hFFFF);
+        begin
+          @(negedge clk);
+          if (at == 1) @(negedge clk);
+          ev_uncorr_b = 16'h0004;
+          @(negedge clk);
+          ev_uncorr_b = 16'h0;
+        end
+      join
+      model.ecc_event(EV_UNCORR, 16'h0004);
+      settle();
+      rd_check(A_ECC_UNCORR);
+      rd_check(A_INT_STATUS);
+    end
+
+    // an accepted START clears ECC_ENC_FAIL alone, a refused one nothing
+    ecc_events('1, '0, '1, '0, '1, '1);
+    set_good_config();
+    wr(A_BGSEL, 32'h0);
+    wr(A_CTRL, 1);
+    ecc_read_all();
+    wr(A_BGSEL, 32'h1);
+    wr(A_CTRL, 1);
+    ecc_read_all();
+    ecc_one(EV_ENC_FAIL, 6, 0);
+    rd_check(A_ECC_ENC_FAIL);
+    finish_run(0);
+    rd_check(A_ECC_ENC_FAIL);
+
+    // bursts in consecutive cycles, then the core reset clears every bit
+    for (int i = 0; i < 40; i++) begin
+      @(negedge clk);
+      ev_corr_a   = S'($urandom) & S'($urandom);
+      ev_corr_b   = S'($urandom) & S'($urandom);
+      ev_uncorr_a = S'($urandom) & S'($urandom) & S'($urandom);
+      ev_uncorr_b = S'($urandom) & S'($urandom) & S'($urandom);
+      ev_partial  = S'($urandom) & S'($urandom) & S'($urandom);
+      ev_enc_fail = S'($urandom) & S'($urandom);
+      model.ecc_event(EV_CORR, ev_corr_a | ev_corr_b);
+      model.ecc_event(EV_UNCORR, ev_uncorr_a | ev_uncorr_b);
+      model.ecc_event(EV_PARTIAL, ev_partial);
+      model.ecc_event(EV_ENC_FAIL, ev_enc_fail);
+      if (i % 8 == 7) begin
+        ecc_events('0, '0, '0, '0, '0, '0);
+        ecc_read_all();
+        wr(A_ECC_CORR + 12'(4 * $urandom_range(0, 3)), $urandom);
+        wr(A_INT_STATUS, 32'h100);
+      end
+    end
+    ecc_events('0, '0, '0, '0, '0, '0);
+    ecc_read_all();
+    check_outputs();
+    do_reset(4);
+    ecc_read_all();
+    check_outputs();
+    check(ecc_mask != 0, "the delivered table has no ECC slot");
+  endtask
+
+  task automatic t_ecc_start();
+    set_good_config();
+    model.bira_en = 0;
+    drive_status();
+
+    // encoder path: refused without the walking background or with BIRA_EN
+    wr(A_MODE, 32'h40);
+    check_outputs();
+    for (int bg = 0; bg < 32; bg++) begin
+      wr(A_BGSEL, 32'(bg));
+      wr(A_CTRL, 1);
+      rd_check(A_STATUS);
+      if (model.run_busy) finish_run(0);
+    end
+    model.bira_en = 1;
+    drive_status();
+    wr(A_BGSEL, 32'h10);
+    wr(A_CTRL, 1);
+    wr(A_BGSEL, 32'h1F);
+    wr(A_CTRL, 1);
+    rd_check(A_STATUS);
+
+    // without the encoder path neither rule applies
+    wr(A_MODE, 32'h0);
+    wr(A_BGSEL, 32'h1);
+    wr(A_CTRL, 1);
+    rd_check(A_STATUS);
+    // MODE, with ENC_PATH, is locked while busy
+    wr(A_MODE, 32'h40);
+    check_outputs();
+    finish_run(0);
+    model.bira_en = 0;
+    drive_status();
+    wr(A_MODE, 32'h48);
+    wr(A_BGSEL, 32'h11);
+    wr(A_CTRL, 1);
+    check_outputs();
+    finish_run(0);
+    wr(A_MODE, 32'h0);
+    wr(A_BGSEL, 32'h1);
+    check_outputs();
+  endtask
+
+  // raw codeword into a memory word through the backdoor
+  task automatic bd_raw_write(input int slot, input int addr, input bit [71:0] word,
+                              input bit use_tap = 0);
+    bd_setup(slot, addr);
+    wr(A_BD_DATA0, word[31:0]);
+    wr(A_BD_DATA1, word[63:32]);
+    wr(A_BD_DATA2, {24'd0, word[71:64]});
+    if (use_tap) tap(1, A_BD_CMD, 32'h1FF3);
+    else wr(A_BD_CMD, 32'h1FF3);
+  endtask
+
+  task automatic bd_decoded(input int slot, input int addr, input bit port_b, input bit use_tap = 0);
+    bd_setup(slot, addr);
+    if (use_tap) tap(1, A_BD_CMD, port_b ? 32'hD : 32'h5);
+    else wr(A_BD_CMD, port_b ? 32'hD : 32'h5);
+    rd_check(A_BD_DATA0);
+    rd_check(A_BD_DATA1);
+    rd_check(A_BD_DATA2);
+    rd_check(A_BD_FLAGS);
+  endtask
+
+  task automatic t_ecc_backdoor();
+    int ecc_two_port[$];
+    int ecc_one_port[$];
+    int plain_two_port[$];
+    int plain_one_port[$];
+    set_good_config();
+    for (int slot = 0; slot < S; slot++) begin
+      if (slot_ecc(slot) && slot_two_port(slot)) ecc_two_port.push_back(slot);
+      else if (slot_ecc(slot)) ecc_one_port.push_back(slot);
+      else if (slot_two_port(slot)) plain_two_port.push_back(slot);
+      else plain_one_port.push_back(slot);
+    end
+    check(ecc_two_port.size() > 0 && ecc_one_port.size() > 0 && plain_two_port.size() > 0 &&
+          plain_one_port.size() > 0, "the delivered table lacks a slot kind for the backdoor test");
+    if (n_fail != 0) return;
+
+    // every combination of WRITE, DECODE and PORT on each kind of slot, in
+    // test mode, and GO clear with them
+    begin
+      int        kinds[4];
+      bit [31:0] cmds[$];
+      kinds = '{ecc_two_port[0], ecc_one_port[0], plain_two_port[0], plain_one_port[0]};
+      for (int bits = 0; bits < 8; bits++) cmds.push_back(32'h1 | 32'(bits << 1));
+      cmds.push_back(32'h1FFF);
+      cmds.push_back(32'h1FFE);
+      foreach (kinds[k]) begin
+        model.slot_test = 16'(1) << kinds[k];
+        drive_status();
+        bd_setup(kinds[k], k + 1);
+        foreach (cmds[c]) begin
+          if (c % 3 == 2) tap(1, A_BD_CMD, cmds[c]);
+          else wr(A_BD_CMD, cmds[c]);
+          rd_check(A_BD_FLAGS);
+        end
+      end
+    end
+
+    // STATUS.BUSY refuses the backdoor from the START on, before the
+    // sequencer reports busy
+    model.slot_test = 16'(1) << ecc_two_port[0];
+    drive_status();
+    bd_setup(ecc_two_port[0], 5);
+    wr(A_CTRL, 1);
+    wr(A_BD_CMD, 32'hD);
+    tap(1, A_BD_CMD, 32'h1);
+    finish_run(0);
+    wr(A_BD_CMD, 32'hD);
+    rd_check(A_BD_FLAGS);
+
+    // a decoded read of a slot not in test mode is refused as before
+    model.slot_test = 16'(1) << ecc_one_port[0];
+    drive_status();
+    bd_setup(ecc_two_port[0], 0);
+    wr(A_BD_CMD, 32'hD);
+    rd_check(A_BD_FLAGS);
+
+    // codewords with no, one and two flipped bits on every ECC slot and port
+    for (int slot = 0; slot < S; slot++) begin
+      int width;
+      if (!slot_ecc(slot)) continue;
+      width = sm_cfg_width(slot);
+      model.slot_test = 16'(1) << slot;
+      drive_status();
+      for (int i = 0; i < 24; i++) begin
+        bit [71:0] data;
+        bit [71:0] word;
+        int        addr;
+        int        flips;
+        data  = {$urandom, $urandom, $urandom} & ((72'd1 << data_bits(slot)) - 1);
+        word  = encode(slot, data);
+        flips = i % 3;
+        for (int f = 0; f < flips; f++) word[$urandom_range(0, width - 1)] ^= 1'b1;
+        addr = $urandom_range(0, sm_cfg_words(slot) - 1);
+        bd_raw_write(slot, addr, word, i[2]);
+        bd_decoded(slot, addr, slot_two_port(slot) && i[0], i[3]);
+        // a raw read after it clears the flags
+        if (i % 6 == 5) begin
+          wr(A_BD_CMD, 32'h1);
+          rd_check(A_BD_FLAGS);
+          rd_check(A_BD_DATA2);
+        end
+      end
+    end
+
+    // a single flip at every position of one codeword, on each port
+    begin
+      int slot;
+      int width;
+      bit [71:0] data;
+      slot  = ecc_two_port[0];
+      width = sm_cfg_width(slot);
+      data  = {$urandom, $urandom, $urandom} & ((72'd1 << data_bits(slot)) - 1);
+      model.slot_test = 16'(1) << slot;
+      drive_status();
+      for (int b = 0; b < width; b++) begin
+        bit [71:0] word;
+        word    = encode(slot, data);
+        word[b] = ~word[b];
+        bd_raw_write(slot, 9, word);
+        bd_decoded(slot, 9, b[0]);
+      end
+    end
+
+    // a write completes with the flags cleared
+    bd_decoded(ecc_two_port[0], 9, 0);
+    wr(A_BD_CMD, 32'h1FF3);
+    rd_check(A_BD_FLAGS);
+    model.slot_test = 0;
+    drive_status();
+    check_outputs();
+  endtask
+
   task automatic t_reset_traffic();
     bit [31:0] rdata;
     bit        err;
@@ -1343,14 +1835,15 @@ module tb;
     bit [11:0] w;
     w = {addr[11:2], 2'b00};
     if (w == A_CTRL) return 32'($urandom_range(0, 15));
-    if (w == A_MODE) return 32'($urandom_range(0, 63)) & ($urandom_range(0, 3) ? 32'h3B : 32'h3F);
-    if (w == A_BGSEL) return $urandom_range(0, 4) ? 32'h1F : 32'h0;
+    if (w == A_MODE) return 32'($urandom_range(0, 127)) & ($urandom_range(0, 3) ? 32'h3B : 32'h7F);
+    if (w == A_BGSEL) return $urandom_range(0, 4) ? 32'h1F : 32'($urandom_range(0, 31));
     if (w == A_PROG) return 32'($urandom_range(0, 18));
     if (w == A_TESTMODE) return $urandom_range(0, 3) ? 32'(slot_pick()) : 32'h100;
     if (w >= A_UCODE && w < A_ROM) return $urandom_range(0, 3) ? ($urandom & 32'h4F00_0249) : $urandom;
     if (w == A_ADDR_LO) return 32'($urandom_range(0, 40));
     if (w == A_BD_ADDR) return 32'(slot_pick() << 16 | $urandom_range(0, 63));
-    if (w == A_BD_CMD) return {19'd0, 9'($urandom), 2'd0, 2'($urandom_range(0, 3) | ($urandom_range(0, 3) ? 1 : 0))};
+    if (w == A_BD_CMD) return {19'd0, 9'($urandom), 2'($urandom_range(0, 2) ? 0 : $urandom),
+                               2'($urandom_range(0, 3) | ($urandom_range(0, 3) ? 1 : 0))};
     return $urandom;
   endfunction
 
@@ -1391,7 +1884,17 @@ module tb;
         model.te_busy = $urandom_range(0, 3) == 0;
         model.slot_test = $urandom_range(0, 1) ? 16'(1) << slot_pick() : 16'($urandom);
         drive_status();
-      end else if (choice < 90) push_records($urandom_range(1, 12));
+      end else if (choice < 88) push_records($urandom_range(1, 12));
+      else if (choice < 90) begin
+        if ($urandom_range(0, 3) == 0) begin
+          model.bira_en = $urandom_range(0, 1);
+          drive_status();
+        end else begin
+          ecc_events(S'($urandom) & S'($urandom), S'($urandom) & S'($urandom),
+                     S'($urandom) & S'($urandom), S'($urandom) & S'($urandom),
+                     S'($urandom) & S'($urandom), S'($urandom) & S'($urandom));
+        end
+      end
       else if (choice < 94) begin
         if (model.run_busy) finish_run($urandom_range(0, 1));
       end else if (choice < 99) check_outputs();
@@ -1414,7 +1917,7 @@ module tb;
     model = new();
     fifo  = new();
     mem   = new();
-    for (int a = 0; a < 12'h200; a += 4) begin
+    for (int a = 0; a < MAP_END; a += 4) begin
       kind_e     kind;
       bit [31:0] mask;
       bit [31:0] rst;
@@ -1449,6 +1952,12 @@ module tb;
     t_arbitration();
     phase("backdoor");
     t_backdoor();
+    phase("ecc_regs");
+    t_ecc_regs();
+    phase("ecc_start");
+    t_ecc_start();
+    phase("ecc_backdoor");
+    t_ecc_backdoor();
     phase("reset_traffic");
     t_reset_traffic();
     phase("random");

@@ -4,6 +4,7 @@
 package regs_tb_pkg;
 
 `include "sm_config.vh"
+`include "sm_ecc_table.vh"
 
   // ==========================================================================
   // Constants typed from the register table
@@ -11,6 +12,7 @@ package regs_tb_pkg;
   localparam int SLOTS = 16;
   localparam int DIR_LAT = 4;
   localparam int FIFO_DEPTH = 64;
+  localparam int MAP_END = 12'h300;
 
   localparam bit [11:0] A_ID         = 12'h000;
   localparam bit [11:0] A_CTRL       = 12'h004;
@@ -46,11 +48,28 @@ package regs_tb_pkg;
   localparam bit [11:0] A_BD_DATA0   = 12'h080;
   localparam bit [11:0] A_BD_DATA1   = 12'h084;
   localparam bit [11:0] A_BD_DATA2   = 12'h088;
+  localparam bit [11:0] A_BD_FLAGS   = 12'h08C;
   localparam bit [11:0] A_FAIL_CNT   = 12'h0C0;
   localparam bit [11:0] A_GEOM       = 12'h100;
   localparam bit [11:0] A_SLOT_CFG   = 12'h140;
   localparam bit [11:0] A_UCODE      = 12'h180;
   localparam bit [11:0] A_ROM        = 12'h1C0;
+  localparam bit [11:0] A_ECC_CORR   = 12'h280;
+  localparam bit [11:0] A_ECC_UNCORR = 12'h284;
+  localparam bit [11:0] A_ECC_PARTIAL = 12'h288;
+  localparam bit [11:0] A_ECC_ENC_FAIL = 12'h28C;
+  localparam bit [11:0] A_ECC_GEOM   = 12'h2C0;
+
+  // direct-port operations
+  localparam bit [2:0] OP_READ  = 3'd0;
+  localparam bit [2:0] OP_WRITE = 3'd1;
+  localparam bit [2:0] OP_DREAD = 3'd6;
+
+  // ECC events, in the order of the sticky registers
+  localparam int EV_CORR     = 0;
+  localparam int EV_UNCORR   = 1;
+  localparam int EV_PARTIAL  = 2;
+  localparam int EV_ENC_FAIL = 3;
 
   typedef enum int {
     K_NONE,
@@ -61,7 +80,8 @@ package regs_tb_pkg;
     K_RWLT,
     K_W1C,
     K_BD,
-    K_BDCMD
+    K_BDCMD,
+    K_STICKY
   } kind_e;
 
   typedef struct {
@@ -72,7 +92,8 @@ package regs_tb_pkg;
 
   typedef struct {
     int        slot;
-    bit        we;
+    bit [2:0]  op;
+    bit        port;
     bit [13:0] addr;
     bit [71:0] wdata;
     bit [8:0]  be;
@@ -91,7 +112,7 @@ package regs_tb_pkg;
     case (w)
       A_ID:         kind = K_RO;
       A_CTRL:       kind = K_CTRL;
-      A_MODE:       begin kind = K_RWL; mask = 32'h0000_003F; end
+      A_MODE:       begin kind = K_RWL; mask = 32'h0000_007F; end
       A_PROG:       begin kind = K_RWL; mask = 32'h0000_001F; end
       A_BGSEL:      begin kind = K_RWL; mask = 32'h0000_001F; rst = 32'h01; end
       A_LOOPS:      begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1; end
@@ -105,8 +126,8 @@ package regs_tb_pkg;
       A_QTIMEOUT:   begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1024; end
       A_TESTMODE:   begin kind = K_RWL; mask = 32'h0000_010F; end
       A_STATUS, A_SLOT_FAIL, A_SLOT_DONE, A_UNSCHED, A_QTIMED: kind = K_RO;
-      A_INT_EN:     begin kind = K_RW; mask = 32'hFF; end
-      A_INT_STATUS: begin kind = K_W1C; mask = 32'hFF; end
+      A_INT_EN:     begin kind = K_RW; mask = 32'h1FF; end
+      A_INT_STATUS: begin kind = K_W1C; mask = 32'h1FF; end
       A_SESS_CYC, A_RUN_CYC, A_WAIT_CYC, A_SESS_COUNT, A_FIFO_STAT, A_FIFO_DATA0, A_FIFO_DATA1:
       kind = K_RO;
       A_BD_ADDR:    begin kind = K_BD; mask = 32'h000F_3FFF; end
@@ -114,6 +135,11 @@ package regs_tb_pkg;
       A_BD_DATA0:   begin kind = K_BD; mask = 32'hFFFF_FFFF; end
       A_BD_DATA1:   begin kind = K_BD; mask = 32'hFFFF_FFFF; end
       A_BD_DATA2:   begin kind = K_BD; mask = 32'h0000_00FF; end
+      A_BD_FLAGS:   kind = K_RO;
+      A_ECC_CORR, A_ECC_UNCORR, A_ECC_PARTIAL, A_ECC_ENC_FAIL: begin
+        kind = K_STICKY;
+        mask = 32'h0000_FFFF;
+      end
       default: begin
         if (w >= A_FAIL_CNT && w < A_SLOT_CFG) kind = K_RO;
         else if (w >= A_SLOT_CFG && w < A_UCODE) begin
@@ -124,6 +150,7 @@ package regs_tb_pkg;
           kind = K_RWL;
           mask = 32'hFFFF_FFFF;
         end else if (w >= A_ROM && w < 12'h200) kind = K_RO;
+        else if (w >= A_ECC_GEOM && w < MAP_END) kind = K_RO;
       end
     endcase
   endfunction
@@ -190,6 +217,83 @@ package regs_tb_pkg;
     m = 0;
     for (int b = 0; b < sm_cfg_width(slot); b++) m[b] = 1'b1;
     return m;
+  endfunction
+
+  // ==========================================================================
+  // SECDED code of ECC slots
+  // ==========================================================================
+  function automatic bit slot_ecc(int slot);
+    return (slot < SLOTS) && (sm_cfg_ecc(slot) != 0);
+  endfunction
+
+  function automatic bit slot_two_port(int slot);
+    return (slot < SLOTS) && (sm_cfg_two_port(slot) != 0);
+  endfunction
+
+  function automatic int check_bits(int width);
+    int c;
+    c = 1;
+    while (width > (1 << (c - 1))) c++;
+    return c;
+  endfunction
+
+  function automatic int data_bits(int slot);
+    return slot_ecc(slot) ? sm_cfg_width(slot) - check_bits(sm_cfg_width(slot)) : sm_cfg_width(slot);
+  endfunction
+
+  function automatic bit [7:0] code_column(int width, int bit_index);
+    bit [511:0] columns;
+    columns = sm_ecc_columns(width);
+    return columns[8*bit_index+:8];
+  endfunction
+
+  function automatic bit [7:0] check_of(int slot, bit [71:0] data);
+    bit [7:0] check;
+    check = 0;
+    for (int j = 0; j < data_bits(slot); j++) if (data[j]) check ^= code_column(sm_cfg_width(slot), j);
+    return check;
+  endfunction
+
+  // codeword of the data bits: data in 0 .. k-1, check bits from k
+  function automatic bit [71:0] encode(int slot, bit [71:0] data);
+    bit [71:0] word;
+    bit [7:0]  check;
+    int        k;
+    k     = data_bits(slot);
+    word  = 0;
+    check = check_of(slot, data);
+    for (int j = 0; j < k; j++) word[j] = data[j];
+    for (int i = 0; i < check_bits(sm_cfg_width(slot)); i++) word[k+i] = check[i];
+    return word;
+  endfunction
+
+  // decoded data bits and the two flags, as section 17.1 gives them
+  function automatic void decode(int slot, bit [71:0] word, output bit [71:0] data, output bit corr,
+                                 output bit uncorr);
+    bit [7:0] syndrome;
+    int       k;
+    int       c;
+    k        = data_bits(slot);
+    c        = check_bits(sm_cfg_width(slot));
+    data     = 0;
+    corr     = 0;
+    uncorr   = 0;
+    for (int j = 0; j < k; j++) data[j] = word[j];
+    syndrome = check_of(slot, data);
+    for (int i = 0; i < c; i++) syndrome[i] ^= word[k+i];
+    if (syndrome == 0) return;
+    if ($countones(syndrome) == 1) begin
+      corr = 1;
+      return;
+    end
+    for (int j = 0; j < k; j++) begin
+      if (syndrome == code_column(sm_cfg_width(slot), j)) begin
+        data[j] = ~data[j];
+        corr    = 1;
+        return;
+      end
+    end
+    uncorr = 1;
   endfunction
 
   // ==========================================================================
@@ -264,6 +368,7 @@ package regs_tb_pkg;
     bit        overflow;
     bit        rep_loading;
     bit        rep_busy;
+    bit        bira_en;            // REPAIR_MODE.BIRA_EN of the repair unit
     bit [45:0] fifo[$];
 
     // register state
@@ -273,8 +378,10 @@ package regs_tb_pkg;
     bit        aborted;
     bit        abort_taken;        // ABORT accepted while BUSY in this run
     bit        wait_over;
-    bit [7:0]  int_st;
+    bit [8:0]  int_st;
     bit        full_seen;
+    bit [15:0] sticky[4];          // ECC_CORR, ECC_UNCORR, ECC_PARTIAL, ECC_ENC_FAIL
+    bit [31:0] bd_flags;
 
     // backdoor memory and expected port operations
     bit [71:0] shadow[int];
@@ -306,7 +413,7 @@ package regs_tb_pkg;
       bit [31:0] mask;
       bit [31:0] rst;
       store.delete();
-      for (int a = 0; a < 12'h200; a += 4) begin
+      for (int a = 0; a < MAP_END; a += 4) begin
         reg_info(12'(a), kind, mask, rst);
         if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD) store[a] = rst;
       end
@@ -316,6 +423,8 @@ package regs_tb_pkg;
       abort_taken = 0;
       wait_over = 0;
       int_st    = 0;
+      foreach (sticky[i]) sticky[i] = 0;
+      bd_flags  = 0;
       dir_expect.delete();
       fifo.delete();
       overflow  = 0;
@@ -353,7 +462,23 @@ package regs_tb_pkg;
       g[24:23] = 2'(sm_cfg_rd_lat(slot));
       g[27:25] = 3'(sm_cfg_fold_log2(slot));
       g[28]    = 1'(sm_cfg_mirror(slot));
+      g[29]    = 1'(sm_cfg_ecc(slot));
       return g;
+    endfunction
+
+    function bit [31:0] ecc_geom(int slot);
+      bit [31:0] g;
+      g        = 0;
+      g[6:0]   = 7'(data_bits(slot));
+      g[11:8]  = slot_ecc(slot) ? 4'(check_bits(sm_cfg_width(slot))) : 4'd0;
+      g[16]    = slot_ecc(slot);
+      return g;
+    endfunction
+
+    function bit [15:0] ecc_slots();
+      bit [15:0] m;
+      for (int s = 0; s < SLOTS; s++) m[s] = slot_ecc(s);
+      return m;
     endfunction
 
     function bit tm_active();
@@ -383,7 +508,8 @@ package regs_tb_pkg;
       w = {a[11:2], 2'b00};
       n = int'(w[5:2]);
       case (w)
-        A_ID:         return 32'h534D_0200;
+        A_ID:         return 32'h534D_0300;
+        A_BD_FLAGS:   return bd_flags;
         A_STATUS:     return status();
         A_SLOT_FAIL:  return {16'd0, slot_fail};
         A_SLOT_DONE:  return {16'd0, slot_done};
@@ -407,6 +533,7 @@ package regs_tb_pkg;
         default: begin
           if (w >= A_FAIL_CNT && w < A_GEOM) return {16'd0, fail_count[n]};
           if (w >= A_GEOM && w < A_SLOT_CFG) return geom(n);
+          if (w >= A_ECC_GEOM) return ecc_geom(n);
           if (w >= A_ROM) return rom_words[n];
           return 32'hDEAD_BEEF;
         end
@@ -434,6 +561,11 @@ package regs_tb_pkg;
         if (!any) return 0;
       end
       if (algo == 3) return 0;
+      if (mode[6]) begin
+        bit [31:0] bgsel;
+        bgsel = get(A_BGSEL);
+        if (bira_en || !bgsel[4]) return 0;
+      end
       if (algo == 2) begin
         count = get(A_PROG);
         if (count == 0 || count > 16) return 0;
@@ -513,6 +645,14 @@ package regs_tb_pkg;
       wait_over_in = value;
     endfunction
 
+    // one-cycle collar events: bit m of mask for slot m
+    function void ecc_event(int kind, bit [15:0] mask);
+      bit [15:0] seen;
+      seen = mask & ecc_slots();
+      sticky[kind] |= seen;
+      if (kind != EV_ENC_FAIL && seen != 0) int_st[8] = 1;
+    endfunction
+
     function void fifo_changed();
       bit full;
       full = (fifo.size() == FIFO_DEPTH);
@@ -570,7 +710,8 @@ package regs_tb_pkg;
             end
           end
           K_RW, K_RWL, K_RWLT, K_BD: r.data = store[w];
-          K_W1C: r.data = {24'd0, int_st};
+          K_W1C: r.data = {23'd0, int_st};
+          K_STICKY: r.data = {16'd0, sticky[(w-A_ECC_CORR)/4]};
           default: r.data = 0;
         endcase
         return r;
@@ -593,7 +734,8 @@ package regs_tb_pkg;
           else store[w] = ((store[w] & ~lanes) | bits) & mask;
         end
         K_RW, K_BD: store[w] = ((store[w] & ~lanes) | bits) & mask;
-        K_W1C: int_st = int_st & ~bits[7:0];
+        K_W1C: int_st = int_st & ~bits[8:0];
+        K_STICKY: sticky[(w-A_ECC_CORR)/4] &= ~bits[15:0];
         K_CTRL: begin
           int picks;
           picks = int'(bits[0]) + int'(bits[1]) + int'(bits[2]);
@@ -618,6 +760,7 @@ package regs_tb_pkg;
               aborted   = 0;
               abort_taken = 0;
               wait_over = 0;
+              sticky[EV_ENC_FAIL] = 0;
               fifo.delete();
               fifo_changed();
             end
@@ -627,22 +770,41 @@ package regs_tb_pkg;
           if (bits[0]) begin
             bit [31:0] bd_addr;
             int        slot;
+            bit        we;
+            bit        dec;
+            bit        port;
             r.bd_go = 1;
             bd_addr = store[A_BD_ADDR];
             slot    = int'(bd_addr[19:16]);
+            we      = bits[1];
+            dec     = bits[2];
+            port    = bits[3];
             if (busy() || sess_active || te_busy || !slot_test[slot]) r.err = 1;
+            else if (dec && we) r.err = 1;
+            else if (dec && !slot_ecc(slot)) r.err = 1;
+            else if (port && (!dec || !slot_two_port(slot))) r.err = 1;
             else begin
               dir_op_t op;
               op.slot  = slot;
-              op.we    = bits[1];
+              op.op    = we ? OP_WRITE : (dec ? OP_DREAD : OP_READ);
+              op.port  = port;
               op.addr  = bd_addr[13:0];
               op.wdata = {store[A_BD_DATA2][7:0], store[A_BD_DATA1], store[A_BD_DATA0]};
               op.be    = bits[12:4];
               dir_expect.push_back(op);
-              if (op.we) mem_write(slot, op.addr, op.wdata, op.be);
+              bd_flags = 0;
+              if (we) mem_write(slot, op.addr, op.wdata, op.be);
               else begin
                 bit [71:0] data;
                 data = mem_read(slot, op.addr);
+                if (dec) begin
+                  bit [71:0] raw;
+                  bit        corr;
+                  bit        uncorr;
+                  raw = data;
+                  decode(slot, raw, data, corr, uncorr);
+                  bd_flags = {23'd0, 1'b1, 6'd0, uncorr, corr};
+                end
                 store[A_BD_DATA0] = data[31:0];
                 store[A_BD_DATA1] = data[63:32];
                 store[A_BD_DATA2] = {24'd0, data[71:64]};
