@@ -22,6 +22,7 @@ dv/checkers/sm_apb_chk.sv
 dv/checkers/sm_bira_chk.sv
 dv/checkers/sm_collar_chk.sv
 dv/checkers/sm_collar_spare_chk.sv
+dv/checkers/sm_ecc_regs_chk.sv
 dv/checkers/sm_fail_cap_chk.sv
 dv/checkers/sm_regfile_chk.sv
 dv/checkers/sm_repair_chk.sv
