@@ -12,6 +12,7 @@ module sm_collar (
     addr_lo,
     addr_hi,
     log_en,
+    enc_path,
     bus_valid,
     bus_op,
     bus_addr,
@@ -30,6 +31,8 @@ module sm_collar (
     func_ready,
     func_rvalid,
     func_rdata,
+    func_corr,
+    func_uncorr,
     func_b_req,
     func_b_we,
     func_b_addr,
@@ -38,6 +41,9 @@ module sm_collar (
     func_b_ready,
     func_b_rvalid,
     func_b_rdata,
+    func_b_corr,
+    func_b_uncorr,
+    ecc_partial,
     mem_en,
     mem_we,
     mem_addr,
@@ -59,7 +65,10 @@ module sm_collar (
     dir_ready,
     dir_rvalid,
     dir_rdata,
+    dir_corr,
+    dir_uncorr,
     fail_valid,
+    ecc_enc_fail,
     fq_valid,
     fq_data,
     fq_pop,
@@ -105,6 +114,7 @@ module sm_collar (
   input  wire [SM_ADDR_W-1:0]   addr_lo;
   input  wire [SM_ADDR_W-1:0]   addr_hi;
   input  wire                   log_en;
+  input  wire                   enc_path;
 
   // broadcast bus
   input  wire                   bus_valid;
@@ -130,6 +140,8 @@ module sm_collar (
   output wire                   func_ready;
   output wire                   func_rvalid;
   output wire [SM_DATA_W-1:0]   func_rdata;
+  output wire                   func_corr;
+  output wire                   func_uncorr;
   input  wire                   func_b_req;
   input  wire                   func_b_we;
   input  wire [SM_ADDR_W-1:0]   func_b_addr;
@@ -138,6 +150,9 @@ module sm_collar (
   output wire                   func_b_ready;
   output wire                   func_b_rvalid;
   output wire [SM_DATA_W-1:0]   func_b_rdata;
+  output wire                   func_b_corr;
+  output wire                   func_b_uncorr;
+  output wire                   ecc_partial;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // macro ports A and B
@@ -166,9 +181,12 @@ module sm_collar (
   output wire                   dir_ready;
   output wire                   dir_rvalid;
   output wire [SM_DATA_W-1:0]   dir_rdata;
+  output wire                   dir_corr;
+  output wire                   dir_uncorr;
 
   // fail summary and queue
   output wire                   fail_valid;
+  output wire                   ecc_enc_fail;
   output wire                   fq_valid;
   output wire [FQ_W-1:0]        fq_data;
   input  wire                   fq_pop;
@@ -225,6 +243,10 @@ module sm_collar (
   // unrepaired memory would return wrong data.
   wire                 col_func_a_take;
   wire                 col_func_b_take;
+  wire                 col_func_a_part;
+  wire                 col_func_b_part;
+  wire [SM_DATA_W-1:0] col_func_a_word;
+  wire [SM_DATA_W-1:0] col_func_b_word;
   wire [SM_DATA_W-1:0] col_func_a_lmask;
   wire [SM_DATA_W-1:0] col_func_b_lmask;
   wire [SM_PHYS_W-1:0] col_func_a_mask;
@@ -250,15 +272,6 @@ module sm_collar (
 
   assign col_func_a_take = func_req && func_ready;
   assign col_func_b_take = func_b_req && func_b_ready;
-
-  // byte enables to logical bit masks
-  genvar b;
-  generate
-    for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_func_mask
-      assign col_func_a_lmask[b] = func_be[b/8];
-      assign col_func_b_lmask[b] = func_b_be[b/8];
-    end
-  endgenerate
 
   // read valid after the macro latency
   // These flops are on por_n. A read taken in the last ready cycle before
@@ -294,6 +307,7 @@ module sm_collar (
   wire [SM_PHYS_W-1:0] col_dir_rdata_s5;
   wire [SM_DATA_W-1:0] col_dir_log_rdata_s5;
 
+  genvar b;
   generate
     for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_dir_mask
       assign col_dir_lmask[b] = dir_be[b/8];
@@ -307,7 +321,7 @@ module sm_collar (
       .col_valid (rep_col_valid),
       .col_bit   (rep_col_bit),
       .raw       (rep_raw),
-      .log_wdata (func_wdata),
+      .log_wdata (col_func_a_word),
       .log_mask  (col_func_a_lmask),
       .phys_wdata(col_func_a_data),
       .phys_wmask(col_func_a_mask),
@@ -322,7 +336,7 @@ module sm_collar (
       .col_valid (rep_col_valid),
       .col_bit   (rep_col_bit),
       .raw       (rep_raw),
-      .log_wdata (func_b_wdata),
+      .log_wdata (col_func_b_word),
       .log_mask  (col_func_b_lmask),
       .phys_wdata(col_func_b_data),
       .phys_wmask(col_func_b_mask),
@@ -347,13 +361,100 @@ module sm_collar (
       .cmp_mask  (col_cmp_mask)
   );
 
+  // ==========================================================================
+  // SECDED codec
+  // ==========================================================================
+  // The codec works on logical codewords, so the steering, the spare words
+  // and the record all hold raw codewords. A slot without ECC passes through.
+  wire [SM_DATA_W-1:0] col_func_a_rword = col_serve_a ? col_serve_a_data : col_log_rdata_a;
+  wire [SM_DATA_W-1:0] col_func_b_rword = col_serve_b ? col_serve_b_data : col_log_rdata_b;
+  wire [SM_DATA_W-1:0] col_func_a_rdata;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SM_DATA_W-1:0] col_func_b_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [SM_PHYS_W-1:0] col_test_a_wdata;
+  wire [SM_PHYS_W-1:0] col_test_a_wmask;
+  wire [SM_PHYS_W-1:0] col_test_b_wdata;
+  wire [SM_PHYS_W-1:0] col_test_b_wmask;
+  wire [SM_PHYS_W-1:0] col_test_rdata_a;
+  wire [SM_PHYS_W-1:0] col_test_rdata_b;
+  wire                 col_mac_en_s2;
+  wire                 col_mac_we_s2;
+  wire                 col_mac_port_s2;
+  wire                 col_mac_dir_s2;
+  wire [SM_DOP_W-1:0]  col_mac_op_s2;
+  wire [SM_PHYS_W-1:0] col_mac_wdata_s2;
+  wire [SM_PHYS_W-1:0] col_mac_wmask_s2;
+  wire                 col_dir_read_s5;
+
+  sm_collar_ecc #(
+      .SLOT(SLOT)
+  ) u_ecc (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enc_path      (enc_path),
+      .test_mode     (test_mode),
+      .raw           (rep_raw),
+      .mac_en        (col_mac_en_s2),
+      .mac_we        (col_mac_we_s2),
+      .mac_dir       (col_mac_dir_s2),
+      .mac_port      (col_mac_port_s2),
+      .mac_op        (col_mac_op_s2),
+      .mac_wdata     (col_mac_wdata_s2),
+      .mac_wmask     (col_mac_wmask_s2),
+      .a_take        (col_func_a_take),
+      .a_we          (func_we),
+      .a_wdata       (func_wdata),
+      .a_be          (func_be),
+      .a_word        (col_func_a_word),
+      .a_lmask       (col_func_a_lmask),
+      .a_partial     (col_func_a_part),
+      .a_steer_data  (col_func_a_data),
+      .a_steer_mask  (col_func_a_mask),
+      .a_test_wdata  (col_test_a_wdata),
+      .a_test_wmask  (col_test_a_wmask),
+      .a_phys_rdata  (col_rdata_a),
+      .a_test_rdata  (col_test_rdata_a),
+      .a_rvalid      (func_rvalid),
+      .a_rword       (col_func_a_rword),
+      .a_rdata       (col_func_a_rdata),
+      .a_corr        (func_corr),
+      .a_uncorr      (func_uncorr),
+      .b_take        (col_func_b_take),
+      .b_we          (func_b_we),
+      .b_wdata       (func_b_wdata),
+      .b_be          (func_b_be),
+      .b_word        (col_func_b_word),
+      .b_lmask       (col_func_b_lmask),
+      .b_partial     (col_func_b_part),
+      .b_steer_data  (col_func_b_data),
+      .b_steer_mask  (col_func_b_mask),
+      .b_test_wdata  (col_test_b_wdata),
+      .b_test_wmask  (col_test_b_wmask),
+      .b_phys_rdata  (col_rdata_b),
+      .b_test_rdata  (col_test_rdata_b),
+      .b_rvalid      (func_b_rvalid),
+      .b_rword       (col_func_b_rword),
+      .b_rdata       (col_func_b_rdata),
+      .b_corr        (func_b_corr),
+      .b_uncorr      (func_b_uncorr),
+      .dir_read      (col_dir_read_s5),
+      .dir_phys_rdata(col_dir_rdata_s5),
+      .dir_log_rdata (col_dir_log_rdata_s5),
+      .dir_rdata     (dir_rdata),
+      .dir_corr      (dir_corr),
+      .dir_uncorr    (dir_uncorr)
+  );
+
+  assign ecc_partial = col_func_a_part || col_func_b_part;
+
   assign func_rvalid = col_func_a_rd_q[RD_LAT-1];
-  assign func_rdata  = col_serve_a ? col_serve_a_data : col_log_rdata_a;
+  assign func_rdata  = col_func_a_rdata;
 
   generate
     if (TWO_PORT != 0) begin : g_port_b_read
       assign func_b_rvalid = col_func_b_rd_q[RD_LAT-1];
-      assign func_b_rdata  = col_serve_b ? col_serve_b_data : col_log_rdata_b;
+      assign func_b_rdata  = col_func_b_rdata;
     end else begin : g_no_port_b_read
       assign func_b_rvalid = 1'b0;
       assign func_b_rdata  = {SM_DATA_W{1'b0}};
@@ -365,21 +466,11 @@ module sm_collar (
   // ==========================================================================
   // The backdoor needs test mode, the engine transparent mode. The engine
   // never gets the port in two consecutive cycles.
-  wire                  col_mac_en_s2;
-  wire                  col_mac_dir_s2;
-
   assign dir_ready = col_open && ((test_mode && !sel) ||
                                   (transparent && !test_mode && !col_mac_dir_s2 && !col_fix));
 
   wire                  col_dir_take = dir_req && dir_ready;
-
-  wire                  col_mac_we_s2;
-  wire                  col_mac_port_s2;
-  wire [SM_DOP_W-1:0]   col_mac_op_s2;
   wire [ SM_ADDR_W-1:0] col_mac_addr_s2;
-  wire [ SM_PHYS_W-1:0] col_mac_wdata_s2;
-  wire [ SM_PHYS_W-1:0] col_mac_wmask_s2;
-  wire                  col_dir_read_s5;
 
   // The backdoor uses port A. A read counts only if it reached the macro pins.
   sm_collar_test #(
@@ -392,6 +483,10 @@ module sm_collar (
       .addr_lo       (addr_lo),
       .addr_hi       (addr_hi),
       .log_en        (log_en),
+      .enc_path      (enc_path),
+      .col_valid     (rep_col_valid),
+      .col_bit       (rep_col_bit),
+      .raw           (rep_raw),
       .bus_valid     (bus_valid),
       .bus_op        (bus_op),
       .bus_addr      (bus_addr),
@@ -417,13 +512,14 @@ module sm_collar (
       .mac_wdata     (col_mac_wdata_s2),
       .mac_wmask     (col_mac_wmask_s2),
       .mac_issued    (!core_block && (test_mode || col_mac_dir_s2)),
-      .rdata_a       (col_rdata_a),
-      .rdata_b       (col_rdata_b),
+      .rdata_a       (col_test_rdata_a),
+      .rdata_b       (col_test_rdata_b),
       .cmp_mask      (col_cmp_mask),
       .dir_rvalid    (dir_rvalid),
       .dir_read      (col_dir_read_s5),
       .dir_rdata     (col_dir_rdata_s5),
       .fail_valid    (fail_valid),
+      .fail_enc      (ecc_enc_fail),
       .fq_valid      (fq_valid),
       .fq_data       (fq_data),
       .fq_pop        (fq_pop),
@@ -433,8 +529,9 @@ module sm_collar (
       .bira_vec      (bira_vec)
   );
 
-  assign dir_rdata  = col_dir_read_s5 ? col_dir_log_rdata_s5 : {SM_DATA_W{1'b0}};
-  assign bira_valid = fail_valid;
+  // Encoder-path fails never reach the analyzer, so an encoder fault is
+  // never repaired with a spare.
+  assign bira_valid = fail_valid && !ecc_enc_fail;
 
   // ==========================================================================
   // Word in flight
@@ -466,15 +563,15 @@ module sm_collar (
       .eng_op      (col_mac_op_s2),
       .eng_port    (col_mac_port_s2),
       .eng_addr    (col_mac_addr_s2),
-      .a_take      (col_func_a_take),
+      .a_take      (col_func_a_take && !col_func_a_part),
       .a_we        (func_we),
       .a_addr      (func_addr),
-      .a_wdata     (func_wdata & DATA_MASK),
+      .a_wdata     (col_func_a_word & DATA_MASK),
       .a_mask      (col_func_a_lmask),
-      .b_take      (col_func_b_take),
+      .b_take      (col_func_b_take && !col_func_b_part),
       .b_we        (func_b_we),
       .b_addr      (func_b_addr),
-      .b_wdata     (func_b_wdata & DATA_MASK),
+      .b_wdata     (col_func_b_word & DATA_MASK),
       .b_mask      (col_func_b_lmask),
       .rdata_a     (col_log_rdata_a),
       .rdata_b     (col_log_rdata_b),
@@ -524,15 +621,15 @@ module sm_collar (
   wire col_rest_s2 = col_eng_s2 && (col_mac_op_s2 == SM_DOP_RESTORE);
   wire col_rec_a = col_fix_now || (col_rest_s2 && !col_mac_port_s2);
   wire col_rec_b = col_rest_s2 && col_mac_port_s2;
-  wire col_func_a_en = col_func_a_take && !col_merge_a;
-  wire col_func_b_en = col_func_b_take && !col_merge_b;
+  wire col_func_a_en = col_func_a_take && !col_merge_a && !col_func_a_part;
+  wire col_func_b_en = col_func_b_take && !col_merge_b && !col_func_b_part;
 
   assign mem_en    = !core_block && (col_fix_now || col_op_a_s2 || col_func_a_en);
   assign mem_we    = !core_block && (col_fix_now || (col_op_a_s2 && col_mac_we_s2) ||
                                      (col_func_a_en && func_we));
   assign mem_addr  = col_fix_now ? col_rec_addr : col_op_a_s2 ? col_mac_addr_s2 : func_addr;
-  assign mem_wdata = col_rec_a ? col_rec_pdata : col_op_a_s2 ? col_mac_wdata_s2 : col_func_a_data;
-  assign mem_wmask = col_rec_a ? col_rec_pmask : col_op_a_s2 ? col_mac_wmask_s2 : col_func_a_mask;
+  assign mem_wdata = col_rec_a ? col_rec_pdata : col_op_a_s2 ? col_test_a_wdata : col_func_a_data;
+  assign mem_wmask = col_rec_a ? col_rec_pmask : col_op_a_s2 ? col_test_a_wmask : col_func_a_mask;
 
   // port B of a single-port slot stays at 0
   wire col_b_live = IS_TWO_PORT && !core_block;
@@ -541,9 +638,9 @@ module sm_collar (
   assign mem_b_we    = col_b_live && ((col_op_b_s2 && col_mac_we_s2) || (col_func_b_en && func_b_we));
   assign mem_b_addr  = !IS_TWO_PORT ? {SM_ADDR_W{1'b0}} : col_op_b_s2 ? col_mac_addr_s2 : func_b_addr;
   assign mem_b_wdata = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} :
-                       col_rec_b ? col_rec_pdata : col_op_b_s2 ? col_mac_wdata_s2 : col_func_b_data;
+                       col_rec_b ? col_rec_pdata : col_op_b_s2 ? col_test_b_wdata : col_func_b_data;
   assign mem_b_wmask = !IS_TWO_PORT ? {SM_PHYS_W{1'b0}} :
-                       col_rec_b ? col_rec_pmask : col_op_b_s2 ? col_mac_wmask_s2 : col_func_b_mask;
+                       col_rec_b ? col_rec_pmask : col_op_b_s2 ? col_test_b_wmask : col_func_b_mask;
 
   // ==========================================================================
   // Spare words

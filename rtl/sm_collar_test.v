@@ -9,6 +9,10 @@ module sm_collar_test (
     addr_lo,
     addr_hi,
     log_en,
+    enc_path,
+    col_valid,
+    col_bit,
+    raw,
     bus_valid,
     bus_op,
     bus_addr,
@@ -41,6 +45,7 @@ module sm_collar_test (
     dir_read,
     dir_rdata,
     fail_valid,
+    fail_enc,
     fq_valid,
     fq_data,
     fq_pop,
@@ -59,6 +64,7 @@ module sm_collar_test (
   // ==========================================================================
   // Slot geometry
   // ==========================================================================
+  localparam ECC      = sm_cfg_ecc(SLOT);
   localparam WIDTH    = sm_cfg_width(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
   localparam RD_LAT   = sm_cfg_rd_lat(SLOT);
@@ -77,6 +83,14 @@ module sm_collar_test (
   input  wire [SM_ADDR_W-1:0]   addr_lo;
   input  wire [SM_ADDR_W-1:0]   addr_hi;
   input  wire                   log_en;
+
+  // encoder-path compare and the steering it follows, ECC slots only
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  wire                   enc_path;
+  input  wire                   col_valid;
+  input  wire [SM_BIT_W-1:0]    col_bit;
+  input  wire                   raw;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // broadcast bus
   input  wire                   bus_valid;
@@ -121,6 +135,7 @@ module sm_collar_test (
 
   // fail summary, queue and analyzer feed
   output wire                   fail_valid;
+  output wire                   fail_enc;
   output wire                   fq_valid;
   output wire [FQ_W-1:0]        fq_data;
   input  wire                   fq_pop;
@@ -419,12 +434,107 @@ module sm_collar_test (
       .data   (col_expect_s5)
   );
 
+  // An encoder-path compare expects the codeword, built from the
+  // descriptor one stage early and registered, so the compare stage keeps
+  // its depth and SM_CMP_LAT stays. It is steered like the write.
+  wire [SM_PHYS_W-1:0] col_cmp_expect_s5;
+
+  generate
+    if (ECC != 0) begin : g_enc_expect
+      wire [  SM_BGK_W-1:0] col_bg_kind_s4;
+      wire [SM_BGIDX_W-1:0] col_bg_idx_s4;
+      wire                  col_pol_s4;
+      wire                  col_row_odd_s4;
+      wire                  col_column_odd_s4;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [  SM_TAG_W-1:0] col_tag_s4;
+      wire [ SM_ADDR_W-1:0] col_addr_s4;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [ SM_PHYS_W-1:0] col_bg_s4;
+      wire [ SM_DATA_W-1:0] col_code_s4;
+      wire [ SM_PHYS_W-1:0] col_placed_s4;
+      reg  [ SM_PHYS_W-1:0] col_enc_expect_s5;
+      reg                   col_enc_s5;
+      reg                   col_enc_s6;
+
+      assign {col_bg_kind_s4, col_bg_idx_s4, col_pol_s4, col_row_odd_s4, col_column_odd_s4,
+              col_tag_s4, col_addr_s4} = col_desc_s4;
+
+      sm_data_expand #(
+          .SLOT(SLOT)
+      ) u_enc_expand (
+          .bg_kind(col_bg_kind_s4),
+          .bg_idx (col_bg_idx_s4),
+          .pol    (col_pol_s4),
+          .row_odd(col_row_odd_s4),
+          .col_odd(col_column_odd_s4),
+          .data   (col_bg_s4)
+      );
+
+      sm_ecc_enc #(
+          .WIDTH(WIDTH)
+      ) u_expect_enc (
+          .data(col_bg_s4[SM_DATA_W-1:0]),
+          .code(col_code_s4)
+      );
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      sm_col_steer #(
+          .SLOT(SLOT)
+      ) u_expect_steer (
+          .col_valid (col_valid),
+          .col_bit   (col_bit),
+          .raw       (raw),
+          .log_wdata (col_code_s4),
+          .log_mask  ({SM_DATA_W{1'b1}}),
+          .phys_wdata(col_placed_s4),
+          .phys_wmask(),
+          .phys_rdata({SM_PHYS_W{1'b0}}),
+          .log_rdata (),
+          .cmp_mask  ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      // With RAW set the codeword is not steered and the spare column
+      // expects its raw background bit.
+      localparam [SM_PHYS_W-1:0] SPARE_BIT = {{(SM_PHYS_W - 1) {1'b0}}, 1'b1} << WIDTH;
+
+      wire [SM_PHYS_W-1:0] col_raw_word_s4 = {1'b0, col_code_s4} | (col_bg_s4 & SPARE_BIT);
+
+      always @(posedge clk) begin
+        if (col_cmp_s4) begin
+          col_enc_expect_s5 <= raw ? col_raw_word_s4 : col_placed_s4;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          col_enc_s5 <= 1'b0;
+          col_enc_s6 <= 1'b0;
+        end else begin
+          if (col_cmp_s4) begin
+            col_enc_s5 <= enc_path;
+          end
+          if (col_cmp_s5) begin
+            col_enc_s6 <= col_enc_s5;
+          end
+        end
+      end
+
+      assign col_cmp_expect_s5 = col_enc_s5 ? col_enc_expect_s5 : col_expect_s5;
+      assign fail_enc          = col_fail_s6 && col_enc_s6;
+    end else begin : g_raw_expect
+      assign col_cmp_expect_s5 = col_expect_s5;
+      assign fail_enc          = 1'b0;
+    end
+  endgenerate
+
   sm_collar_cmp u_cmp (
       .clk        (clk),
       .rst_n      (rst_n),
       .cmp_en     (col_cmp_s5),
       .rdata      (col_rdata_s5),
-      .expect_data(col_expect_s5),
+      .expect_data(col_cmp_expect_s5),
       .cmp_mask   (cmp_mask),
       .fail_valid (col_fail_s6),
       .fail_vec   (col_fail_vec_s6),

@@ -27,6 +27,9 @@ rtl/sm_collar_test.v
 rtl/sm_collar_flight.v
 rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
+rtl/sm_ecc_enc.v
+rtl/sm_ecc_dec.v
+rtl/sm_collar_ecc.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
 rtl/sm_te_share.v

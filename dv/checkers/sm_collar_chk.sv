@@ -66,7 +66,27 @@ module sm_collar_chk (
     rec_fix,
     rec_addr,
     spare_a_match,
-    spare_b_match
+    spare_b_match,
+    enc_path,
+    rep_raw,
+    func_corr,
+    func_uncorr,
+    func_b_corr,
+    func_b_uncorr,
+    ecc_partial,
+    dir_corr,
+    dir_uncorr,
+    ecc_enc_fail,
+    part_a,
+    part_b,
+    rword_a,
+    rword_b,
+    merge_a,
+    merge_b,
+    keep_a,
+    keep_b,
+    eng_we,
+    eng_wdata
 );
 
   parameter SLOT = 0;
@@ -74,6 +94,7 @@ module sm_collar_chk (
   // verilog_format: off
 `include "sm_defs.vh"
 `include "sm_config.vh"
+`include "sm_ecc.vh"
 
   // ==========================================================================
   // Ports
@@ -145,11 +166,36 @@ module sm_collar_chk (
   input logic [SM_ADDR_W-1:0]      rec_addr;
   input logic [SM_SPARE_WORDS-1:0] spare_a_match;
   input logic [SM_SPARE_WORDS-1:0] spare_b_match;
+
+  // SECDED ports and internal state
+  input logic                      enc_path;
+  input logic                      rep_raw;
+  input logic                      func_corr;
+  input logic                      func_uncorr;
+  input logic                      func_b_corr;
+  input logic                      func_b_uncorr;
+  input logic                      ecc_partial;
+  input logic                      dir_corr;
+  input logic                      dir_uncorr;
+  input logic                      ecc_enc_fail;
+  input logic                      part_a;
+  input logic                      part_b;
+  input logic [SM_DATA_W-1:0]      rword_a;
+  input logic [SM_DATA_W-1:0]      rword_b;
+  input logic                      merge_a;
+  input logic                      merge_b;
+  input logic                      keep_a;
+  input logic                      keep_b;
+  input logic                      eng_we;
+  input logic [SM_PHYS_W-1:0]      eng_wdata;
   // verilog_format: on
 
   localparam WIDTH = sm_cfg_width(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
   localparam RD_LAT = sm_cfg_rd_lat(SLOT);
+  localparam ECC = sm_cfg_ecc(SLOT);
+  localparam DATA_BITS = sm_cfg_data_bits(SLOT);
+  localparam LANES = (DATA_BITS + 7) / 8;
 
   // engine operation at each port's pins in this cycle
   wire eng_a = eng_en && eng_dir && !test_mode && !eng_port && !core_block;
@@ -291,10 +337,39 @@ module sm_collar_chk (
   // Saved value rebuilt from the ports alone: v as the port returns it, the
   // functional writes of the read window laid over it, and the writes merged
   // up to the restore. The restore must write exactly that word.
+  // A functional write as the array takes it: on an ECC slot the codeword of
+  // the data under a whole-word mask, or no bit at all unless every data lane
+  // is set.
+  function automatic logic [SM_DATA_W-1:0] code_of(logic [SM_DATA_W-1:0] data);
+    logic [SM_DATA_W-1:0]        w;
+    logic [SM_ECC_CHECK_MAX-1:0] check;
+    w     = '0;
+    check = '0;
+    for (int j = 0; j < DATA_BITS; j++) begin
+      w[j] = data[j];
+      if (data[j]) check ^= sm_ecc_column(WIDTH, j);
+    end
+    for (int i = 0; i < WIDTH - DATA_BITS; i++) w[DATA_BITS+i] = check[i];
+    return w;
+  endfunction
+
+  function automatic bit lanes_whole(logic [SM_BE_W-1:0] be);
+    return &be[LANES-1:0];
+  endfunction
+
+  function automatic bit lanes_partial(logic [SM_BE_W-1:0] be);
+    return !(&be[LANES-1:0]) && (|be[LANES-1:0]);
+  endfunction
+
   function automatic logic [SM_DATA_W-1:0] byte_bits(logic [SM_BE_W-1:0] be);
     logic [SM_DATA_W-1:0] m;
-    for (int i = 0; i < SM_DATA_W; i++) m[i] = be[i/8] && (i < WIDTH);
+    for (int i = 0; i < SM_DATA_W; i++)
+      m[i] = ((ECC != 0) ? lanes_whole(be) : be[i/8]) && (i < WIDTH);
     return m;
+  endfunction
+
+  function automatic logic [SM_DATA_W-1:0] func_word(logic [SM_DATA_W-1:0] wdata);
+    return (ECC != 0) ? code_of(wdata) : wdata;
   endfunction
 
   function automatic logic [SM_PHYS_W-1:0] place(logic [SM_DATA_W-1:0] v);
@@ -342,13 +417,13 @@ module sm_collar_chk (
       word  = (eng_a || eng_b) && eng_op == SM_DOP_ARM ? eng_addr : ck_addr;
       saved = ck_data;
       if (ck_armed && !ck_have && ck_age == RD_LAT) begin
-        v     = ck_port ? func_b_rdata : func_rdata;
+        v     = ck_port ? rword_b : rword_a;
         saved = (v & ~ck_mask) | (ck_data & ck_mask);
       end
       if (take_a && func_we && func_addr == word)
-        saved = (saved & ~byte_bits(func_be)) | (func_wdata & byte_bits(func_be));
+        saved = (saved & ~byte_bits(func_be)) | (func_word(func_wdata) & byte_bits(func_be));
       if (take_b && func_b_we && func_b_addr == word)
-        saved = (saved & ~byte_bits(func_b_be)) | (func_b_wdata & byte_bits(func_b_be));
+        saved = (saved & ~byte_bits(func_b_be)) | (func_word(func_b_wdata) & byte_bits(func_b_be));
 
       if ((eng_a || eng_b) && eng_op == SM_DOP_ARM) begin
         ck_armed <= 1'b1;
@@ -394,8 +469,8 @@ module sm_collar_chk (
   logic ck_merged;
 
   wire  ck_serving = ck_armed && (ck_have || ck_age == RD_LAT);
-  wire  ck_hit     = (take_a && func_we && func_addr == ck_addr) ||
-                     (take_b && func_b_we && func_b_addr == ck_addr);
+  wire  ck_hit     = (take_a && func_we && func_addr == ck_addr && !part_a) ||
+                     (take_b && func_b_we && func_b_addr == ck_addr && !part_b);
 
   always @(posedge clk or negedge por_n) begin
     if (!por_n) begin
@@ -424,15 +499,15 @@ module sm_collar_chk (
   a_mission_write_a :
   assert property (@(posedge clk)
     !(mission && mem_en && mem_we) ||
-    (take_a && func_we && (mem_addr == func_addr) && (mem_wdata == place(func_wdata)) &&
+    (take_a && func_we && (mem_addr == func_addr) && (mem_wdata == place(func_word(func_wdata))) &&
      (mem_wmask == place(byte_bits(func_be)))))
   else $error("collar %0d wrote %h under %h at %0d in mission mode", SLOT, mem_wdata, mem_wmask, mem_addr);
 
   a_mission_write_b :
   assert property (@(posedge clk)
     !(mission && mem_b_en && mem_b_we) ||
-    (take_b && func_b_we && (mem_b_addr == func_b_addr) && (mem_b_wdata == place(func_b_wdata)) &&
-     (mem_b_wmask == place(byte_bits(func_b_be)))))
+    (take_b && func_b_we && (mem_b_addr == func_b_addr) &&
+     (mem_b_wdata == place(func_word(func_b_wdata))) && (mem_b_wmask == place(byte_bits(func_b_be)))))
   else $error("collar %0d wrote %h under %h at %0d on port B in mission mode", SLOT, mem_b_wdata,
               mem_b_wmask, mem_b_addr);
 
@@ -515,8 +590,18 @@ module sm_collar_chk (
       bus_valid && sel && test_mode, SM_CMP_LAT
   ));
 
+  // An encoder-path fail goes to the fail queue and never to the analyzer.
   a_bira_with_fail :
-  assert property (@(posedge clk) disable iff (!rst_n) bira_valid == fail_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) bira_valid == (fail_valid && !ecc_enc_fail));
+
+  property p_no_bira_on_enc_fail;
+    @(posedge clk) !(bira_valid && ecc_enc_fail);
+  endproperty
+  a_no_bira_on_enc_fail :
+  assert property (p_no_bira_on_enc_fail);
+
+  a_enc_fail_is_fail :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_enc_fail |-> fail_valid && (ECC != 0));
 
   // ==========================================================================
   // Fail queue
@@ -542,6 +627,103 @@ module sm_collar_chk (
 
   a_fq_hiwater_level :
   assert property (@(posedge clk) disable iff (!rst_n) fq_hiwater == (fq_level >= SM_FQ_HIWATER));
+
+  // ==========================================================================
+  // SECDED
+  // ==========================================================================
+  // A slot without ECC keeps every new output at 0.
+  property p_plain_slot_quiet;
+    @(posedge clk) (ECC != 0) || !(func_corr || func_uncorr || func_b_corr || func_b_uncorr ||
+                                   ecc_partial || dir_corr || dir_uncorr || ecc_enc_fail);
+  endproperty
+  a_plain_slot_quiet :
+  assert property (p_plain_slot_quiet);
+
+  // Flags only with their valid, and never both at once
+  property p_flags_with_rvalid;
+    @(posedge clk) !((func_corr || func_uncorr) && !func_rvalid) &&
+                   !((func_b_corr || func_b_uncorr) && !func_b_rvalid) &&
+                   !((dir_corr || dir_uncorr) && !dir_rvalid);
+  endproperty
+  a_flags_with_rvalid :
+  assert property (p_flags_with_rvalid);
+
+  property p_flags_exclusive;
+    @(posedge clk) !(func_corr && func_uncorr) && !(func_b_corr && func_b_uncorr) &&
+                   !(dir_corr && dir_uncorr);
+  endproperty
+  a_flags_exclusive :
+  assert property (p_flags_exclusive);
+
+  // A partial write is the functional write of its cycle with some but not
+  // every data lane, and it is refused whole: no macro cycle on its port,
+  // so no spare register is addressed, and nothing merged or kept in the
+  // record.
+  a_partial_detect :
+  assert property (@(posedge clk)
+    (part_a == ((ECC != 0) && take_a && func_we && lanes_partial(func_be))) &&
+    (part_b == ((ECC != 0) && take_b && func_b_we && lanes_partial(func_b_be))) &&
+    (ecc_partial == (part_a || part_b)));
+
+  property p_partial_refused_a;
+    @(posedge clk) !(part_a && (mem_en || mem_we || (spare_a_match != '0) || merge_a || keep_a));
+  endproperty
+  a_partial_refused_a :
+  assert property (p_partial_refused_a);
+
+  property p_partial_refused_b;
+    @(posedge clk) !(part_b && (mem_b_en || mem_b_we || (spare_b_match != '0) || merge_b || keep_b));
+  endproperty
+  a_partial_refused_b :
+  assert property (p_partial_refused_b);
+
+  // Encoder-path March write: the background's data bits encoded, steered
+  // through the repair, or unsteered with the raw spare-column bit under
+  // RAW. The pins are checked against the encoding of the registered test
+  // data, which the port's own encoder has just produced.
+  wire enc_write = (ECC != 0) && enc_path && test_mode && eng_en && eng_we && !eng_dir &&
+                   !core_block;
+
+  function automatic logic [SM_PHYS_W-1:0] enc_word(logic [SM_PHYS_W-1:0] pattern);
+    logic [SM_PHYS_W-1:0] w;
+    w = {1'b0, code_of(pattern[SM_DATA_W-1:0])};
+    if (rep_raw) w[WIDTH] = pattern[WIDTH];
+    else w = place(code_of(pattern[SM_DATA_W-1:0]));
+    return w;
+  endfunction
+
+  function automatic logic [SM_PHYS_W-1:0] enc_mask();
+    logic [SM_PHYS_W-1:0] m;
+    m = '0;
+    for (int b = 0; b <= WIDTH; b++) m[b] = 1'b1;
+    return rep_raw ? m : place('1);
+  endfunction
+
+  property p_enc_write_a;
+    @(posedge clk) !(enc_write && !eng_port) ||
+                   (mem_en && mem_we && mem_addr == eng_addr && mem_wdata == enc_word(eng_wdata) &&
+                    mem_wmask == enc_mask());
+  endproperty
+  a_enc_write_a :
+  assert property (p_enc_write_a)
+  else $error("collar %0d encoder-path write on port A: %h under %h, expected %h under %h", SLOT,
+              mem_wdata, mem_wmask, enc_word(eng_wdata), enc_mask());
+
+  property p_enc_write_b;
+    @(posedge clk) !(enc_write && eng_port) ||
+                   (mem_b_en && mem_b_we && mem_b_addr == eng_addr &&
+                    mem_b_wdata == enc_word(eng_wdata) && mem_b_wmask == enc_mask());
+  endproperty
+  a_enc_write_b :
+  assert property (p_enc_write_b)
+  else $error("collar %0d encoder-path write on port B: %h under %h, expected %h under %h", SLOT,
+              mem_b_wdata, mem_b_wmask, enc_word(eng_wdata), enc_mask());
+
+  c_partial_flight :
+  cover property (@(posedge clk) rec_serving && part_a && func_addr == rec_addr);
+
+  c_enc_fail :
+  cover property (@(posedge clk) ecc_enc_fail);
 
 endmodule
 
@@ -612,5 +794,25 @@ bind sm_collar sm_collar_chk #(
     .rec_fix      (col_fix),
     .rec_addr     (col_rec_addr),
     .spare_a_match(u_spare.col_a_match),
-    .spare_b_match(u_spare.col_b_match)
+    .spare_b_match(u_spare.col_b_match),
+    .enc_path     (enc_path),
+    .rep_raw      (rep_raw),
+    .func_corr    (func_corr),
+    .func_uncorr  (func_uncorr),
+    .func_b_corr  (func_b_corr),
+    .func_b_uncorr(func_b_uncorr),
+    .ecc_partial  (ecc_partial),
+    .dir_corr     (dir_corr),
+    .dir_uncorr   (dir_uncorr),
+    .ecc_enc_fail (ecc_enc_fail),
+    .part_a       (col_func_a_part),
+    .part_b       (col_func_b_part),
+    .rword_a      (col_log_rdata_a),
+    .rword_b      (col_log_rdata_b),
+    .merge_a      (col_merge_a),
+    .merge_b      (col_merge_b),
+    .keep_a       (u_flight.col_a_keep),
+    .keep_b       (u_flight.col_b_keep),
+    .eng_we       (u_test.mac_we),
+    .eng_wdata    (u_test.mac_wdata)
 );

@@ -8,6 +8,7 @@
 
 localparam SM_ECC_CHECK_MAX = 8;    // check bits of a 72-bit codeword
 localparam SM_ECC_COL_W     = 8;    // column slot in sm_ecc_columns
+localparam SM_ECC_TABLE_W   = 512;  // width of sm_ecc_columns, 64 columns
 
 // ----------------------------------------------------------------------------
 // Code size
@@ -43,6 +44,35 @@ function integer sm_cfg_data_bits;
   input integer slot;
   begin
     sm_cfg_data_bits = sm_cfg_width(slot) - sm_cfg_check_bits(slot);
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Check matrix
+// ----------------------------------------------------------------------------
+// Column of one data bit
+function [SM_ECC_CHECK_MAX-1:0] sm_ecc_column;
+  input integer width;
+  input integer data_bit;
+  reg [SM_ECC_TABLE_W-1:0] columns;
+  begin
+    columns       = sm_ecc_columns(width);
+    sm_ecc_column = columns[SM_ECC_COL_W*data_bit+:SM_ECC_CHECK_MAX];
+  end
+endfunction
+
+// Data bits that feed one check bit
+function [SM_DATA_W-1:0] sm_ecc_row;
+  input integer width;
+  input integer check_bit;
+  reg [SM_ECC_TABLE_W-1:0] columns;
+  integer data_bit;
+  begin
+    columns    = sm_ecc_columns(width);
+    sm_ecc_row = {SM_DATA_W{1'b0}};
+    for (data_bit = 0; data_bit < width - sm_ecc_check_bits(width); data_bit = data_bit + 1) begin
+      sm_ecc_row[data_bit] = columns[SM_ECC_COL_W*data_bit+check_bit];
+    end
   end
 endfunction
 // verilog_format: on

@@ -29,6 +29,9 @@ package collar_ref_pkg;
   // Geometry
   // ==========================================================================
   typedef struct {
+    bit ecc;
+    int check;
+    int data_bits;
     int words;
     int width;
     bit two_port;
@@ -40,6 +43,7 @@ package collar_ref_pkg;
 
   function automatic geom_t geom(int slot);
     geom_t g;
+    g.ecc      = sm_cfg_ecc(slot) != 0;
     g.words    = sm_cfg_words(slot);
     g.width    = sm_cfg_width(slot);
     g.two_port = sm_cfg_two_port(slot) != 0;
@@ -47,6 +51,12 @@ package collar_ref_pkg;
     g.fold     = 1 << sm_cfg_fold_log2(slot);
     g.twist    = sm_cfg_xor(slot);
     g.mirror   = sm_cfg_mirror(slot) != 0;
+    g.check    = 0;
+    if (g.ecc) begin
+      g.check = 1;
+      while (g.width > (1 << (g.check - 1))) g.check++;
+    end
+    g.data_bits = g.width - g.check;
     return g;
   endfunction
 
@@ -179,6 +189,124 @@ package collar_ref_pkg;
     m = phys_mask(g);
     if (!raw) m[cut] = 1'b0;
     return m;
+  endfunction
+
+  // ==========================================================================
+  // SECDED code
+  // ==========================================================================
+  // Check columns of data bits 0 up, as the code table of the interface
+  // specification lists them for the codeword widths of the slots under test.
+  localparam string COLUMNS_72 = {
+    "07 0B 0D 0E 13 15 16 19 1A 1C 23 25 26 29 2A 2C 31 32 34 38 43 45 46 49 ",
+    "4A 4C 51 52 54 58 61 62 64 68 70 83 85 86 89 8A 8C 91 92 94 98 A1 A2 A4 ",
+    "A8 B0 C1 C2 C4 C8 D0 E0 1F 3E 7C 8F C7 E3 F1 F8"
+  };
+  localparam string COLUMNS_64 = {
+    "07 0B 0D 0E 13 15 16 19 1A 1C 23 25 26 29 2A 2C 31 32 34 38 43 45 46 49 ",
+    "4A 4C 51 52 54 58 61 62 64 68 70 1F 2F 37 3B 3D 3E 4F 57 5B 5D 5E 67 6B ",
+    "6D 6E 73 75 76 79 7A 7C 7F"
+  };
+  localparam string COLUMNS_40 = {
+    "07 0B 0D 0E 13 15 16 19 1A 1C 23 25 26 29 2A 2C 31 34 38 43 45 46 4A 4C ",
+    "51 52 54 58 61 62 64 68 70"
+  };
+
+  typedef struct {
+    logic [71:0] data;
+    bit          corr;
+    bit          uncorr;
+  } decoded_t;
+
+  function automatic int column(geom_t g, int j);
+    string table_text;
+    int    value;
+    case (g.width)
+      72:      table_text = COLUMNS_72;
+      64:      table_text = COLUMNS_64;
+      40:      table_text = COLUMNS_40;
+      default: $fatal(1, "no code table for width %0d", g.width);
+    endcase
+    value = table_text.substr(3 * j, 3 * j + 1).atohex();
+    return value;
+  endfunction
+
+  function automatic logic [7:0] check_of(geom_t g, logic [71:0] data);
+    logic [7:0] c;
+    c = '0;
+    for (int j = 0; j < g.data_bits; j++) if (data[j]) c ^= 8'(column(g, j));
+    return c;
+  endfunction
+
+  // Logical codeword: data bits 0 to k-1, check bit i at k+i
+  function automatic logic [71:0] encode(geom_t g, logic [71:0] data);
+    logic [71:0] w;
+    logic [ 7:0] c;
+    w = '0;
+    for (int j = 0; j < g.data_bits; j++) w[j] = data[j];
+    c = check_of(g, data);
+    for (int i = 0; i < g.check; i++) w[g.data_bits+i] = c[i];
+    return w;
+  endfunction
+
+  function automatic decoded_t decode(geom_t g, logic [71:0] code);
+    decoded_t   d;
+    logic [7:0] s;
+    int         ones;
+    d.data   = '0;
+    d.corr   = 1'b0;
+    d.uncorr = 1'b0;
+    for (int j = 0; j < g.data_bits; j++) d.data[j] = code[j];
+    s = check_of(g, code);
+    for (int i = 0; i < g.check; i++) s[i] ^= code[g.data_bits+i];
+    ones = $countones(s);
+    if (s == 0) return d;
+    for (int j = 0; j < g.data_bits; j++) begin
+      if (s == 8'(column(g, j))) begin
+        d.data[j] = !d.data[j];
+        d.corr    = 1'b1;
+        return d;
+      end
+    end
+    if (ones == 1) d.corr = 1'b1;
+    else d.uncorr = 1'b1;
+    return d;
+  endfunction
+
+  // Byte lanes of a functional write to an ECC slot: 0 none, 1 some, 2 all
+  function automatic int data_lanes(geom_t g, logic [8:0] be);
+    int lanes;
+    int set;
+    lanes = (g.data_bits + 7) / 8;
+    set   = 0;
+    for (int l = 0; l < lanes; l++) set += be[l];
+    return (set == 0) ? 0 : (set == lanes) ? 2 : 1;
+  endfunction
+
+  function automatic logic [71:0] code_mask(geom_t g);
+    logic [71:0] m;
+    m = '0;
+    for (int b = 0; b < g.width; b++) m[b] = 1'b1;
+    return m;
+  endfunction
+
+  // Physical word and mask of an encoder-path March write: the background's
+  // data bits encoded, steered through the cut, or with RAW set unsteered
+  // with the spare column's own background bit.
+  function automatic logic [72:0] enc_test_word(geom_t g, logic [72:0] pattern, bit raw, int cut);
+    logic [72:0] w;
+    logic [71:0] code;
+    code = encode(g, pattern[71:0]);
+    if (raw) begin
+      w           = {1'b0, code};
+      w[g.width] = pattern[g.width];
+    end else begin
+      w = place(g, cut, code);
+    end
+    return w;
+  endfunction
+
+  function automatic logic [72:0] enc_test_mask(geom_t g, bit raw, int cut);
+    return raw ? phys_mask(g) : place(g, cut, code_mask(g));
   endfunction
 
 endpackage

@@ -9,9 +9,10 @@ module tb;
   // Slots under test
   // ==========================================================================
   // Single and two-port, read latency 1 and 2, folds 1 to 16, mirrored rows,
-  // XOR twists and odd or non-power-of-two word counts.
-  localparam int NS = 7;
-  localparam int SLOT_LIST[NS] = '{0, 1, 2, 3, 5, 10, 11};
+  // XOR twists and odd or non-power-of-two word counts. Slots 0, 2, 6 and 7
+  // are ECC slots: single-port at latency 2 and 1, two-port at 1 and 2.
+  localparam int NS = 9;
+  localparam int SLOT_LIST[NS] = '{0, 1, 2, 3, 5, 6, 7, 10, 11};
 
   logic   clk;
   longint cycle;
@@ -52,6 +53,10 @@ module tb;
   logic          raw;
   logic          transparent;
   logic          eng_on;
+  logic          enc_path;
+  logic          col_on;
+  int            ecc_step;
+  logic [NS-1:0] ecc_done;
 
   genvar s;
   generate
@@ -89,6 +94,10 @@ module tb;
           .raw           (raw),
           .transparent   (transparent),
           .eng_on        (eng_on),
+          .enc_path      (enc_path),
+          .col_on        (col_on),
+          .ecc_step      (ecc_step),
+          .ecc_done      (ecc_done[s]),
           .hiwater       (hiwater[s]),
           .dir_busy      (dir_busy[s]),
           .fq_size       (fq_size[s])
@@ -215,6 +224,15 @@ module tb;
     repeat (4) @(negedge clk);
   endtask
 
+  // Start a directed ECC step in every ECC slot and wait until all are done
+  task automatic ecc_run(int step);
+    ecc_step = step;
+    @(negedge clk);
+    wait (&ecc_done);
+    ecc_step = 0;
+    @(negedge clk);
+  endtask
+
   task automatic wait_dir_idle();
     foreach (dir_rate[i]) dir_rate[i] = 0;
     while (dir_busy != '0) @(negedge clk);
@@ -259,6 +277,7 @@ module tb;
     log_en    = ($urandom_range(99) < 80);
     repair_on = $urandom_range(1);
     raw       = ($urandom_range(99) < 30);
+    enc_path  = ($urandom_range(99) < 25);
     kind      = $urandom_range(4);
     idx    = $urandom_range(72);
     for (int i = 0; i < NS; i++) dir_rate[i] = sel[i] ? 0 : 30;
@@ -279,6 +298,50 @@ module tb;
     run_element(e_rand, $urandom_range(1), $urandom_range(1), kind, idx);
     drain();
     wait_dir_idle();
+    enc_path = 1'b0;
+  endtask
+
+  // Encoder-path session on words 0 to 63 of every ECC slot and some others,
+  // with the walking background at a data bit, a check bit and the spare
+  // column, then two random backgrounds
+  task automatic enc_session(bit raw_on, bit column, bit spares);
+    int    kind;
+    int    idx;
+    int    largest;
+    geom_t gm;
+    sel = '0;
+    for (int i = 0; i < NS; i++) begin
+      gm = geom(SLOT_LIST[i]);
+      if (gm.ecc || $urandom_range(99) < 30) sel[i] = 1'b1;
+    end
+    largest = 0;
+    for (int i = 0; i < NS; i++) if (sel[i] && slot_words(i) > largest) largest = slot_words(i);
+    session_words = largest;
+    addr_lo       = 0;
+    addr_hi       = 63;
+    log_en        = 1'b1;
+    raw           = raw_on;
+    col_on        = column;
+    repair_on     = spares;
+    enc_path      = 1'b1;
+    for (int i = 0; i < NS; i++) dir_rate[i] = sel[i] ? 0 : 30;
+    @(negedge clk);
+    for (int pass = 0; pass < 5; pass++) begin
+      kind = (pass < 3) ? 4 : $urandom_range(4);
+      case (pass)
+        0:       idx = $urandom_range(32);
+        1:       idx = 33 + $urandom_range(6);
+        2:       idx = 72;
+        default: idx = $urandom_range(72);
+      endcase
+      run_element(e_w0, 1'b0, 1'b0, kind, idx);
+      run_element(e_r0w1, 1'b0, 1'b0, kind, idx);
+      run_element(e_r1w0, 1'b1, 1'b0, kind, idx);
+      run_element(e_r0, 1'b0, $urandom_range(1), kind, idx);
+    end
+    drain();
+    wait_dir_idle();
+    enc_path = 1'b0;
   endtask
 
   // ==========================================================================
@@ -299,6 +362,9 @@ module tb;
     raw            = 1'b0;
     transparent    = 1'b0;
     eng_on         = 1'b0;
+    enc_path       = 1'b0;
+    col_on         = $urandom_range(1);
+    ecc_step       = 0;
     bus_valid      = 1'b0;
     bus_op         = 0;
     bus_addr       = 0;
@@ -363,6 +429,26 @@ module tb;
     repeat (600) @(negedge clk);
     wait_dir_idle();
 
+    // Directed ECC cases: the codec on both ports without and with the
+    // repair, partial writes at a clean and a spare word, and decoded
+    // backdoor reads on both ports.
+    $display("phase: ECC codec");
+    test_mode = '0;
+    repair_on = 1'b0;
+    ecc_run(1);
+    repair_on = 1'b1;
+    col_on    = 1'b1;
+    ecc_run(1);
+    $display("phase: ECC partial writes");
+    ecc_run(2);
+    $display("phase: ECC decoded backdoor reads");
+    test_mode = '1;
+    ecc_run(3);
+    repair_on = 1'b0;
+    ecc_run(3);
+    repair_on = 1'b1;
+    col_on    = $urandom_range(1);
+
     // Transparent mode: the engine tests words 0 to 23 of every slot while
     // both ports keep reading and writing the same words.
     $display("phase: transparent");
@@ -391,6 +477,16 @@ module tb;
     run_session(2048, 1'b0);
 
     run_session(4096, 1'b0);
+
+    // Encoder-path sessions without repair, with spare words, with a spare
+    // column, and raw
+    $display("phase: encoder path");
+    enc_session(1'b0, 1'b0, 1'b0);
+    enc_session(1'b0, 1'b0, 1'b1);
+    enc_session(1'b0, 1'b1, 1'b1);
+    enc_session(1'b1, 1'b0, 1'b1);
+    enc_session(1'b1, 1'b1, 1'b1);
+    test_mode = '1;
 
     // Solid background on the low words, so that only the stuck cells fail
     // (single bits, the spare column and one two-bit word).
