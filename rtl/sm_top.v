@@ -29,6 +29,8 @@ module sm_top (
     func_ready,
     func_rvalid,
     func_rdata,
+    func_corr,
+    func_uncorr,
     func_b_req,
     func_b_we,
     func_b_addr,
@@ -37,6 +39,8 @@ module sm_top (
     func_b_ready,
     func_b_rvalid,
     func_b_rdata,
+    func_b_corr,
+    func_b_uncorr,
     mem_en,
     mem_we,
     mem_addr,
@@ -113,6 +117,8 @@ module sm_top (
   output wire [S-1:0]                  func_ready;
   output wire [S-1:0]                  func_rvalid;
   output wire [S*SM_DATA_W-1:0]        func_rdata;
+  output wire [S-1:0]                  func_corr;
+  output wire [S-1:0]                  func_uncorr;
 
   // functional port B, two-port slots
   input  wire [S-1:0]                  func_b_req;
@@ -123,6 +129,8 @@ module sm_top (
   output wire [S-1:0]                  func_b_ready;
   output wire [S-1:0]                  func_b_rvalid;
   output wire [S*SM_DATA_W-1:0]        func_b_rdata;
+  output wire [S-1:0]                  func_b_corr;
+  output wire [S-1:0]                  func_b_uncorr;
 
   // macro port A, per slot
   output wire [S-1:0]                  mem_en;
@@ -234,8 +242,8 @@ module sm_top (
   wire [S-1:0]                         col_dir_ready;
   wire [S-1:0]                         col_dir_rvalid;
   wire [S*SM_DATA_W-1:0]               col_dir_rdata;
-  wire [S-1:0]                         col_dir_corr = {S{1'b0}};
-  wire [S-1:0]                         col_dir_uncorr = {S{1'b0}};
+  wire [S-1:0]                         col_dir_corr;
+  wire [S-1:0]                         col_dir_uncorr;
 
   // TAP crossing
   wire                                 tap_req_valid;
@@ -250,9 +258,7 @@ module sm_top (
   wire                                 rf_parallel;
   wire                                 rf_log_en;
   wire [1:0]                           rf_port_mode;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                                 rf_enc_path;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [SM_BG_KINDS-1:0]               rf_bg_sel;
   wire [15:0]                          rf_loops;
   wire [SM_ADDR_W-1:0]                 rf_addr_lo;
@@ -497,8 +503,8 @@ module sm_top (
   // ==========================================================================
   // ECC sticky bits and code geometry
   // ==========================================================================
-  wire [S-1:0]                         col_ecc_partial = {S{1'b0}};
-  wire [S-1:0]                         col_ecc_enc_fail = {S{1'b0}};
+  wire [S-1:0]                         col_ecc_partial;
+  wire [S-1:0]                         col_ecc_enc_fail;
 
   sm_ecc_regs u_ecc_regs (
       .clk          (clk),
@@ -513,10 +519,10 @@ module sm_top (
       .reg_rdata    (ecc_reg_rdata),
       .reg_err      (ecc_reg_err),
       .start        (rf_cmd_start),
-      .corr_a       ({S{1'b0}}),
-      .corr_b       ({S{1'b0}}),
-      .uncorr_a     ({S{1'b0}}),
-      .uncorr_b     ({S{1'b0}}),
+      .corr_a       (func_corr),
+      .corr_b       (func_b_corr),
+      .uncorr_a     (func_uncorr),
+      .uncorr_b     (func_b_uncorr),
       .partial      (col_ecc_partial),
       .enc_fail     (col_ecc_enc_fail),
       .ecc_event    (ecc_event)
@@ -738,6 +744,7 @@ module sm_top (
           .addr_lo      (rf_addr_lo),
           .addr_hi      (rf_addr_hi),
           .log_en       (rf_log_en),
+          .enc_path     (rf_enc_path),
           .bus_valid    (seq_bus_valid_s0),
           .bus_op       (seq_bus_op_s0),
           .bus_addr     (seq_bus_addr_s0),
@@ -756,6 +763,8 @@ module sm_top (
           .func_ready   (func_ready[slot]),
           .func_rvalid  (func_rvalid[slot]),
           .func_rdata   (func_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_corr    (func_corr[slot]),
+          .func_uncorr  (func_uncorr[slot]),
           .func_b_req   (func_b_req[slot]),
           .func_b_we    (func_b_we[slot]),
           .func_b_addr  (func_b_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
@@ -764,6 +773,9 @@ module sm_top (
           .func_b_ready (func_b_ready[slot]),
           .func_b_rvalid(func_b_rvalid[slot]),
           .func_b_rdata (func_b_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_b_corr  (func_b_corr[slot]),
+          .func_b_uncorr(func_b_uncorr[slot]),
+          .ecc_partial  (col_ecc_partial[slot]),
           .mem_en       (mem_en[slot]),
           .mem_we       (mem_we[slot]),
           .mem_addr     (mem_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
@@ -785,7 +797,10 @@ module sm_top (
           .dir_ready    (col_dir_ready[slot]),
           .dir_rvalid   (col_dir_rvalid[slot]),
           .dir_rdata    (col_dir_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .dir_corr     (col_dir_corr[slot]),
+          .dir_uncorr   (col_dir_uncorr[slot]),
           .fail_valid   (col_fail_valid[slot]),
+          .ecc_enc_fail (col_ecc_enc_fail[slot]),
           .fq_valid     (col_fq_valid[slot]),
           .fq_data      (col_fq_data[slot*FQ_W+:FQ_W]),
           .fq_pop       (fc_fq_pop[slot]),
