@@ -88,7 +88,9 @@ module sm_ecc_regs_chk #(
   assert property ((enc_fail & ecc_mask) != '0 |-> ##2
                    (enc_fail_q & $past(enc_fail & ecc_mask, 2)) == $past(enc_fail & ecc_mask, 2));
 
-  c_event_in_clear : cover property ((corr_ev_q & clr_corr) != '0);
+  c_event_in_clear :
+  cover property (((corr_ev_q & clr_corr) | (uncorr_ev_q & clr_uncorr) | (partial_ev_q & clr_partial) |
+                   (enc_fail_ev_q & clr_enc_fail)) != '0);
   c_port_b_event : cover property (((corr_b | uncorr_b) & ecc_mask) != '0);
   c_start_clears : cover property (start && enc_fail_q != '0);
 

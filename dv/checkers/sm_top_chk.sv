@@ -13,19 +13,8 @@ module sm_top_chk (
     addr_step,
     addr_last,
     fire,
-    ecc_mask,
-    func_rvalid,
-    func_b_rvalid,
-    func_corr,
-    func_uncorr,
-    func_b_corr,
-    func_b_uncorr,
     enc_path,
-    fail_valid,
-    enc_fail,
-    dir_rvalid,
-    dir_corr,
-    dir_uncorr
+    enc_fail
 );
   `include "sm_defs.vh"
 
@@ -42,19 +31,8 @@ module sm_top_chk (
   input logic                   addr_step;
   input logic                   addr_last;
   input logic                   fire;
-  input logic [S-1:0]           ecc_mask;
-  input logic [S-1:0]           func_rvalid;
-  input logic [S-1:0]           func_b_rvalid;
-  input logic [S-1:0]           func_corr;
-  input logic [S-1:0]           func_uncorr;
-  input logic [S-1:0]           func_b_corr;
-  input logic [S-1:0]           func_b_uncorr;
   input logic                   enc_path;
-  input logic [S-1:0]           fail_valid;
   input logic [S-1:0]           enc_fail;
-  input logic [S-1:0]           dir_rvalid;
-  input logic [S-1:0]           dir_corr;
-  input logic [S-1:0]           dir_uncorr;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -112,31 +90,11 @@ module sm_top_chk (
     else $error("word in flight for %0d cycles, window %0d", word_age, te_share_w);
 
   // ==========================================================================
-  // ECC flags and events
+  // ECC events
   // ==========================================================================
-  // The read flags come with the read valid of an ECC memory, one flag at a
-  // time, and an encoder-path fail only with a fail of an encoder-path run.
-  a_flags_with_valid_a : assert property (((func_corr | func_uncorr) & ~func_rvalid) == '0);
-
-  a_flags_with_valid_b : assert property (((func_b_corr | func_b_uncorr) & ~func_b_rvalid) == '0);
-
-  a_flags_one_a : assert property ((func_corr & func_uncorr) == '0);
-
-  a_flags_one_b : assert property ((func_b_corr & func_b_uncorr) == '0);
-
-  a_flags_ecc_slots :
-  assert property (((func_corr | func_uncorr | func_b_corr | func_b_uncorr) & ~ecc_mask) == '0);
-
-  a_enc_fail_with_fail : assert property ((enc_fail & ~(fail_valid & ecc_mask)) == '0);
-
+  // The collar checker holds the flags to their valids and to ECC slots. An
+  // encoder-path fail needs MODE.ENC_PATH, which only the top sees.
   a_enc_fail_enc_path : assert property (enc_fail != '0 |-> enc_path);
-
-  a_dir_flags_one : assert property ((dir_rvalid & dir_corr & dir_uncorr) == '0);
-
-  c_func_corr_b : cover property (func_b_corr != '0);
-  c_func_uncorr_a : cover property (func_uncorr != '0);
-  c_enc_fail : cover property (enc_fail != '0);
-
 
 endmodule
 
@@ -152,17 +110,6 @@ bind sm_top sm_top_chk u_sm_top_chk (
     .addr_step  (u_seq.seq_addr_step),
     .addr_last  (u_seq.seq_step_last),
     .fire       (u_seq.seq_fire),
-    .ecc_mask   (u_ecc_regs.ecc_mask),
-    .func_rvalid(func_rvalid),
-    .func_b_rvalid(func_b_rvalid),
-    .func_corr  (func_corr),
-    .func_uncorr(func_uncorr),
-    .func_b_corr(func_b_corr),
-    .func_b_uncorr(func_b_uncorr),
     .enc_path   (rf_enc_path),
-    .fail_valid (col_fail_valid),
-    .enc_fail   (col_ecc_enc_fail),
-    .dir_rvalid (col_dir_rvalid),
-    .dir_corr   (col_dir_corr),
-    .dir_uncorr (col_dir_uncorr)
+    .enc_fail   (col_ecc_enc_fail)
 );

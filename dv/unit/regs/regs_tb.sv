@@ -1494,13 +1494,17 @@ module tb;
     rd_check(A_INT_STATUS);
     check_outputs();
 
-    // an event in the setup or the access cycle of its clear stays set
-    for (int at = 0; at < 2; at++) begin
+    // an event in the cycle before the write that clears it, in its setup
+    // cycle, where the write is taken, or in its access cycle stays set
+    for (int at = 0; at < 3; at++) begin
       fork
-        wr(A_ECC_UNCORR, 32'hFFFF);
+        begin
+          if (at == 0) @(negedge clk);
+          wr(A_ECC_UNCORR, 32'hFFFF);
+        end
         begin
           @(negedge clk);
-          if (at == 1) @(negedge clk);
+          if (at == 2) @(negedge clk);
           ev_uncorr_b = 16'h0004;
           @(negedge clk);
           ev_uncorr_b = 16'h0;
