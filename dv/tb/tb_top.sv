@@ -714,7 +714,9 @@ module tb;
   endtask
 
   // ECC_CORR, ECC_UNCORR, ECC_PARTIAL and INT_STATUS.ECC against the model,
-  // once the last event is three cycles old. The ports must be quiet.
+  // once the last event is three cycles old (four by the bench's count,
+  // which may step in the edge that records the event). The ports must be
+  // quiet.
   task automatic check_ecc_status(string what);
     bit [31:0] data;
     for (int s = 0; s < S; s++)
@@ -722,7 +724,7 @@ module tb;
         tb_note($sformatf("%s: sticky ECC bits not compared, owner %0d has traffic on", what, s));
         return;
       end
-    while (longint'(cycle) - ecc_event_cycle < 3) @(posedge clk);
+    while (longint'(cycle) - ecc_event_cycle < 4) @(posedge clk);
     reg_read(SM_REG_ECC_CORR, data);
     if (data !== {16'd0, ecc_corr_model})
       tb_error($sformatf("%s: ECC_CORR 0x%08h, expected 0x%04h", what, data, ecc_corr_model));

@@ -622,8 +622,9 @@ task automatic test_ecc_regs();
   end
   reg_write_expect(SM_REG_BD_FLAGS, 32'h103, 1'b1, "write to BD_FLAGS");
 
-  // reset values and INT_EN bit 8
+  // reset values and INT_EN bit 8, the REPAIR source of the fuse load cleared
   ecc_regs_zero("after power-on");
+  reg_write(SM_REG_INT_STATUS, 32'h0FF);
   reg_check(SM_REG_INT_EN, 32'h0, "INT_EN after power-on");
   reg_write(SM_REG_INT_EN, 32'hFFFF_FFFF);
   reg_check(SM_REG_INT_EN, 32'h1FF, "INT_EN written with ones");
