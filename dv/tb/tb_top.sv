@@ -243,6 +243,21 @@ module tb;
   int unsigned ecc_flag_errors;
   int unsigned ecc_w1c_same_cycle;   // W1C writes that met an event of their bit
 
+  // An event may reach its register up to two cycles after the read valid,
+  // as the visibility rule allows, so a W1C in those two cycles may or may
+  // not clear it. Such bits are unsure until the next register read.
+  bit [15:0]   ecc_unsure[4];        // ECC_CORR, ECC_UNCORR, ECC_PARTIAL, INT_STATUS.ECC
+  bit [15:0]   ecc_recent[4][2];     // events one and two cycles back
+  int unsigned ecc_unsure_reads;
+
+  function automatic bit [15:0] ecc_w1c(int index, bit [15:0] model, bit [15:0] ones,
+                                        bit [15:0] now);
+    if ((ones & now) != '0) ecc_w1c_same_cycle++;
+    ecc_unsure[index] = (ecc_unsure[index] & ~ones) |
+                        (ones & (ecc_recent[index][0] | ecc_recent[index][1]) & ~now);
+    return model & ~ones;
+  endfunction
+
   function automatic void mission_spare_load(int s, int addr, bit [SM_PHYS_W-1:0] codeword = '0);
     mission_spare_cw[s * 16384 + addr] = codeword;
   endfunction
@@ -395,23 +410,14 @@ module tb;
       ones = apb_bus.pwdata;
       for (int b = 0; b < 4; b++) if (apb_bus.pstrb[b] !== 1'b1) ones[8*b +: 8] = 8'h00;
       case ({apb_bus.paddr[11:2], 2'b00})
-        SM_REG_ECC_CORR: begin
-          ecc_corr_model &= ~ones[15:0];
-          if ((ones[15:0] & corr_now) != '0) ecc_w1c_same_cycle++;
-        end
-        SM_REG_ECC_UNCORR: begin
-          ecc_uncorr_model &= ~ones[15:0];
-          if ((ones[15:0] & uncorr_now) != '0) ecc_w1c_same_cycle++;
-        end
-        SM_REG_ECC_PARTIAL: begin
-          ecc_partial_model &= ~ones[15:0];
-          if ((ones[15:0] & partial_now) != '0) ecc_w1c_same_cycle++;
-        end
+        SM_REG_ECC_CORR:    ecc_corr_model = ecc_w1c(0, ecc_corr_model, ones[15:0], corr_now);
+        SM_REG_ECC_UNCORR:
+          ecc_uncorr_model = ecc_w1c(1, ecc_uncorr_model, ones[15:0], uncorr_now);
+        SM_REG_ECC_PARTIAL:
+          ecc_partial_model = ecc_w1c(2, ecc_partial_model, ones[15:0], partial_now);
         SM_REG_INT_STATUS:
-          if (ones[SM_INT_ECC]) begin
-            ecc_int_model = 1'b0;
-            if ((corr_now | uncorr_now | partial_now) != '0) ecc_w1c_same_cycle++;
-          end
+          ecc_int_model = ecc_w1c(3, 16'(ecc_int_model), 16'(ones[SM_INT_ECC]),
+                                  16'((corr_now | uncorr_now | partial_now) != '0)) != '0;
         default: ;
       endcase
     end
@@ -422,7 +428,15 @@ module tb;
       ecc_partial_model |= partial_now;
       ecc_int_model      = 1'b1;
       ecc_event_cycle    = longint'(cycle);
+      ecc_unsure[0]     &= ~corr_now;
+      ecc_unsure[1]     &= ~uncorr_now;
+      ecc_unsure[2]     &= ~partial_now;
+      ecc_unsure[3]      = '0;
     end
+    ecc_recent[0] = '{corr_now, ecc_recent[0][0]};
+    ecc_recent[1] = '{uncorr_now, ecc_recent[1][0]};
+    ecc_recent[2] = '{partial_now, ecc_recent[2][0]};
+    ecc_recent[3] = '{16'((corr_now | uncorr_now | partial_now) != '0), ecc_recent[3][0]};
 
     // The core reset clears them at its fourth edge, and no event can come
     // from then until a few edges after its release
@@ -433,6 +447,7 @@ module tb;
       ecc_uncorr_model  = '0;
       ecc_partial_model = '0;
       ecc_int_model     = 1'b0;
+      ecc_unsure        = '{default: '0};
     end
   end
 
@@ -725,20 +740,31 @@ module tb;
         return;
       end
     while (longint'(cycle) - ecc_event_cycle < 4) @(posedge clk);
-    reg_read(SM_REG_ECC_CORR, data);
-    if (data !== {16'd0, ecc_corr_model})
-      tb_error($sformatf("%s: ECC_CORR 0x%08h, expected 0x%04h", what, data, ecc_corr_model));
-    reg_read(SM_REG_ECC_UNCORR, data);
-    if (data !== {16'd0, ecc_uncorr_model})
-      tb_error($sformatf("%s: ECC_UNCORR 0x%08h, expected 0x%04h", what, data, ecc_uncorr_model));
-    reg_read(SM_REG_ECC_PARTIAL, data);
-    if (data !== {16'd0, ecc_partial_model})
-      tb_error($sformatf("%s: ECC_PARTIAL 0x%08h, expected 0x%04h", what, data,
-                         ecc_partial_model));
-    reg_read(SM_REG_INT_STATUS, data);
-    if (data[SM_INT_ECC] !== ecc_int_model)
-      tb_error($sformatf("%s: INT_STATUS.ECC %b, expected %b", what, data[SM_INT_ECC],
-                         ecc_int_model));
+    ecc_status_reg(what, "ECC_CORR", SM_REG_ECC_CORR, 0, 16'hFFFF, ecc_corr_model);
+    ecc_status_reg(what, "ECC_UNCORR", SM_REG_ECC_UNCORR, 1, 16'hFFFF, ecc_uncorr_model);
+    ecc_status_reg(what, "ECC_PARTIAL", SM_REG_ECC_PARTIAL, 2, 16'hFFFF, ecc_partial_model);
+    begin
+      bit [15:0] int_model = 16'(ecc_int_model);
+      ecc_status_reg(what, "INT_STATUS.ECC", SM_REG_INT_STATUS, 3, 16'h0001, int_model,
+                     SM_INT_ECC);
+      ecc_int_model = int_model[0];
+    end
+  endtask
+
+  // One register against the model. An unsure bit takes the value read.
+  task automatic ecc_status_reg(string what, string name, bit [11:0] addr, int index,
+                                bit [15:0] mask, ref bit [15:0] model, input int shift = 0);
+    bit [31:0] data;
+    bit [15:0] seen;
+    reg_read(addr, data);
+    seen = 16'(data >> shift) & mask;
+    if (shift == 0 && data[31:16] != '0)
+      tb_error($sformatf("%s: %s 0x%08h has bits above 15", what, name, data));
+    if (((seen ^ model) & ~ecc_unsure[index] & mask) != '0)
+      tb_error($sformatf("%s: %s 0x%04h, expected 0x%04h", what, name, seen, model));
+    if (ecc_unsure[index] != '0) ecc_unsure_reads++;
+    model             = (model & ~ecc_unsure[index]) | (seen & ecc_unsure[index]);
+    ecc_unsure[index] = '0;
   endtask
 
 `include "tb_cov.svh"

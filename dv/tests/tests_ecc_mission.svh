@@ -175,7 +175,13 @@ task automatic test_ecc_mission_faults();
 
   ecc_fault_traffic(slots, 3000);
   ecc_check_owners(slots, "faulty words");
-  foreach (slots[i]) mem[slots[i]].clear_faults();
+
+  // stuck cells leave their values behind, so every word is written again
+  foreach (slots[i]) begin
+    mem[slots[i]].clear_faults();
+    for (int a = 0; a < ECC_WORDS; a++) owner[slots[i]].push_write(a, random_data(), 9'h1FF);
+  end
+  owners_drain();
 
   // sticky bits of every ECC slot and the interrupt
   tb_check(ecc_corr_model == ecc_slot_mask() && ecc_uncorr_model == ecc_slot_mask() &&
@@ -686,14 +692,15 @@ task automatic test_ecc_regs();
   @(posedge clk);
   #(3.0);
   rst_n = 1'b0;
-  wait_clk(2);
+  // the ports take requests up to the macro block at the third edge
+  wait_clk(5);
   foreach (slots[i]) begin
     int s = slots[i];
     ecc_request(s, 30, 1'b0, 1'b0);
     ecc_request(s, 31, 1'b0, 1'b1, random_data(), 9'h1FF);
     if (slot_two_port(s)) ecc_request(s, 30, 1'b1, 1'b0);
   end
-  wait_clk(6);
+  wait_clk(3);
   #(5.0);
   rst_n = 1'b1;
   ready_edge = -1;
