@@ -483,12 +483,12 @@ task automatic bd_refused(int s, bit [31:0] cmd, string what);
 endtask
 
 task automatic test_ecc_backdoor_decode();
-  int        single_port = -1;
+  int        single_ports = 0;
+  int        expected_cases = 0;
   bit [71:0] seen;
   bit [31:0] flags;
   fault_t    f;
 
-  for (int s = 0; s < S; s++) if (slot_ecc(s) && !slot_two_port(s)) single_port = s;
   reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_ECC);
   ecc_clear_sticky();
   bd_cases = 0;
@@ -500,6 +500,9 @@ task automatic test_ecc_backdoor_decode();
     enter_test_mode(s);
     bd_decode_sweep(s, 1'b0, 1'b0);
     bd_decode_sweep(s, 1'b1, slot_rd_lat(s) == 1);
+    expected_cases += 2 * (4 + 2 * slot_width(s)) + 2;
+    if (slot_rd_lat(s) == 1)
+      expected_cases += slot_width(s) * (slot_width(s) - 1) / 2 - slot_width(s);
 
     // port B's read path flips data bit 7, which only port B's decoder sees
     f = make_fault(FK_B_RD, s, 0, 7, .value(1'b1));
@@ -525,16 +528,19 @@ task automatic test_ecc_backdoor_decode();
     bd_refused(s, bd_decode_cmd(1'b0), "decoded read in mission mode");
   end
 
-  // single-port slot on port A, PORT refused
-  if (single_port < 0) tb_error("no single-port ECC slot in the table");
-  else begin
-    enter_test_mode(single_port);
-    bd_decode_sweep(single_port, 1'b0, 1'b0);
-    bd_set_addr(single_port, 1);
-    bd_refused(single_port, bd_decode_cmd(1'b1), "decoded read on port B of a single-port slot");
+  // single-port slots on port A, PORT refused
+  for (int s = 0; s < S; s++) begin
+    if (!slot_ecc(s) || slot_two_port(s)) continue;
+    single_ports++;
+    enter_test_mode(s);
+    bd_decode_sweep(s, 1'b0, 1'b0);
+    expected_cases += 4 + 2 * slot_width(s);
+    bd_set_addr(s, 1);
+    bd_refused(s, bd_decode_cmd(1'b1), "decoded read on port B of a single-port slot");
     reg_write(SM_REG_TESTMODE, 32'd0);
     wait_status_bit(8, 1'b0, 200, "test mode off");
   end
+  tb_check(single_ports > 0, "no single-port ECC slot in the table");
 
   // a slot without ECC refuses DECODE
   for (int s = 0; s < S; s++) begin
@@ -553,6 +559,8 @@ task automatic test_ecc_backdoor_decode();
 
   // decoded reads set no sticky bit and raise no interrupt
   $display("decoded backdoor reads: %0d cases", bd_cases);
+  tb_check(bd_cases == expected_cases, $sformatf("%0d decoded cases run, %0d planned", bd_cases,
+                                                 expected_cases));
   tb_check(ecc_corr_model == '0 && ecc_uncorr_model == '0 && !ecc_int_model,
            "functional ECC events during the backdoor test");
   check_ecc_status("after decoded backdoor reads");
