@@ -94,7 +94,8 @@ if {[string match "collar*" $unit]} {
                                func_b_req func_b_we func_b_addr* func_b_wdata*
                                func_b_be*}]
   set func_outputs [get_ports {func_ready func_rvalid func_rdata*
-                               func_b_ready func_b_rvalid func_b_rdata*}]
+                               func_b_ready func_b_rvalid func_b_rdata*
+                               func_corr func_uncorr func_b_corr func_b_uncorr}]
   set mem_outputs  [get_ports {mem_en mem_we mem_addr* mem_wdata* mem_wmask*
                                mem_b_en mem_b_we mem_b_addr* mem_b_wdata*
                                mem_b_wmask*}]
