@@ -1573,8 +1573,9 @@ ECC_ENC_FAIL a failing compare of memory m in an encoder-path run
 INT_STATUS.ECC (bit 8) is set in every cycle with an event of ECC_CORR,
 ECC_UNCORR or ECC_PARTIAL, whether or not the sticky bit was already set. An
 event is seen by every register read that starts three or more cycles after
-the cycle of the read valid or of the refused write. Backdoor and test
-accesses never set these bits.
+the cycle of the read valid or of the refused write. A clearing write that
+lands within two cycles after an event may leave that event's bit set.
+Backdoor and test accesses never set these bits.
 
 ECC_GEOM[n] reports the code of slot n: [6:0] ``k``, [11:8] ``c`` and [16] the
 ECC flag. A slot without ECC reads ``k`` equal to its width and ``c`` 0.
