@@ -180,6 +180,10 @@ Module                Contents
 ``sm_fail_queue``     per-slot fail summary queue
 ``sm_col_steer``      column repair placement, gather and compare mask
 ``sm_collar_spare``   four spare-word registers serving both ports
+``sm_collar_ecc``     SECDED codec of both functional ports of an ECC slot,
+                      encoder-path write data and decoded backdoor read
+``sm_ecc_enc``        check-bit encoder
+``sm_ecc_dec``        syndrome decoder and corrector
 ===================== ========================================================
 
 Each port of the macro carries, in order of priority, the collar's own
@@ -263,6 +267,61 @@ The read-valid stages of both functional ports and the flags of reads served
 from the record are cleared by por_n only. The ports stay ready until the
 macro block begins, and a read taken in that last cycle returns its valid and
 data inside the core reset.
+
+5.5 ECC codec
+-------------
+
+An ECC slot keeps its SECDED code inside the collar, on the logical side of the
+repair steering. The steering, the spare-word registers and the record of the
+word in flight therefore hold raw codewords, and a spare column can stand in
+for a check-bit column. Each functional port has its own encoder in front of
+its steering and its own decoder behind the record's serve multiplexer, so a
+read of the word in flight is decoded from the saved codeword and the mission
+path stays combinational. A slot without ECC generates none of this logic.
+
+The encoder forms each check bit as the XOR of the data bits of its row of the
+check matrix. The decoder forms the syndrome and compares it with every data
+column and every single check bit in parallel, so the correction is one
+compare deep behind the syndrome. Both take the matrix from
+``rtl/include/sm_ecc.vh``, whose functions ``sm_ecc_row`` and
+``sm_ecc_column`` read the generated column table.
+
+The paths of an ECC slot are listed below.
+
+======================== =====================================================
+Path                     Behaviour
+======================== =====================================================
+Functional write         With every data lane set the codeword is written
+                         with every logical bit enabled. With no data lane
+                         the mask is empty. Any other write is taken but
+                         leaves the macro enable, the spare registers and the
+                         record untouched, and raises ``ecc_partial`` for
+                         its cycle.
+Functional read          Decoded data in bits 0 to k-1, with the flags in
+                         the read-valid cycle only.
+Raw March, in-field      The codec is bypassed and the whole codeword is
+engine, raw backdoor     written and read.
+Encoder-path March write The background's data bits are selected in front of
+                         the encoder of the operation's port. The codeword
+                         goes through that port's steering, or with RAW set
+                         is written unsteered with the spare column's own
+                         background bit.
+Encoder-path compare     A second encoder in ``sm_collar_test`` builds the
+                         expected codeword from the descriptor at stage t+4,
+                         steers it by the same rule and registers it into
+                         t+5, so ``SM_CMP_LAT`` is unchanged. The compare
+                         mask is the usual one. A fail raises
+                         ``ecc_enc_fail`` and is kept off the analyzer.
+Decoded backdoor read    The word is read on the port that ``dir_port``
+                         names. When it returns, that port's decoder output
+                         replaces the physical word in the read capture, so
+                         data and flags reach ``dir_rdata`` at
+                         ``SM_DIR_LAT``.
+======================== =====================================================
+
+The decoder adds an XOR tree and an 8-bit compare to the path from
+``mem_rdata`` to ``func_rdata``. The encoder adds an XOR tree and one
+multiplexer to the path from ``func_wdata`` to ``mem_wdata``.
 
 6. Failure capture
 ==================

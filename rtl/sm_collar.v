@@ -261,10 +261,8 @@ module sm_collar (
   wire                 col_eng_b_s2;
   wire                 col_serve_a;
   wire [SM_DATA_W-1:0] col_serve_a_data;
-  /* verilator lint_off UNUSEDSIGNAL */
   wire                 col_serve_b;
   wire [SM_DATA_W-1:0] col_serve_b_data;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire col_func_open = col_open && !test_mode && !rep_loading && !col_fix;
 
   assign func_ready      = col_func_open && !col_eng_a_s2;

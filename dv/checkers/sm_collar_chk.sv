@@ -196,6 +196,7 @@ module sm_collar_chk (
   localparam ECC = sm_cfg_ecc(SLOT);
   localparam DATA_BITS = sm_cfg_data_bits(SLOT);
   localparam LANES = (DATA_BITS + 7) / 8;
+  localparam logic [SM_ECC_TABLE_W-1:0] COLUMNS = sm_ecc_columns(WIDTH);
 
   // engine operation at each port's pins in this cycle
   wire eng_a = eng_en && eng_dir && !test_mode && !eng_port && !core_block;
@@ -347,7 +348,7 @@ module sm_collar_chk (
     check = '0;
     for (int j = 0; j < DATA_BITS; j++) begin
       w[j] = data[j];
-      if (data[j]) check ^= sm_ecc_column(WIDTH, j);
+      if (data[j]) check ^= COLUMNS[SM_ECC_COL_W*j+:SM_ECC_CHECK_MAX];
     end
     for (int i = 0; i < WIDTH - DATA_BITS; i++) w[DATA_BITS+i] = check[i];
     return w;

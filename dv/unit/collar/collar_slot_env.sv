@@ -615,6 +615,7 @@ module collar_slot_env #(
   int              n_partial = 0;
   int              n_partial_spare = 0;
   int              n_partial_flight = 0;
+  int              n_partial_served = 0;
   int              n_whole = 0;
   int              n_dread = 0;
   int              n_dread_b = 0;
@@ -919,6 +920,10 @@ module collar_slot_env #(
                          func_addr == u_dut.col_rec_addr) +
         (func_partial(b_take, func_b_we, func_b_be) && u_dut.col_pending &&
          func_b_addr == u_dut.col_rec_addr);
+    n_partial_served += (func_partial(a_take, func_we, func_be) && u_dut.col_serving &&
+                         func_addr == u_dut.col_rec_addr) +
+        (func_partial(b_take, func_b_we, func_b_be) && u_dut.col_serving &&
+         func_b_addr == u_dut.col_rec_addr);
 
     // macro and spare models from the pins
     if (!core_block && mem_en && mem_we) phys_write(mem_addr, 1'b1, mem_wdata, mem_wmask);
@@ -973,41 +978,35 @@ module collar_slot_env #(
 
   // Functional reads, also inside a core reset: a read taken before the
   // reset returns on time.
-  task automatic check_func_reads(int c);
-    func_rsp_t e;
-    check(func_rvalid == exp_func_rd.exists(c), tagline($sformatf("func_rvalid %0b", func_rvalid)));
-    if (exp_func_rd.exists(c)) begin
-      e = exp_func_rd[c];
-      check(!$isunknown(e.data & e.care), tagline("model word of a functional read unknown"));
-      check(((func_rdata ^ e.data) & e.care) == '0, tagline(
-            $sformatf("functional read %h expected %h", func_rdata, e.data)));
+  task automatic check_read(string port, bit expected, func_rsp_t e, bit valid, logic [71:0] data,
+                            bit corr, bit uncorr);
+    check(valid == expected, tagline($sformatf("%s read valid %0b", port, valid)));
+    if (expected) begin
+      check(!$isunknown(e.data & e.care), tagline({"model word of a ", port, " read unknown"}));
+      check(((data ^ e.data) & e.care) == '0, tagline(
+            $sformatf("%s read %h expected %h", port, data, e.data)));
       if (e.flag_care)
-        check(func_corr == e.corr && func_uncorr == e.uncorr, tagline(
-              $sformatf("functional read flags %0b%0b expected %0b%0b", func_corr, func_uncorr,
-                        e.corr, e.uncorr)));
-      n_corr += func_corr;
-      n_uncorr += func_uncorr;
+        check(corr == e.corr && uncorr == e.uncorr, tagline(
+              $sformatf("%s read flags %0b%0b expected %0b%0b", port, corr, uncorr, e.corr,
+                        e.uncorr)));
     end else begin
-      check(!func_corr && !func_uncorr, tagline("port A flags without a read valid"));
+      check(!corr && !uncorr, tagline({port, " flags without a read valid"}));
     end
-    exp_func_rd.delete(c);
+  endtask
 
-    check(func_b_rvalid == exp_port_b_rd.exists(c), tagline("func_b_rvalid"));
-    if (exp_port_b_rd.exists(c)) begin
-      e = exp_port_b_rd[c];
-      check(!$isunknown(e.data & e.care), tagline("model word of a port B read unknown"));
-      check(((func_b_rdata ^ e.data) & e.care) == '0, tagline(
-            $sformatf("port B read %h expected %h", func_b_rdata, e.data)));
-      if (e.flag_care)
-        check(func_b_corr == e.corr && func_b_uncorr == e.uncorr, tagline(
-              $sformatf("port B read flags %0b%0b expected %0b%0b", func_b_corr, func_b_uncorr,
-                        e.corr, e.uncorr)));
-      n_b_corr += func_b_corr;
-      n_b_uncorr += func_b_uncorr;
-    end else begin
-      check(!func_b_corr && !func_b_uncorr, tagline("port B flags without a read valid"));
-    end
+  task automatic check_func_reads(int c);
+    func_rsp_t none;
+    none = func_expect('0, '0, 1'b0);
+    check_read("port A", exp_func_rd.exists(c), exp_func_rd.exists(c) ? exp_func_rd[c] : none,
+               func_rvalid, func_rdata, func_corr, func_uncorr);
+    check_read("port B", exp_port_b_rd.exists(c), exp_port_b_rd.exists(c) ? exp_port_b_rd[c] : none,
+               func_b_rvalid, func_b_rdata, func_b_corr, func_b_uncorr);
     if (!TWO_PORT) check(func_b_rdata == '0, tagline("port B read data of a single-port slot"));
+    n_corr     += func_corr;
+    n_uncorr   += func_uncorr;
+    n_b_corr   += func_b_corr;
+    n_b_uncorr += func_b_uncorr;
+    exp_func_rd.delete(c);
     exp_port_b_rd.delete(c);
   endtask
 
@@ -1434,12 +1433,12 @@ module collar_slot_env #(
     check(u_macro.protocol_errors == 0, tagline("macro protocol errors"));
     if (g.ecc) begin
       $display(
-          "slot%0d: ECC %0d+%0d, reads flagged %0d/%0d corrected/uncorrectable on port A, %0d/%0d on port B, %0d whole and %0d partial writes (%0d at a spare word, %0d at the word in flight), %0d decoded backdoor reads (%0d on port B, %0d flagged), encoder path %0d writes, %0d compares, %0d fails, %0d directed checks",
+          "slot%0d: ECC %0d+%0d, reads flagged %0d/%0d corrected/uncorrectable on port A, %0d/%0d on port B, %0d whole and %0d partial writes (%0d at a spare word, %0d at the word in flight, %0d of them after v returned), %0d decoded backdoor reads (%0d on port B, %0d flagged), encoder path %0d writes, %0d compares, %0d fails, %0d directed checks",
           SLOT, g.data_bits, g.check, n_corr, n_uncorr, n_b_corr, n_b_uncorr, n_whole, n_partial,
-          n_partial_spare, n_partial_flight, n_dread, n_dread_b, n_dread_flag, n_enc_write,
+          n_partial_spare, n_partial_flight, n_partial_served, n_dread, n_dread_b, n_dread_flag, n_enc_write,
           n_enc_cmp, n_enc_fail, n_directed);
       check(n_corr > 0 && n_uncorr > 0 && n_whole > 0 && n_partial > 0 && n_partial_spare > 0 &&
-              n_partial_flight > 0 && n_dread_flag > 0 && n_enc_write > 0 && n_enc_cmp > 0 &&
+              n_partial_served > 0 && n_dread_flag > 0 && n_enc_write > 0 && n_enc_cmp > 0 &&
               n_enc_fail > 0 && n_directed > 0, tagline("an ECC case was never reached"));
       if (TWO_PORT)
         check(n_b_corr > 0 && n_b_uncorr > 0 && n_dread_b > 0, tagline(
