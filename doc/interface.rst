@@ -1614,7 +1614,8 @@ A read and compare expects the physical word that the write of the same data
 would have placed, and compares it under the mask of section 13.2: physical
 bit ``c`` of a repaired column, or the spare column without one, is ignored
 with RAW clear, and every bit is compared with RAW set. The decoder is not
-used. Walking passes at indices ``k`` and above write all data bits 0.
+used. In walking passes at indices ``k`` and above every data bit takes the
+polarity's value, 0 or 1 for the complement.
 
 A failing compare of an ECC memory sets SLOT_FAIL, FAIL_CNT, the stop count
 and the fail FIFO as in section 6.5, and sets ECC_ENC_FAIL[m]. The analyzers
