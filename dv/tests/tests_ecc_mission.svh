@@ -175,7 +175,13 @@ task automatic test_ecc_mission_faults();
 
   ecc_fault_traffic(slots, 3000);
   ecc_check_owners(slots, "faulty words");
-  foreach (slots[i]) mem[slots[i]].clear_faults();
+
+  // stuck cells leave their values behind, so every word is written again
+  foreach (slots[i]) begin
+    mem[slots[i]].clear_faults();
+    for (int a = 0; a < ECC_WORDS; a++) owner[slots[i]].push_write(a, random_data(), 9'h1FF);
+  end
+  owners_drain();
 
   // sticky bits of every ECC slot and the interrupt
   tb_check(ecc_corr_model == ecc_slot_mask() && ecc_uncorr_model == ecc_slot_mask() &&
@@ -477,12 +483,12 @@ task automatic bd_refused(int s, bit [31:0] cmd, string what);
 endtask
 
 task automatic test_ecc_backdoor_decode();
-  int        single_port = -1;
+  int        single_ports = 0;
+  int        expected_cases = 0;
   bit [71:0] seen;
   bit [31:0] flags;
   fault_t    f;
 
-  for (int s = 0; s < S; s++) if (slot_ecc(s) && !slot_two_port(s)) single_port = s;
   reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_ECC);
   ecc_clear_sticky();
   bd_cases = 0;
@@ -494,6 +500,9 @@ task automatic test_ecc_backdoor_decode();
     enter_test_mode(s);
     bd_decode_sweep(s, 1'b0, 1'b0);
     bd_decode_sweep(s, 1'b1, slot_rd_lat(s) == 1);
+    expected_cases += 2 * (4 + 2 * slot_width(s)) + 2;
+    if (slot_rd_lat(s) == 1)
+      expected_cases += slot_width(s) * (slot_width(s) - 1) / 2 - slot_width(s);
 
     // port B's read path flips data bit 7, which only port B's decoder sees
     f = make_fault(FK_B_RD, s, 0, 7, .value(1'b1));
@@ -519,16 +528,19 @@ task automatic test_ecc_backdoor_decode();
     bd_refused(s, bd_decode_cmd(1'b0), "decoded read in mission mode");
   end
 
-  // single-port slot on port A, PORT refused
-  if (single_port < 0) tb_error("no single-port ECC slot in the table");
-  else begin
-    enter_test_mode(single_port);
-    bd_decode_sweep(single_port, 1'b0, 1'b0);
-    bd_set_addr(single_port, 1);
-    bd_refused(single_port, bd_decode_cmd(1'b1), "decoded read on port B of a single-port slot");
+  // single-port slots on port A, PORT refused
+  for (int s = 0; s < S; s++) begin
+    if (!slot_ecc(s) || slot_two_port(s)) continue;
+    single_ports++;
+    enter_test_mode(s);
+    bd_decode_sweep(s, 1'b0, 1'b0);
+    expected_cases += 4 + 2 * slot_width(s);
+    bd_set_addr(s, 1);
+    bd_refused(s, bd_decode_cmd(1'b1), "decoded read on port B of a single-port slot");
     reg_write(SM_REG_TESTMODE, 32'd0);
     wait_status_bit(8, 1'b0, 200, "test mode off");
   end
+  tb_check(single_ports > 0, "no single-port ECC slot in the table");
 
   // a slot without ECC refuses DECODE
   for (int s = 0; s < S; s++) begin
@@ -547,6 +559,8 @@ task automatic test_ecc_backdoor_decode();
 
   // decoded reads set no sticky bit and raise no interrupt
   $display("decoded backdoor reads: %0d cases", bd_cases);
+  tb_check(bd_cases == expected_cases, $sformatf("%0d decoded cases run, %0d planned", bd_cases,
+                                                 expected_cases));
   tb_check(ecc_corr_model == '0 && ecc_uncorr_model == '0 && !ecc_int_model,
            "functional ECC events during the backdoor test");
   check_ecc_status("after decoded backdoor reads");
@@ -622,8 +636,9 @@ task automatic test_ecc_regs();
   end
   reg_write_expect(SM_REG_BD_FLAGS, 32'h103, 1'b1, "write to BD_FLAGS");
 
-  // reset values and INT_EN bit 8
+  // reset values and INT_EN bit 8, the REPAIR source of the fuse load cleared
   ecc_regs_zero("after power-on");
+  reg_write(SM_REG_INT_STATUS, 32'h0FF);
   reg_check(SM_REG_INT_EN, 32'h0, "INT_EN after power-on");
   reg_write(SM_REG_INT_EN, 32'hFFFF_FFFF);
   reg_check(SM_REG_INT_EN, 32'h1FF, "INT_EN written with ones");
@@ -685,14 +700,15 @@ task automatic test_ecc_regs();
   @(posedge clk);
   #(3.0);
   rst_n = 1'b0;
-  wait_clk(2);
+  // the ports take requests up to the macro block at the third edge
+  wait_clk(5);
   foreach (slots[i]) begin
     int s = slots[i];
     ecc_request(s, 30, 1'b0, 1'b0);
     ecc_request(s, 31, 1'b0, 1'b1, random_data(), 9'h1FF);
     if (slot_two_port(s)) ecc_request(s, 30, 1'b1, 1'b0);
   end
-  wait_clk(6);
+  wait_clk(3);
   #(5.0);
   rst_n = 1'b1;
   ready_edge = -1;
