@@ -333,10 +333,10 @@ task automatic ecc_enc_good();
       end
       default: begin
         bit [31:0] prog[$];
-        prog.push_back(uc("up cpl w1 A"));
-        prog.push_back(uc("down row r1 w0 B"));
-        prog.push_back(uc("up col r0 w1 r1 A"));
-        prog.push_back(uc("down cpl r1 B"));
+        prog.push_back(uc("up col w1 A"));
+        prog.push_back(uc("down col r1 w0 B"));
+        prog.push_back(uc("up col r0 w1 r1 n1 A"));
+        prog.push_back(uc("down col w0 r0 B"));
         c.set_program(prog);
         c.bgsel = 5'h18;
       end
