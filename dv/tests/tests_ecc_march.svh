@@ -606,15 +606,8 @@ task automatic ecc_enc_refusals();
     em_start_refused(c, 1'b1, $sformatf("ENC_PATH with BGSEL %02h", no_walk[i]));
   end
 
-  // the same set-ups are taken without ENC_PATH
-  c.enc_path = 1'b0;
-  c.bira_en  = 1'b1;
-  em_start_refused(c, 1'b0, "BIRA_EN without ENC_PATH");
-  wait_done_quiet("BIRA_EN without ENC_PATH");
-
-  // walking background alone, then with others: accepted, and START clears
-  // ECC_ENC_FAIL
-  foreach (mem[s]) mem[s].clear_faults();
+  // walking background alone, then with others: accepted on a good array,
+  // and START clears the ECC_ENC_FAIL bit of the failing run
   for (int run = 0; run < 2; run++) begin
     c = em_cfg(ecc | 16'h0002, 8, 15, (run == 0) ? EM_WALK : 5'h1F, 1'b1);
     m = new();
@@ -625,6 +618,14 @@ task automatic ecc_enc_refusals();
              $sformatf("accepted run with BGSEL %02h: SLOT_FAIL %04h ECC_ENC_FAIL %04h", c.bgsel,
                        r.slot_fail, r.enc_fail));
   end
+
+  // the refused set-ups are taken without ENC_PATH
+  c.enc_path = 1'b0;
+  c.bira_en  = 1'b1;
+  c.bgsel    = 5'h0F;
+  em_start_refused(c, 1'b0, "BIRA_EN without ENC_PATH");
+  wait_done_quiet("BIRA_EN without ENC_PATH");
+  reg_check(SM_REG_ECC_ENC_FAIL, 32'h0, "ECC_ENC_FAIL after a raw run with fails");
   reg_write(SM_REG_REPAIR_MODE, 32'h0);
 endtask
 
