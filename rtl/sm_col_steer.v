@@ -88,20 +88,14 @@ module sm_col_steer (
   // ==========================================================================
   // Gather
   // ==========================================================================
-  genvar i;
-  generate
-    for (i = 0; i < SM_DATA_W; i = i + 1) begin : g_gather
-      localparam [SM_BIT_W:0] LOG_BIT = i;
-
-      if (i < WIDTH) begin : g_used
-        wire col_above = LOG_BIT < col_cut;
-
-        assign log_rdata[i] = col_above ? phys_rdata[i] : phys_rdata[i+1];
-      end else begin : g_unused
-        assign log_rdata[i] = 1'b0;
-      end
-    end
-  endgenerate
+  sm_col_gather #(
+      .SLOT(SLOT)
+  ) u_gather (
+      .col_valid(col_valid),
+      .col_bit  (col_bit),
+      .phys     (phys_rdata),
+      .logical  (log_rdata)
+  );
 
   // ==========================================================================
   // Compare mask

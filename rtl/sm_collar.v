@@ -366,6 +366,39 @@ module sm_collar (
   // and the record all hold raw codewords. A slot without ECC passes through.
   wire [SM_DATA_W-1:0] col_func_a_rword = col_serve_a ? col_serve_a_data : col_log_rdata_a;
   wire [SM_DATA_W-1:0] col_func_b_rword = col_serve_b ? col_serve_b_data : col_log_rdata_b;
+
+  // The registered sources (record, spare word) reach the decoder apart from
+  // the macro data, and its syndrome selects between them after its XOR
+  // trees. The macro read path is the slowest input of the block.
+  wire                 col_spare_a_rd;
+  wire                 col_spare_b_rd;
+  wire [SM_PHYS_W-1:0] col_spare_a_data;
+  wire [SM_PHYS_W-1:0] col_spare_b_data;
+  wire [SM_DATA_W-1:0] col_spare_a_word;
+  wire [SM_DATA_W-1:0] col_spare_b_word;
+
+  sm_col_gather #(
+      .SLOT(SLOT)
+  ) u_gather_spare_a (
+      .col_valid(rep_col_valid),
+      .col_bit  (rep_col_bit),
+      .phys     (col_spare_a_data),
+      .logical  (col_spare_a_word)
+  );
+
+  sm_col_gather #(
+      .SLOT(SLOT)
+  ) u_gather_spare_b (
+      .col_valid(rep_col_valid),
+      .col_bit  (rep_col_bit),
+      .phys     (col_spare_b_data),
+      .logical  (col_spare_b_word)
+  );
+
+  wire                 col_early_a = col_serve_a || col_spare_a_rd;
+  wire                 col_early_b = col_serve_b || col_spare_b_rd;
+  wire [SM_DATA_W-1:0] col_early_a_word = col_serve_a ? col_serve_a_data : col_spare_a_word;
+  wire [SM_DATA_W-1:0] col_early_b_word = col_serve_b ? col_serve_b_data : col_spare_b_word;
   wire [SM_DATA_W-1:0] col_func_a_rdata;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SM_DATA_W-1:0] col_func_b_rdata;
@@ -393,6 +426,8 @@ module sm_collar (
       .enc_path      (enc_path),
       .test_mode     (test_mode),
       .raw           (rep_raw),
+      .col_valid     (rep_col_valid),
+      .col_bit       (rep_col_bit),
       .mac_en        (col_mac_en_s2),
       .mac_we        (col_mac_we_s2),
       .mac_dir       (col_mac_dir_s2),
@@ -415,6 +450,9 @@ module sm_collar (
       .a_test_rdata  (col_test_rdata_a),
       .a_rvalid      (func_rvalid),
       .a_rword       (col_func_a_rword),
+      .a_late_phys   (mem_rdata),
+      .a_early_word  (col_early_a_word),
+      .a_early_sel   (col_early_a),
       .a_rdata       (col_func_a_rdata),
       .a_corr        (func_corr),
       .a_uncorr      (func_uncorr),
@@ -433,6 +471,9 @@ module sm_collar (
       .b_test_rdata  (col_test_rdata_b),
       .b_rvalid      (func_b_rvalid),
       .b_rword       (col_func_b_rword),
+      .b_late_phys   (mem_b_rdata),
+      .b_early_word  (col_early_b_word),
+      .b_early_sel   (col_early_b),
       .b_rdata       (col_func_b_rdata),
       .b_corr        (func_b_corr),
       .b_uncorr      (func_b_uncorr),
@@ -647,10 +688,6 @@ module sm_collar (
   // at a spare-word address.
   wire col_raw_a = rep_raw && test_mode && col_mac_en_s2 && !col_mac_dir_s2 && !col_mac_port_s2;
   wire col_raw_b = rep_raw && test_mode && col_mac_en_s2 && !col_mac_dir_s2 && col_mac_port_s2;
-  wire                 col_spare_a_rd;
-  wire                 col_spare_b_rd;
-  wire [SM_PHYS_W-1:0] col_spare_a_data;
-  wire [SM_PHYS_W-1:0] col_spare_b_data;
 
   /* verilator lint_off PINCONNECTEMPTY */
   sm_collar_spare #(

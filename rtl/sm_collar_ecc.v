@@ -7,6 +7,8 @@ module sm_collar_ecc (
     enc_path,
     test_mode,
     raw,
+    col_valid,
+    col_bit,
     mac_en,
     mac_we,
     mac_dir,
@@ -29,6 +31,9 @@ module sm_collar_ecc (
     a_test_rdata,
     a_rvalid,
     a_rword,
+    a_late_phys,
+    a_early_word,
+    a_early_sel,
     a_rdata,
     a_corr,
     a_uncorr,
@@ -47,6 +52,9 @@ module sm_collar_ecc (
     b_test_rdata,
     b_rvalid,
     b_rword,
+    b_late_phys,
+    b_early_word,
+    b_early_sel,
     b_rdata,
     b_corr,
     b_uncorr,
@@ -94,6 +102,8 @@ module sm_collar_ecc (
   input  wire                 enc_path;
   input  wire                 test_mode;
   input  wire                 raw;
+  input  wire                 col_valid;
+  input  wire [SM_BIT_W-1:0]  col_bit;
 
   // macro input register of the test pipeline
   input  wire                 mac_en;
@@ -122,6 +132,9 @@ module sm_collar_ecc (
   output wire [SM_PHYS_W-1:0] a_test_rdata;
   input  wire                 a_rvalid;
   input  wire [SM_DATA_W-1:0] a_rword;
+  input  wire [SM_PHYS_W-1:0] a_late_phys;
+  input  wire [SM_DATA_W-1:0] a_early_word;
+  input  wire                 a_early_sel;
   output wire [SM_DATA_W-1:0] a_rdata;
   output wire                 a_corr;
   output wire                 a_uncorr;
@@ -142,6 +155,9 @@ module sm_collar_ecc (
   output wire [SM_PHYS_W-1:0] b_test_rdata;
   input  wire                 b_rvalid;
   input  wire [SM_DATA_W-1:0] b_rword;
+  input  wire [SM_PHYS_W-1:0] b_late_phys;
+  input  wire [SM_DATA_W-1:0] b_early_word;
+  input  wire                 b_early_sel;
   output wire [SM_DATA_W-1:0] b_rdata;
   output wire                 b_corr;
   output wire                 b_uncorr;
@@ -272,20 +288,30 @@ module sm_collar_ecc (
       sm_ecc_dec #(
           .WIDTH(WIDTH)
       ) u_dec_a (
-          .code  (a_rword),
-          .data  (ecc_a_data),
-          .corr  (ecc_a_corr),
-          .uncorr(ecc_a_uncorr)
+          .code      (a_rword),
+          .col_valid (col_valid),
+          .col_bit   (col_bit),
+          .late_phys (a_late_phys),
+          .early_code(a_early_word),
+          .early_sel (a_early_sel),
+          .data      (ecc_a_data),
+          .corr      (ecc_a_corr),
+          .uncorr    (ecc_a_uncorr)
       );
 
       if (TWO_PORT != 0) begin : g_dec_b
         sm_ecc_dec #(
             .WIDTH(WIDTH)
         ) u_dec_b (
-            .code  (b_rword),
-            .data  (ecc_b_data),
-            .corr  (ecc_b_corr),
-            .uncorr(ecc_b_uncorr)
+            .code      (b_rword),
+            .col_valid (col_valid),
+            .col_bit   (col_bit),
+            .late_phys (b_late_phys),
+            .early_code(b_early_word),
+            .early_sel (b_early_sel),
+            .data      (ecc_b_data),
+            .corr      (ecc_b_corr),
+            .uncorr    (ecc_b_uncorr)
         );
       end else begin : g_no_dec_b
         assign ecc_b_data   = {SM_DATA_W{1'b0}};

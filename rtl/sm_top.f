@@ -26,6 +26,7 @@ rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
 rtl/sm_collar_test.v
 rtl/sm_collar_flight.v
+rtl/sm_col_gather.v
 rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
 rtl/sm_ecc_enc.v

@@ -75,4 +75,23 @@ function [SM_DATA_W-1:0] sm_ecc_row;
     end
   end
 endfunction
+
+// Syndromes that the decoder corrects: every data column and every single
+// check bit
+function [(1<<SM_ECC_CHECK_MAX)-1:0] sm_ecc_corr_set;
+  input integer width;
+  reg [SM_ECC_TABLE_W-1:0] columns;
+  integer data_bit;
+  integer check_bit;
+  begin
+    columns         = sm_ecc_columns(width);
+    sm_ecc_corr_set = {(1 << SM_ECC_CHECK_MAX) {1'b0}};
+    for (data_bit = 0; data_bit < width - sm_ecc_check_bits(width); data_bit = data_bit + 1) begin
+      sm_ecc_corr_set[columns[SM_ECC_COL_W*data_bit+:SM_ECC_CHECK_MAX]] = 1'b1;
+    end
+    for (check_bit = 0; check_bit < sm_ecc_check_bits(width); check_bit = check_bit + 1) begin
+      sm_ecc_corr_set[1<<check_bit] = 1'b1;
+    end
+  end
+endfunction
 // verilog_format: on

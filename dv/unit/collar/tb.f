@@ -4,6 +4,7 @@ rtl/sm_addr_map.v
 rtl/sm_data_expand.v
 rtl/sm_collar_cmp.v
 rtl/sm_fail_queue.v
+rtl/sm_col_gather.v
 rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
 rtl/sm_ecc_enc.v
