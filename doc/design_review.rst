@@ -141,7 +141,7 @@ B1    The broadcast bus carried no complement flag,  serious  The sequencer send
 B2    Within a loop pass every pending memory has    minor    AGE_LIMIT and the ages are removed. Interface  ``sched_random``, ``sched_groups``,       
       the same age, so the age limit never changes a          section 7.1 states how starvation is           scheduler unit bench (round-robin first
       session.                                                excluded without them.                         member, every memory tested per pass).
-B3    The first synthesis run missed the 64 MHz      serious  The oldest-head choice compares every pair of  ``make synth`` (figure in the README),
+B3    The first synthesis run missed the 64 MHz      serious  The oldest-head choice compares every pair of  ``make synth`` (figure in ``doc/results.rst``),
       clock by 2.2 ns on the path from the fail               queue heads at once instead of a tree of       failure capture unit bench, ``march_fifo_full``.
       queue levels through the oldest-head tree to            compare levels.
       the queue pops.
@@ -260,4 +260,54 @@ W3    RESTORE k is taken and ARM k+1 follows two     serious  Word idle is a lev
                                                                                                              mission-write and power assertions of
                                                                                                              ``sm_collar_chk`` and ``sm_sched_chk``
                                                                                                              bound in every run.
+===== ============================================== ======== ============================================== ==========================================
+
+7. Review of the ECC slots
+==========================
+
+One reviewer read the requirements, the whole plan and the released interface
+specification, with the ECC slots added. The five findings below held and
+changed the plan. The other cases worked through held, among them mission
+reads and writes on both ports with flags per port, spare words and a spare
+column on a check bit, raw March over every check-bit cell, a two-port read
+and write of one address, the word in flight decoded and encoded through the
+record, a core reset with a word in flight, stop and resume, an uncorrectable
+word restored unchanged in the field, the test-time bound and the fixed
+compare latency. The delay of the decoder in the read path was left to
+synthesis and layout. The findings are listed below.
+
+===== ============================================== ======== ============================================== ==========================================
+Row   Failing case                                   Severity Fix                                            Covered by
+===== ============================================== ======== ============================================== ==========================================
+E1    An ECC slot with a spare column loaded from    serious  The expected codeword passes through the same  ``ecc_enc_repair`` (spare column, also on
+      fuses runs the encoder-path test. Its writes            steering as the write and the unused physical  a check-bit column, and spare words, RAW
+      are steered but an unsteered expected codeword          bit stays masked. With RAW the codeword is not clear and set, good and faulty arrays
+      is compared, so every bit above the repaired            steered and the spare column gets its raw      against the model), collar unit bench
+      column fails, and with RAW the spare column is          background (interface 17.5).                   encoder-path sessions, ``a_enc_write_a``,
+      compared against whatever it held.                                                                     ``a_enc_write_b``.
+E2    An encoder-path run with BIRA_EN set lets the  serious  Encoder-path fails never reach the analyzers   ``ecc_enc_refusals``,
+      analyzer allocate the spare column for a stuck          and set ECC_ENC_FAIL. START in that mode with  ``ecc_enc_bira_kept`` (verdicts and
+      encoder output, which MERGE and PROGRAM then            BIRA_EN set is refused (interface 17.5).       allocations of a raw run kept through an
+      burn into the fuses.                                                                                   encoder-path run with fails),
+                                                                                                             ``ecc_enc_faulty``, the deliberate
+                                                                                                             stuck-encoder test bug of ``dv/mutants``,
+                                                                                                             ``a_no_bira_on_enc_fail``.
+E3    The decoded backdoor read uses port A only, so serious  The decoded backdoor read selects the decoder  ``ecc_backdoor_decode`` (no, one and two
+      a port-B decoder with a correction stuck on             of port A or port B (interface 17.7).          flipped bits at every codeword position,
+      passes every test while every port-B mission                                                           decoded on each port of slots 2 and 6 and
+      read is wrong.                                                                                         on port A of slots 0 and 7), port-B reads
+                                                                                                             of ``ecc_mission_faults``, the deliberate
+                                                                                                             port-B decoder test bug of ``dv/mutants``.
+E4    With a balanced Hsiao matrix the all-ones word serious  START in the encoder-path mode is refused      ``ecc_enc_refusals``, ``ecc_enc_good``
+      has zero check bits, so solid and stripe                unless the walking background is selected      (fails when any check bit of an ECC slot
+      backgrounds write every check bit as 0 in the           (interface 17.5).                              was never written as 0 and as 1), cover
+      encoder-path test and a check bit stuck at 0                                                           points of ``dv/README.rst`` section 10.5,
+      passes.                                                                                                the deliberate stuck-encoder test bug.
+E5    A byte write to an ECC slot encodes the whole  serious  ECC slots take whole-word writes. A partial    ``ecc_partial_writes`` (both ports,
+      func_wdata, so the bytes the owner kept are             write is taken, not performed, and sets        mission mode, spare words),
+      overwritten with no flag.                               ECC_PARTIAL and the ECC interrupt (interface   ``mission_byte_enables``,
+                                                              17.2).                                         ``ecc_te_partial`` (in-field runs, word in
+                                                                                                             flight and restore cycle),
+                                                                                                             ``a_partial_refused_a``,
+                                                                                                             ``a_partial_refused_b``.
 ===== ============================================== ======== ============================================== ==========================================
