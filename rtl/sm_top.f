@@ -12,6 +12,7 @@ rtl/sm_reg_target.v
 rtl/sm_rom.v
 rtl/sm_rf_prog.v
 rtl/sm_regfile.v
+rtl/sm_ecc_regs.v
 rtl/sm_token.v
 rtl/sm_sched_form.v
 rtl/sm_sched_slot.v
@@ -27,6 +28,9 @@ rtl/sm_collar_test.v
 rtl/sm_collar_flight.v
 rtl/sm_col_steer.v
 rtl/sm_collar_spare.v
+rtl/sm_ecc_enc.v
+rtl/sm_ecc_dec.v
+rtl/sm_collar_ecc.v
 rtl/sm_collar.v
 rtl/sm_fail_cap.v
 rtl/sm_te_share.v

@@ -29,6 +29,8 @@ module sm_top (
     func_ready,
     func_rvalid,
     func_rdata,
+    func_corr,
+    func_uncorr,
     func_b_req,
     func_b_we,
     func_b_addr,
@@ -37,6 +39,8 @@ module sm_top (
     func_b_ready,
     func_b_rvalid,
     func_b_rdata,
+    func_b_corr,
+    func_b_uncorr,
     mem_en,
     mem_we,
     mem_addr,
@@ -113,6 +117,8 @@ module sm_top (
   output wire [S-1:0]                  func_ready;
   output wire [S-1:0]                  func_rvalid;
   output wire [S*SM_DATA_W-1:0]        func_rdata;
+  output wire [S-1:0]                  func_corr;
+  output wire [S-1:0]                  func_uncorr;
 
   // functional port B, two-port slots
   input  wire [S-1:0]                  func_b_req;
@@ -123,6 +129,8 @@ module sm_top (
   output wire [S-1:0]                  func_b_ready;
   output wire [S-1:0]                  func_b_rvalid;
   output wire [S*SM_DATA_W-1:0]        func_b_rdata;
+  output wire [S-1:0]                  func_b_corr;
+  output wire [S-1:0]                  func_b_uncorr;
 
   // macro port A, per slot
   output wire [S-1:0]                  mem_en;
@@ -219,19 +227,23 @@ module sm_top (
   wire                                 rd_rf_valid;
   wire                                 rd_rep_valid;
   wire                                 rd_te_valid;
+  wire                                 rd_ecc_valid;
   wire                                 rep_reg_ready;
   wire                                 rep_reg_rvalid;
   wire [31:0]                          rep_reg_rdata;
   wire                                 rep_reg_err;
 
   wire [S-1:0]                         acc_dir_req;
-  wire                                 acc_dir_we;
+  wire [SM_DOP_W-1:0]                  acc_dir_op;
+  wire                                 acc_dir_port;
   wire [SM_ADDR_W-1:0]                 acc_dir_addr;
   wire [SM_DATA_W-1:0]                 acc_dir_wdata;
   wire [SM_BE_W-1:0]                   acc_dir_be;
   wire [S-1:0]                         col_dir_ready;
   wire [S-1:0]                         col_dir_rvalid;
   wire [S*SM_DATA_W-1:0]               col_dir_rdata;
+  wire [S-1:0]                         col_dir_corr;
+  wire [S-1:0]                         col_dir_uncorr;
 
   // TAP crossing
   wire                                 tap_req_valid;
@@ -246,6 +258,7 @@ module sm_top (
   wire                                 rf_parallel;
   wire                                 rf_log_en;
   wire [1:0]                           rf_port_mode;
+  wire                                 rf_enc_path;
   wire [SM_BG_KINDS-1:0]               rf_bg_sel;
   wire [15:0]                          rf_loops;
   wire [SM_ADDR_W-1:0]                 rf_addr_lo;
@@ -301,6 +314,8 @@ module sm_top (
   wire                                 rep_loading;
   wire                                 rep_busy;
   wire                                 rep_event;
+  wire                                 rep_bira_en;
+  wire                                 ecc_event;
 
   sm_apb u_apb (
       .clk          (clk),
@@ -354,24 +369,31 @@ module sm_top (
       .reg_rvalid   (rd_reg_rvalid),
       .reg_rdata    (rd_reg_rdata),
       .reg_err      (rd_reg_err),
-      .busy         (seq_busy),
+      .busy         (rf_run_busy),
       .slot_test    (sch_slot_test),
       .sess_active  (seq_sess_active),
       .te_busy      (te_busy),
       .dir_req      (acc_dir_req),
-      .dir_we       (acc_dir_we),
+      .dir_op       (acc_dir_op),
+      .dir_port     (acc_dir_port),
       .dir_addr     (acc_dir_addr),
       .dir_wdata    (acc_dir_wdata),
       .dir_be       (acc_dir_be),
       .dir_ready    (col_dir_ready),
       .dir_rvalid   (col_dir_rvalid),
-      .dir_rdata    (col_dir_rdata)
+      .dir_rdata    (col_dir_rdata),
+      .dir_corr     (col_dir_corr),
+      .dir_uncorr   (col_dir_uncorr)
   );
 
   wire                                 te_reg_ready;
   wire                                 te_reg_rvalid;
   wire [31:0]                          te_reg_rdata;
   wire                                 te_reg_err;
+  wire                                 ecc_reg_ready;
+  wire                                 ecc_reg_rvalid;
+  wire [31:0]                          ecc_reg_rdata;
+  wire                                 ecc_reg_err;
 
   sm_reg_decode #(
       .TE_PRESENT(1)
@@ -396,7 +418,12 @@ module sm_top (
       .te_ready     (te_reg_ready),
       .te_rvalid    (te_reg_rvalid),
       .te_rdata     (te_reg_rdata),
-      .te_err       (te_reg_err)
+      .te_err       (te_reg_err),
+      .ecc_valid    (rd_ecc_valid),
+      .ecc_ready    (ecc_reg_ready),
+      .ecc_rvalid   (ecc_reg_rvalid),
+      .ecc_rdata    (ecc_reg_rdata),
+      .ecc_err      (ecc_reg_err)
   );
 
   sm_regfile u_regfile (
@@ -414,6 +441,7 @@ module sm_top (
       .parallel     (rf_parallel),
       .log_en       (rf_log_en),
       .port_mode    (rf_port_mode),
+      .enc_path     (rf_enc_path),
       .bg_sel       (rf_bg_sel),
       .loops        (rf_loops),
       .addr_lo      (rf_addr_lo),
@@ -464,10 +492,40 @@ module sm_top (
       .rep_loading  (rep_loading),
       .rep_busy     (rep_busy),
       .rep_event    (rep_event),
+      .rep_bira_en  (rep_bira_en),
+      .ecc_event    (ecc_event),
       .run_busy     (rf_run_busy),
       .irq          (irq),
       .run_done     (run_done),
       .run_pass     (run_pass)
+  );
+
+  // ==========================================================================
+  // ECC sticky bits and code geometry
+  // ==========================================================================
+  wire [S-1:0]                         col_ecc_partial;
+  wire [S-1:0]                         col_ecc_enc_fail;
+
+  sm_ecc_regs u_ecc_regs (
+      .clk          (clk),
+      .rst_n        (rst_core_n),
+      .reg_valid    (rd_ecc_valid),
+      .reg_write    (acc_reg_write),
+      .reg_addr     (acc_reg_addr),
+      .reg_wdata    (acc_reg_wdata),
+      .reg_strb     (acc_reg_strb),
+      .reg_ready    (ecc_reg_ready),
+      .reg_rvalid   (ecc_reg_rvalid),
+      .reg_rdata    (ecc_reg_rdata),
+      .reg_err      (ecc_reg_err),
+      .start        (rf_cmd_start),
+      .corr_a       (func_corr),
+      .corr_b       (func_b_corr),
+      .uncorr_a     (func_uncorr),
+      .uncorr_b     (func_b_uncorr),
+      .partial      (col_ecc_partial),
+      .enc_fail     (col_ecc_enc_fail),
+      .ecc_event    (ecc_event)
   );
 
   // ==========================================================================
@@ -642,7 +700,6 @@ module sm_top (
   wire [S-1:0]                         rep_col_valid;
   wire [S*SM_BIT_W-1:0]                rep_col_bit;
   wire                                 rep_raw;
-  wire                                 rep_bira_en;
   wire                                 rep_bira_clear;
   wire                                 rep_load_alarm;
 
@@ -656,8 +713,7 @@ module sm_top (
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
   // Direct-access port: the in-field engine while it is busy, otherwise the
-  // backdoor on port A. They never meet, as the backdoor needs test mode.
-  wire [SM_DOP_W-1:0]                  acc_dir_op = acc_dir_we ? SM_DOP_WRITE : SM_DOP_READ;
+  // backdoor. They never meet, as the backdoor needs test mode.
   wire [S-1:0]                         te_dir_req;
   wire [SM_DOP_W-1:0]                  te_dir_op;
   wire                                 te_dir_port;
@@ -667,7 +723,7 @@ module sm_top (
 
   wire [S-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
   wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
-  wire                                 col_dir_port  = te_busy & te_dir_port;
+  wire                                 col_dir_port  = te_busy ? te_dir_port : acc_dir_port;
   wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
   wire [SM_DATA_W-1:0]                 col_dir_wdata = te_busy ? te_dir_wdata : acc_dir_wdata;
   wire [SM_BE_W-1:0]                   col_dir_be    = te_busy ? te_dir_be : acc_dir_be;
@@ -688,6 +744,7 @@ module sm_top (
           .addr_lo      (rf_addr_lo),
           .addr_hi      (rf_addr_hi),
           .log_en       (rf_log_en),
+          .enc_path     (rf_enc_path),
           .bus_valid    (seq_bus_valid_s0),
           .bus_op       (seq_bus_op_s0),
           .bus_addr     (seq_bus_addr_s0),
@@ -706,6 +763,8 @@ module sm_top (
           .func_ready   (func_ready[slot]),
           .func_rvalid  (func_rvalid[slot]),
           .func_rdata   (func_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_corr    (func_corr[slot]),
+          .func_uncorr  (func_uncorr[slot]),
           .func_b_req   (func_b_req[slot]),
           .func_b_we    (func_b_we[slot]),
           .func_b_addr  (func_b_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
@@ -714,6 +773,9 @@ module sm_top (
           .func_b_ready (func_b_ready[slot]),
           .func_b_rvalid(func_b_rvalid[slot]),
           .func_b_rdata (func_b_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .func_b_corr  (func_b_corr[slot]),
+          .func_b_uncorr(func_b_uncorr[slot]),
+          .ecc_partial  (col_ecc_partial[slot]),
           .mem_en       (mem_en[slot]),
           .mem_we       (mem_we[slot]),
           .mem_addr     (mem_addr[slot*SM_ADDR_W+:SM_ADDR_W]),
@@ -735,7 +797,10 @@ module sm_top (
           .dir_ready    (col_dir_ready[slot]),
           .dir_rvalid   (col_dir_rvalid[slot]),
           .dir_rdata    (col_dir_rdata[slot*SM_DATA_W+:SM_DATA_W]),
+          .dir_corr     (col_dir_corr[slot]),
+          .dir_uncorr   (col_dir_uncorr[slot]),
           .fail_valid   (col_fail_valid[slot]),
+          .ecc_enc_fail (col_ecc_enc_fail[slot]),
           .fq_valid     (col_fq_valid[slot]),
           .fq_data      (col_fq_data[slot*FQ_W+:FQ_W]),
           .fq_pop       (fc_fq_pop[slot]),
