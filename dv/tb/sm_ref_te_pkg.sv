@@ -333,6 +333,38 @@ package sm_ref_te_pkg;
   endclass
 
   // ==========================================================================
+  // Record of the word in flight
+  // ==========================================================================
+  // The saved value is v with the functional writes of the word laid over in
+  // the order taken, from the ARM's macro cycle to the RESTORE's. A write of
+  // an ECC slot comes as the codeword of its data under the whole word, or
+  // not at all when it is refused.
+  class sm_te_record;
+    word_t mask;
+    word_t saved;
+    int    merged;
+    int    refused;
+
+    function new(int slot, word_t v);
+      mask = '0;
+      for (int b = 0; b < sm_cfg_width(slot); b++) mask[b] = 1'b1;
+      saved   = v & mask;
+      merged  = 0;
+      refused = 0;
+    endfunction
+
+    function void write(word_t data, word_t bits);
+      bits  = bits & mask;
+      saved = (saved & ~bits) | (data & bits);
+      if (bits != '0) merged++;
+    endfunction
+
+    function void refuse();
+      refused++;
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Share of the port
   // ==========================================================================
   // Sliding count of engine operations over the last W cycles
