@@ -22,9 +22,14 @@ typedef struct {
 } te_pin_op_t;
 
 typedef struct {
-  longint t;
-  bit     port;
-  bit     we;
+  longint             t;
+  bit                 port;
+  bit                 we;
+  bit [SM_DATA_W-1:0] data;
+  bit [SM_BE_W-1:0]   be;
+  bit                 pin_en;     // macro port enabled in the same cycle
+  bit                 pin_we;
+  bit                 pin_wr;     // and some bit written
 } te_func_acc_t;
 
 // Phases of a functional access to the word in flight
@@ -72,6 +77,18 @@ int            te_post_restores[S];
 int            te_recs_seen;
 longint        te_start_t;
 
+// word in flight against the record model, and the macro port of each
+// functional access to it
+bit            te_flight_check;
+int            te_flight_words;
+int            te_flight_merged;
+int            te_flight_refused;
+int            te_flight_errors;
+int            te_cover_partial[2][TE_PHASES][2][2];   // latency, phase, port, engine's port
+
+// words of ECC slots written whole since the snapshot
+bit            te_ecc_written[S][int];
+
 `include "tests_infield_pipe.svh"
 
 function automatic string te_phase_name(int phase);
@@ -114,9 +131,18 @@ task automatic te_mon_clear();
   end
 endtask
 
+task automatic te_flight_clear();
+  te_flight_words   = 0;
+  te_flight_merged  = 0;
+  te_flight_refused = 0;
+endtask
+
 task automatic te_cover_clear();
   foreach (te_cover[l, a, b, c, d]) te_cover[l][a][b][c][d] = 0;
+  foreach (te_cover_partial[l, a, b, c]) te_cover_partial[l][a][b][c] = 0;
   foreach (te_gaps[l, a]) te_gaps[l][a] = 0;
+  te_flight_clear();
+  te_flight_errors = 0;
 endtask
 
 // Classify the functional accesses to a finished word
@@ -155,8 +181,73 @@ function automatic void te_classify(int s);
     if (same && (hit[TE_PH_ARM] || hit[TE_PH_CPL] || hit[TE_PH_CHECK] || hit[TE_PH_RESTORE]))
       tb_error($sformatf("mem%0d functional %s on the engine's port in the cycle of an engine operation",
                          s, x.we ? "write" : "read"));
+    if (x.we && slot_ecc(s) && ecc_write_kind(s, x.be) == ECC_WRITE_PARTIAL)
+      foreach (hit[p]) if (hit[p]) te_cover_partial[lat-1][p][x.port][same]++;
+    if (te_flight_check) te_flight_pins(s, x, a, lat);
   end
   te_word_acc[s].delete();
+endfunction
+
+function automatic void te_flight_error(string msg);
+  te_flight_errors++;
+  if (te_flight_errors <= 8) tb_error(msg);
+endfunction
+
+// The macro port of a functional access to the word in flight. Reads, and
+// writes up to the cycle before v is at the macro's read data, reach the
+// array. A write the record takes after that, or one it refuses, writes
+// nothing there.
+function automatic void te_flight_pins(int s, te_func_acc_t x, longint a, int lat);
+  bit    stored;
+  string what;
+  what = $sformatf("mem%0d functional %s of word %0d on port %s, %0d cycles after ARM", s,
+                   x.we ? "write" : "read", te_word_addr[s], x.port ? "B" : "A", x.t - a);
+  if (!x.we) begin
+    if (!x.pin_en || x.pin_we) te_flight_error({what, ": not issued to the macro as a read"});
+    return;
+  end
+  stored = slot_ecc(s) ? ecc_write_kind(s, x.be) == ECC_WRITE_WHOLE : be_to_mask(s, x.be) != '0;
+  if (!stored) begin
+    if (x.pin_wr) te_flight_error({what, ": refused write reached the macro"});
+  end else if (x.t < a + lat) begin
+    if (!x.pin_wr) te_flight_error({what, ": write of the read window did not reach the array"});
+  end else if (x.pin_en)
+    te_flight_error({what, ": merged write enabled the macro port"});
+endfunction
+
+// RESTORE data against the record model: v, the complement of what CPL
+// wrote, with the word's functional writes laid over
+function automatic void te_flight_restore(int s, te_pin_op_t o);
+  sm_ref_te_pkg::sm_te_record rec;
+  te_pin_op_t  cpl;
+  march_word_t full;
+  march_word_t seen;
+  int          size;
+  size = te_seen[s].size();
+  if (size < 4 || te_seen[s][size-3].addr != o.addr) return;
+  cpl  = te_seen[s][size-3];
+  full = mission_steer(s, slot_data_mask(s));
+  rec  = new(s, ~mission_unsteer(s, cpl.data));
+  for (int i = 0; i < te_word_acc[s].size(); i++) begin
+    te_func_acc_t x;
+    x = te_word_acc[s][i];
+    if (!x.we || x.t > o.t) continue;
+    if (!slot_ecc(s)) rec.write(march_word_t'(x.data), be_to_mask(s, x.be));
+    else if (ecc_write_kind(s, x.be) == ECC_WRITE_WHOLE)
+      rec.write(mission_codeword(s, x.data), slot_data_mask(s));
+    else if (ecc_write_kind(s, x.be) == ECC_WRITE_PARTIAL) rec.refuse();
+  end
+  seen = mission_unsteer(s, o.data) & slot_data_mask(s);
+  te_flight_words++;
+  te_flight_merged  += rec.merged;
+  te_flight_refused += rec.refused;
+  if ((cpl.mask & slot_phys_mask(s)) != full || (o.mask & slot_phys_mask(s)) != full)
+    te_flight_error($sformatf("mem%0d word %0d: CPL mask %h, RESTORE mask %h, the whole word is %h",
+                              s, o.addr, cpl.mask & slot_phys_mask(s), o.mask & slot_phys_mask(s),
+                              full));
+  else if (seen != rec.saved)
+    te_flight_error($sformatf("mem%0d word %0d restored as %h, record model %h (%0d writes merged, %0d refused)",
+                              s, o.addr, seen, rec.saved, rec.merged, rec.refused));
 endfunction
 
 function automatic void te_engine_op(int s, bit port, bit we, int addr, march_word_t data,
@@ -216,18 +307,55 @@ function automatic void te_engine_op(int s, bit port, bit we, int addr, march_wo
   te_word_t[s][te_step[s]] = o.t;
   if (te_step[s] == 3) begin
     tp_last_restore[s] = o.t;
+    if (te_flight_check) te_flight_restore(s, o);
     te_classify(s);
     te_words_seen[s]++;
     te_step[s] = 0;
   end else te_step[s]++;
 endfunction
 
+function automatic te_func_acc_t te_access(int s, bit port);
+  te_func_acc_t x;
+  x.t  = longint'(cycle);
+  x.port = port;
+  if (port) begin
+    x.we     = func_b_we[s] === 1'b1;
+    x.data   = func_b_wdata[s*SM_DATA_W+:SM_DATA_W];
+    x.be     = func_b_be[s*SM_BE_W+:SM_BE_W];
+    x.pin_en = mem_b_en[s] === 1'b1;
+    x.pin_we = mem_b_we[s] === 1'b1;
+    x.pin_wr = x.pin_en && x.pin_we && (mem_b_wmask[s*SM_PHYS_W+:SM_PHYS_W] & slot_phys_mask(s)) != '0;
+  end else begin
+    x.we     = func_we[s] === 1'b1;
+    x.data   = func_wdata[s*SM_DATA_W+:SM_DATA_W];
+    x.be     = func_be[s*SM_BE_W+:SM_BE_W];
+    x.pin_en = mem_en[s] === 1'b1;
+    x.pin_we = mem_we[s] === 1'b1;
+    x.pin_wr = x.pin_en && x.pin_we && (mem_wmask[s*SM_PHYS_W+:SM_PHYS_W] & slot_phys_mask(s)) != '0;
+  end
+  return x;
+endfunction
+
 function automatic void te_note_access(int s, bit take[2]);
   if (take[0] && int'(func_addr[s*SM_ADDR_W+:SM_ADDR_W]) == te_word_addr[s])
-    te_word_acc[s].push_back('{t: longint'(cycle), port: 1'b0, we: func_we[s] === 1'b1});
+    te_word_acc[s].push_back(te_access(s, 1'b0));
   if (take[1] && int'(func_b_addr[s*SM_ADDR_W+:SM_ADDR_W]) == te_word_addr[s])
-    te_word_acc[s].push_back('{t: longint'(cycle), port: 1'b1, we: func_b_we[s] === 1'b1});
+    te_word_acc[s].push_back(te_access(s, 1'b1));
 endfunction
+
+// Whole-word writes of ECC slots, which the contents check lays over the
+// snapshot as codewords
+always @(posedge clk) begin
+  for (int s = 0; s < S; s++) begin
+    if (!slot_ecc(s)) continue;
+    if (func_req[s] === 1'b1 && func_ready[s] === 1'b1 && func_we[s] === 1'b1 &&
+        ecc_write_kind(s, func_be[s*SM_BE_W+:SM_BE_W]) == ECC_WRITE_WHOLE)
+      te_ecc_written[s][int'(func_addr[s*SM_ADDR_W+:SM_ADDR_W])] = 1'b1;
+    if (func_b_req[s] === 1'b1 && func_b_ready[s] === 1'b1 && func_b_we[s] === 1'b1 &&
+        ecc_write_kind(s, func_b_be[s*SM_BE_W+:SM_BE_W]) == ECC_WRITE_WHOLE)
+      te_ecc_written[s][int'(func_b_addr[s*SM_ADDR_W+:SM_ADDR_W])] = 1'b1;
+  end
+end
 
 always @(posedge clk) begin
   if (te_mon_en && por_n === 1'b1) begin
@@ -352,14 +480,17 @@ function automatic longint te_run_limit(bit [15:0] slots, int share_n, int share
   return 4 * (ops * share_w / share_n) + 4000;
 endfunction
 
-// Same random contents in the macro models and the model
-task automatic te_load(te_model_t m, bit [15:0] slots, int unsigned seed);
+// Same random contents in the macro models and the model. An ECC slot gets
+// codewords of random data unless raw is set.
+task automatic te_load(te_model_t m, bit [15:0] slots, int unsigned seed, bit raw = 1'b0);
   for (int s = 0; s < S; s++) begin
     if (!slots[s]) continue;
     mem[s].clear_faults();
     for (int a = 0; a < slot_words(s); a++) begin
       march_word_t w;
       w = march_content(seed, s, a);
+      if (slot_ecc(s) && !raw)
+        w = (w & ~slot_data_mask(s)) | march_word_t'(ecc_encode(slot_width(s), ecc_word_t'(w)));
       mem[s].poke(a, w);
       m.mem[s].load(a, w);
     end
@@ -369,15 +500,27 @@ endtask
 // Contents of a memory before a run, with the owner's writes laid over later
 march_word_t te_snapshot[S][$];
 
+// The owner of an ECC slot knows the decoded data of each word that holds
+// a codeword, and nothing of a word that does not.
 task automatic te_take_snapshot(bit [15:0] slots);
   for (int s = 0; s < S; s++) begin
     te_snapshot[s].delete();
+    te_ecc_written[s].delete();
     if (!slots[s]) continue;
     owner[s].forget();
     for (int a = 0; a < slot_words(s); a++) begin
       te_snapshot[s].push_back(mem[s].peek(a));
-      owner[s].shadow[a] = te_snapshot[s][a][SM_DATA_W-1:0] & slot_data_mask(s);
-      owner[s].known[a]  = slot_data_mask(s);
+      if (slot_ecc(s)) begin
+        ecc_word_t   raw;
+        ecc_result_t r;
+        raw = ecc_word_t'(mission_unsteer(s, te_snapshot[s][a]));
+        r   = ecc_decode(slot_width(s), raw);
+        owner[s].shadow[a] = data_word_t'(r.data);
+        owner[s].known[a]  = (r.corrected || r.uncorrectable) ? '0 : slot_func_mask(s);
+      end else begin
+        owner[s].shadow[a] = te_snapshot[s][a][SM_DATA_W-1:0] & slot_data_mask(s);
+        owner[s].known[a]  = slot_data_mask(s);
+      end
     end
   end
 endtask
@@ -393,11 +536,18 @@ task automatic te_check_contents(bit [15:0] slots, string what);
       bit [SM_DATA_W-1:0] known;
       bit [SM_DATA_W-1:0] stored;
       expected = te_snapshot[s][a][SM_DATA_W-1:0];
-      if (owner[s].shadow.exists(a)) begin
-        known    = owner[s].known[a];
-        expected = (expected & ~known) | (owner[s].shadow[a] & known);
+      if (slot_ecc(s)) begin
+        if (te_ecc_written[s].exists(a))
+          expected = SM_DATA_W'(mission_codeword(s, owner[s].shadow[a]));
+        else expected = SM_DATA_W'(mission_unsteer(s, te_snapshot[s][a]));
+        stored = SM_DATA_W'(mission_unsteer(s, mem[s].peek(a)));
+      end else begin
+        if (owner[s].shadow.exists(a)) begin
+          known    = owner[s].known[a];
+          expected = (expected & ~known) | (owner[s].shadow[a] & known);
+        end
+        stored = mem[s].peek(a)[SM_DATA_W-1:0];
       end
-      stored = mem[s].peek(a)[SM_DATA_W-1:0];
       if (((stored ^ expected) & slot_data_mask(s)) != '0) begin
         bad++;
         if (bad <= 4)
@@ -570,6 +720,8 @@ task automatic te_owners_default(bit [15:0] slots);
     owner[s].never_ack   = 1'b0;
     owner[s].rate_pct    = 40;
     owner[s].write_pct   = 50;
+    owner[s].partial_pct = 0;
+    owner[s].no_lane_pct = 0;
     owner[s].addr_lo     = 0;
     owner[s].addr_hi     = (slot_words(s) < 64 ? slot_words(s) : 64) - 1;
     te_follow[s]         = 1'b0;
@@ -888,17 +1040,21 @@ endtask
 // after the reset. The sweep spans the share window, or 40 cycles at the
 // full share, so it reaches the ARM of a later word and the hand-over
 // between two words. Afterwards every word must hold its mission value.
-task automatic te_core_reset(int slot, int port, int share_n, int share_w);
+// With first_reads set, the word in flight is read on every port from the
+// first cycle after the reset, and the sticky ECC bits are checked at the end.
+task automatic te_core_reset(int slot, int port, int share_n, int share_w,
+                             bit first_reads = 1'b0, int partial_pct = 0);
   for (int offset = 0; offset < (share_w > 40 ? share_w : 40); offset++) begin
     bit [15:0] slots;
     bit [31:0] status;
     int        count;
     slots = 16'h1 << slot;
     te_owners_default('1);
-    owner[slot].rate_pct  = 60;
-    owner[slot].write_pct = 50;
-    owner[slot].addr_lo   = 0;
-    owner[slot].addr_hi   = 7;
+    owner[slot].rate_pct    = 60;
+    owner[slot].write_pct   = 50;
+    owner[slot].partial_pct = partial_pct;
+    owner[slot].addr_lo     = 0;
+    owner[slot].addr_hi     = 7;
     te_mon_clear();
     te_win = new(share_n, share_w);
     te_take_snapshot(slots);
@@ -918,6 +1074,15 @@ task automatic te_core_reset(int slot, int port, int share_n, int share_w);
     wait_clk(offset);
     te_quiet_until = longint'(cycle) + 64;
     pulse_rst(3);
+    if (first_reads) begin
+      owner[slot].push_read(te_word_addr[slot]);
+      if (slot_two_port(slot)) begin
+        owner_req_t r;
+        r         = owner[slot].directed[owner[slot].directed.size()-1];
+        r.port_b  = 1'b0;
+        owner[slot].directed.push_back(r);
+      end
+    end
     wait_clk(200);
     te_mon_en = 1'b0;
     owners_traffic(slots, 1'b0);
@@ -930,6 +1095,9 @@ task automatic te_core_reset(int slot, int port, int share_n, int share_w);
     te_check_contents(slots, $sformatf("port %0d at %0d in %0d, core reset %0d cycles after ARM of word 3",
                                        port, share_n, share_w, offset));
     if (owner[slot].mismatches != 0) tb_error($sformatf("owner%0d read mismatches", slot));
+    if (first_reads)
+      check_ecc_status($sformatf("mem%0d port %0d, core reset %0d cycles into word 3", slot,
+                                 port, offset));
   end
   te_owners_default('1);
 endtask
