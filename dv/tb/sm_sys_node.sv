@@ -263,8 +263,17 @@ module sm_sys_node
   // ==========================================================================
   // Output checks
   // ==========================================================================
+  // Reads flagged corrected or uncorrectable, per slot
+  int unsigned ecc_flags[S];
+
   always @(posedge clk) begin
+    for (int s = 0; s < S; s++)
+      if ((func_rvalid[s] === 1'b1 && (func_corr[s] === 1'b1 || func_uncorr[s] === 1'b1)) ||
+          (func_b_rvalid[s] === 1'b1 && (func_b_corr[s] === 1'b1 || func_b_uncorr[s] === 1'b1)))
+        ecc_flags[s]++;
     if (armed) begin
+      if ($isunknown({func_corr, func_uncorr, func_b_corr, func_b_uncorr}))
+        tb_error($sformatf("%m ECC read flags unknown"));
       if ($isunknown({irq, run_done, run_pass, infield_alarm}))
         tb_error($sformatf("%m status output unknown: irq=%b done=%b pass=%b alarm=%b", irq,
                            run_done, run_pass, infield_alarm));

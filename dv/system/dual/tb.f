@@ -2,6 +2,7 @@
 +incdir+dv/tb
 dv/tb/sm_fault_pkg.sv
 dv/tb/sm_tb_pkg.sv
+dv/tb/sm_ref_ecc_pkg.sv
 dv/tb/sm_tb_mem.sv
 dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_owner.sv

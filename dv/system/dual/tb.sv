@@ -10,6 +10,7 @@ module tb;
   import sm_tb_apb_pkg::*;
   import sm_tb_owner_pkg::*;
   import sm_tb_pwr_pkg::*;
+  import sm_ref_ecc_pkg::*;
 
   localparam int  NODES      = 2;
   localparam int  S          = SM_SLOTS;
@@ -913,8 +914,25 @@ module tb;
   endfunction
 
   // Mission view of each tested memory: the contents at the start with the
-  // owner's writes laid over
+  // owner's writes laid over. An ECC slot is first given the codeword of the
+  // data bits of each word, as a March run leaves raw backgrounds there, and
+  // its owner knows the data bits.
   bit [SM_DATA_W-1:0] te_start_image[NODES][S][$];
+
+  // Corrected and uncorrectable reads of a node, which clean codewords never
+  // give
+  int unsigned ecc_flags_before[NODES];
+
+  function automatic int unsigned node_ecc_flags(int n);
+    int unsigned count;
+    count = 0;
+    for (int s = 0; s < S; s++) count += (n == A) ? node_a.ecc_flags[s] : node_b.ecc_flags[s];
+    return count;
+  endfunction
+
+  function automatic bit [SM_DATA_W-1:0] te_codeword(int s, bit [SM_DATA_W-1:0] data);
+    return SM_DATA_W'(ecc_encode(slot_width(s), ecc_word_t'(data & slot_func_mask(s))));
+  endfunction
 
   task automatic te_take_image(int n, bit [15:0] slots);
     for (int s = 0; s < S; s++) begin
@@ -927,12 +945,18 @@ module tb;
       owner.forget();
       for (int a = 0; a < slot_words(s); a++) begin
         bit [SM_DATA_W-1:0] word;
+        if (slot_ecc(s)) begin
+          word = store.peek(a)[SM_DATA_W-1:0];
+          store.poke(a, (store.cells[a] & ~SM_PHYS_W'(slot_data_mask(s))) |
+                        SM_PHYS_W'(te_codeword(s, word)));
+        end
         word = store.peek(a)[SM_DATA_W-1:0] & slot_data_mask(s);
         te_start_image[n][s].push_back(word);
-        owner.shadow[a] = word;
-        owner.known[a]  = slot_data_mask(s);
+        owner.shadow[a] = word & slot_func_mask(s);
+        owner.known[a]  = slot_func_mask(s);
       end
     end
+    ecc_flags_before[n] = node_ecc_flags(n);
   endtask
 
   task automatic te_check_image(int n, bit [15:0] slots);
@@ -948,7 +972,10 @@ module tb;
         bit [SM_DATA_W-1:0] expected;
         bit [SM_DATA_W-1:0] stored;
         expected = te_start_image[n][s][a];
-        if (owner.shadow.exists(a))
+        if (slot_ecc(s)) begin
+          if (owner.shadow[a] != (expected & slot_func_mask(s)))
+            expected = te_codeword(s, owner.shadow[a]);
+        end else if (owner.shadow.exists(a))
           expected = (expected & ~owner.known[a]) | (owner.shadow[a] & owner.known[a]);
         stored = store.peek(a)[SM_DATA_W-1:0];
         if (((stored ^ expected) & slot_data_mask(s)) != '0) begin
@@ -1142,6 +1169,9 @@ module tb;
       owner.expect_mode = 1'b0;
     end
     te_check_image(n, te_slots);
+    tb_check(node_ecc_flags(n) == ecc_flags_before[n],
+             $sformatf("node %0d: %0d corrected or uncorrectable reads of clean codewords", n,
+                       node_ecc_flags(n) - ecc_flags_before[n]));
     if (fault_slot >= 0) node_store(n, fault_slot).clear_faults();
     tb_note($sformatf("node %0d in-field run over %04h, port %0d, share %0d in %0d, HOLD_LIMIT %0d: %0d cycles, %0d grants%s%s",
                       n, te_slots, port, share_n, share_w, rand_hold_limit[n],
