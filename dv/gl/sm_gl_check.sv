@@ -18,6 +18,10 @@ module sm_gl_check #(
     input logic [S-1:0] func_rvalid,
     input logic [S-1:0] func_b_ready,
     input logic [S-1:0] func_b_rvalid,
+    input logic [S-1:0] func_corr,
+    input logic [S-1:0] func_uncorr,
+    input logic [S-1:0] func_b_corr,
+    input logic [S-1:0] func_b_uncorr,
     input logic [S-1:0] mem_en,
     input logic [S-1:0] mem_we,
     input logic [S-1:0] mem_b_en,
@@ -44,13 +48,14 @@ module sm_gl_check #(
     if (por_n === 1'b1 && rst_n === 1'b1) begin
       clk_cycles <= clk_cycles + 1;
       if ($isunknown({pready, pslverr, func_ready, func_rvalid, func_b_ready, func_b_rvalid,
-                      mem_en, mem_we, mem_b_en, mem_b_we, quiesce_req, quiesce_mode,
+                      func_corr, func_uncorr, func_b_corr, func_b_uncorr, mem_en, mem_we, mem_b_en, mem_b_we, quiesce_req, quiesce_mode,
                       pwr_req, pwr_rel, fuse_rd_req, fuse_pgm_req, irq, run_done,
                       run_pass, infield_alarm})) begin
         clk_unknown <= clk_unknown + 1;
         if (clk_unknown < 8)
-          $error("gl check: control output unknown %0d cycles after reset: ready %b %b rvalid %b %b mem %b %b %b %b quiesce %b %b pwr %b %b fuse %b %b irq %b run %b %b alarm %b pready %b pslverr %b",
-                 clk_cycles, func_ready, func_b_ready, func_rvalid, func_b_rvalid, mem_en,
+          $error("gl check: control output unknown %0d cycles after reset: ready %b %b rvalid %b %b ecc flags %b %b %b %b mem %b %b %b %b quiesce %b %b pwr %b %b fuse %b %b irq %b run %b %b alarm %b pready %b pslverr %b",
+                 clk_cycles, func_ready, func_b_ready, func_rvalid, func_b_rvalid, func_corr,
+                 func_uncorr, func_b_corr, func_b_uncorr, mem_en,
                  mem_we, mem_b_en, mem_b_we, quiesce_req, quiesce_mode, pwr_req, pwr_rel,
                  fuse_rd_req, fuse_pgm_req, irq, run_done, run_pass, infield_alarm, pready,
                  pslverr);
@@ -92,6 +97,10 @@ bind tb sm_gl_check #(.S(S)) u_gl_check (
     .func_rvalid  (func_rvalid),
     .func_b_ready (func_b_ready),
     .func_b_rvalid(func_b_rvalid),
+    .func_corr    (func_corr),
+    .func_uncorr  (func_uncorr),
+    .func_b_corr  (func_b_corr),
+    .func_b_uncorr(func_b_uncorr),
     .mem_en       (mem_en),
     .mem_we       (mem_we),
     .mem_b_en     (mem_b_en),
