@@ -302,6 +302,44 @@ typedef struct {
   bit whole_column;
 } tei_cb_case_t;
 
+// Words written raw through the backdoor: one with a data and a check bit
+// flipped (uncorrectable), one with a check bit flipped and one with a data
+// bit flipped, each also loaded into the model
+task automatic tei_write_flipped(te_model_t m, int s, int addr[3],
+                                 output bit [SM_PHYS_W-1:0] written[3], input string what);
+  int          k;
+  int          check;
+  ecc_result_t r;
+  k     = slot_data_bits(s);
+  check = slot_check_bits(s);
+  enter_test_mode(s);
+  foreach (addr[i]) begin
+    bit [SM_PHYS_W-1:0] word;
+    int                 flip;
+    word = mem[s].peek(addr[i]) & slot_data_mask(s);
+    flip = $urandom_range(k - 1);
+    if (i != 1) word[flip] = ~word[flip];
+    if (i != 2) word[k + $urandom_range(check - 1)] ^= 1'b1;
+    backdoor_write(s, addr[i], SM_DATA_W'(word), 9'h1FF, 1'b0,
+                   $sformatf("%s: raw write of word %0d", what, addr[i]));
+    written[i] = mem[s].peek(addr[i]);
+    tb_check((written[i] & slot_data_mask(s)) == word,
+             $sformatf("%s: backdoor left %h in word %0d, wrote %h", what,
+                       written[i] & slot_data_mask(s), addr[i], word));
+    m.mem[s].load(addr[i], written[i]);
+  end
+  reg_write(SM_REG_TESTMODE, 32'd0);
+  wait_status_bit(8, 1'b0, 200, $sformatf("%s: test mode off", what));
+  r = ecc_decode(slot_width(s), ecc_word_t'(written[0]));
+  tb_check(r.uncorrectable, $sformatf("%s: word %0d is not uncorrectable", what, addr[0]));
+  r = ecc_decode(slot_width(s), ecc_word_t'(written[1]));
+  tb_check(r.corrected && r.fixed_bit < 0,
+           $sformatf("%s: word %0d does not have one check bit wrong", what, addr[1]));
+  r = ecc_decode(slot_width(s), ecc_word_t'(written[2]));
+  tb_check(r.corrected && r.fixed_bit >= 0,
+           $sformatf("%s: word %0d does not have one data bit wrong", what, addr[2]));
+endtask
+
 task automatic tei_checkbit_case(tei_cb_case_t cc);
   te_model_t          m;
   te_cfg_t            c;
@@ -375,45 +413,7 @@ task automatic tei_checkbit_case(tei_cb_case_t cc);
   // codewords with flipped bits, through the backdoor
   bad_addr = '{30, 31, 32};
   te_owners_default('1);
-  if (!cc.whole_column) enter_test_mode(s);
-  foreach (bad_addr[i]) begin
-    if (cc.whole_column) break;
-    bit [SM_PHYS_W-1:0] word;
-    int                 flip;
-    word = mem[s].peek(bad_addr[i]) & slot_data_mask(s);
-    case (i)
-      0: begin
-        flip = $urandom_range(k - 1);
-        word[flip] = ~word[flip];
-        word[k + $urandom_range(check - 1)] ^= 1'b1;
-      end
-      1: word[k + $urandom_range(check - 1)] ^= 1'b1;
-      default: begin
-        flip = $urandom_range(k - 1);
-        word[flip] = ~word[flip];
-      end
-    endcase
-    backdoor_write(s, bad_addr[i], SM_DATA_W'(word), 9'h1FF, 1'b0,
-                   $sformatf("%s: raw write of word %0d", what, bad_addr[i]));
-    bad_word[i] = mem[s].peek(bad_addr[i]);
-    tb_check((bad_word[i] & slot_data_mask(s)) == word,
-             $sformatf("%s: backdoor left %h in word %0d, wrote %h", what,
-                       bad_word[i] & slot_data_mask(s), bad_addr[i], word));
-    m.mem[s].load(bad_addr[i], bad_word[i]);
-  end
-  if (!cc.whole_column) begin
-    ecc_result_t r;
-    reg_write(SM_REG_TESTMODE, 32'd0);
-    wait_status_bit(8, 1'b0, 200, $sformatf("%s: test mode off", what));
-    r = ecc_decode(slot_width(s), ecc_word_t'(bad_word[0]));
-    tb_check(r.uncorrectable, $sformatf("%s: word %0d is not uncorrectable", what, bad_addr[0]));
-    r = ecc_decode(slot_width(s), ecc_word_t'(bad_word[1]));
-    tb_check(r.corrected && r.fixed_bit < 0,
-             $sformatf("%s: word %0d does not have one check bit wrong", what, bad_addr[1]));
-    r = ecc_decode(slot_width(s), ecc_word_t'(bad_word[2]));
-    tb_check(r.corrected && r.fixed_bit >= 0,
-             $sformatf("%s: word %0d does not have one data bit wrong", what, bad_addr[2]));
-  end
+  if (!cc.whole_column) tei_write_flipped(m, s, bad_addr, bad_word, what);
 
   m.run(c);
   tb_check(m.fail_addr[31] && int'(m.fail_addr[13:0]) == first_addr &&
