@@ -1573,8 +1573,9 @@ ECC_ENC_FAIL a failing compare of memory m in an encoder-path run
 INT_STATUS.ECC (bit 8) is set in every cycle with an event of ECC_CORR,
 ECC_UNCORR or ECC_PARTIAL, whether or not the sticky bit was already set. An
 event is seen by every register read that starts three or more cycles after
-the cycle of the read valid or of the refused write. Backdoor and test
-accesses never set these bits.
+the cycle of the read valid or of the refused write. A clearing write that
+lands within two cycles after an event may leave that event's bit set.
+Backdoor and test accesses never set these bits.
 
 ECC_GEOM[n] reports the code of slot n: [6:0] ``k``, [11:8] ``c`` and [16] the
 ECC flag. A slot without ECC reads ``k`` equal to its width and ``c`` 0.
@@ -1613,7 +1614,8 @@ A read and compare expects the physical word that the write of the same data
 would have placed, and compares it under the mask of section 13.2: physical
 bit ``c`` of a repaired column, or the spare column without one, is ignored
 with RAW clear, and every bit is compared with RAW set. The decoder is not
-used. Walking passes at indices ``k`` and above write all data bits 0.
+used. In walking passes at indices ``k`` and above every data bit takes the
+polarity's value, 0 or 1 for the complement.
 
 A failing compare of an ECC memory sets SLOT_FAIL, FAIL_CNT, the stop count
 and the fail FIFO as in section 6.5, and sets ECC_ENC_FAIL[m]. The analyzers
