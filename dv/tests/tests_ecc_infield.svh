@@ -108,8 +108,9 @@ task automatic tei_check_sticky(bit [15:0] corr, bit [15:0] uncorr, bit [15:0] p
 endtask
 
 // Owners around the engine: the window of each slot follows its word in
-// flight, from a quarter of span behind it, until stop is set. Static, as
-// Verilator gives a forked branch its own copy of automatic variables.
+// flight, from a quarter of span behind it, until stop is set. The flag is
+// static, because in Verilator a forked branch gets its own copy of the
+// automatic variables.
 bit tei_follow_stop;
 
 task automatic tei_follow(bit [15:0] slots, int span);
