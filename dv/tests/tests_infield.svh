@@ -712,6 +712,17 @@ task automatic te_check_end(te_model_t m, bit [31:0] status, bit [15:0] qtimed =
                  "issue rules");
 endtask
 
+// Every word of a finished run had its RESTORE checked against the record
+// model, and some of them took functional writes
+task automatic te_check_flight(bit [15:0] slots, string what);
+  int words;
+  words = 0;
+  for (int s = 0; s < S; s++) if (slots[s]) words += slot_words(s);
+  tb_check(te_flight_words == words && te_flight_merged > 0,
+           $sformatf("%s: %0d restores checked against the record model of %0d words, %0d writes merged",
+                     what, te_flight_words, words, te_flight_merged));
+endtask
+
 // Owners of the tested memories back to their defaults
 task automatic te_owners_default(bit [15:0] slots);
   for (int s = 0; s < S; s++) begin
@@ -856,16 +867,21 @@ task automatic te_inflight();
       te_follow[s] = 1'b1;
     end
     te_mon_clear();
+    te_flight_clear();
     te_take_snapshot(slots);
     te_program(slots, port, share_n, share_w, 1'b0);
     owners_traffic(slots, 1'b1);
-    te_mon_en = 1'b1;
+    te_mon_en       = 1'b1;
+    te_flight_check = 1'b1;
     te_run(m, slots, port, share_n, share_w, 1'b0, status);
     wait_clk(8);
     te_mon_en = 1'b0;
     owners_traffic(slots, 1'b0);
     owners_drain();
+    te_flight_check = 1'b0;
     te_check_end(m, status);
+    te_check_flight(slots, $sformatf("word in flight, port %0d at %0d in %0d", port, share_n,
+                                     share_w));
     te_check_contents(slots, $sformatf("word in flight, port %0d at %0d in %0d", port, share_n,
                                        share_w));
     for (int s = 0; s < S; s++)
@@ -930,10 +946,12 @@ task automatic te_write_every_16();
     m.run(c);
     te_owners_default('1);
     te_mon_clear();
+    te_flight_clear();
     te_take_snapshot(slots);
     te_program(slots, port, 8, 64, 1'b0);
-    te_mon_en = 1'b1;
-    stop      = 1'b0;
+    te_mon_en       = 1'b1;
+    te_flight_check = 1'b1;
+    stop            = 1'b0;
     fork
       te_run(m, slots, port, 8, 64, 1'b0, status);
       begin
@@ -949,8 +967,10 @@ task automatic te_write_every_16();
     wait fork;
     owners_drain();
     wait_clk(8);
-    te_mon_en = 1'b0;
+    te_mon_en       = 1'b0;
+    te_flight_check = 1'b0;
     te_check_end(m, status);
+    te_check_flight(slots, $sformatf("written every 16 cycles, port %0d", port));
     te_check_contents(slots, $sformatf("written every 16 cycles, port %0d", port));
     for (int s = 0; s < S; s++)
       if (slots[s] && te_words_seen[s] != slot_words(s))
