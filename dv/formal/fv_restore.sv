@@ -4,7 +4,8 @@
 module fv_restore #(
     parameter SLOT   = 14,
     parameter CHECK  = 0,
-    parameter LEMMAS = 1
+    parameter LEMMAS = 1,
+    parameter ENGINE = 0
 ) (
     input wire        clk,
     input wire        por_n,
@@ -14,6 +15,20 @@ module fv_restore #(
     input wire [13:0] word_addr,
     input wire        word_port,
     input wire        op_go,
+    input wire        reg_valid,
+    input wire        reg_write,
+    input wire [11:0] reg_addr,
+    input wire [31:0] reg_wdata,
+    input wire [3:0]  reg_strb,
+    input wire        log_en,
+    input wire        fifo_clr,
+    input wire        rec_ready,
+    input wire [7:0]  budget,
+    input wire [63:0] slot_weight,
+    input wire [15:0] slot_enable,
+    input wire        sess_grant,
+    input wire        sess_qtimed,
+    input wire        sess_hold,
     input wire        transparent,
     input wire        func_req,
     input wire        func_we,
@@ -32,9 +47,15 @@ module fv_restore #(
 `include "sm_defs.vh"
 `include "sm_config.vh"
 
+  localparam S        = SM_SLOTS;
   localparam WIDTH    = sm_cfg_width(SLOT);
   localparam RD_LAT   = sm_cfg_rd_lat(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
+
+  localparam [1:0] OP_ARM     = 2'd0;
+  localparam [1:0] OP_CPL     = 2'd1;
+  localparam [1:0] OP_CHECK   = 2'd2;
+  localparam [1:0] OP_RESTORE = 2'd3;
 
   // ==========================================================================
   // Reset sequencing
@@ -53,100 +74,200 @@ module fv_restore #(
   );
 
   // ==========================================================================
-  // In-field engine as specified
+  // In-field engine, as specified (ENGINE 0) or its RTL (ENGINE 1)
   // ==========================================================================
-  // ARM, CPL, CHECK and RESTORE of one word, then the next word's ARM, each
-  // in any cycle that op_go allows, which covers every share, hold and
-  // record wait. The collar's ready keeps two takes apart. CPL waits for v,
-  // which returns SM_DIR_LAT cycles after the ARM and is registered first.
-  // The port and address of each word are free, so the alternating-port
-  // mode is covered.
-  localparam [1:0] OP_ARM     = 2'd0;
-  localparam [1:0] OP_CPL     = 2'd1;
-  localparam [1:0] OP_CHECK   = 2'd2;
-  localparam [1:0] OP_RESTORE = 2'd3;
+  wire                 dir_req;
+  wire [SM_DOP_W-1:0]  dir_op;
+  wire                 dir_port;
+  wire [SM_ADDR_W-1:0] dir_addr;
+  wire [SM_DATA_W-1:0] dir_wdata;
+  wire [SM_BE_W-1:0]   dir_be;
+  wire                 word_idle;
+  wire [1:0]           fv_op;
+  wire                 fv_v_back;
 
+  wire                 col_dir_ready;
+  wire                 col_dir_rvalid;
+  wire [SM_DATA_W-1:0] col_dir_rdata;
+
+  wire                 fv_take     = dir_req && col_dir_ready;
+  wire                 fv_arm_take = fv_take && (fv_op == OP_ARM);
+
+  // The operation taken in the cycle before, with its word's address and
+  // port, which the engine RTL has already moved past after a RESTORE.
+  reg                  fv_mac_q;
+  reg  [1:0]           fv_mac_op_q;
+  reg  [SM_ADDR_W-1:0] fv_mac_addr_q;
+  reg                  fv_mac_port_q;
+  reg                  fv_v_back_q;
+
+  always @(posedge clk or negedge fv_core_rst_n) begin
+    if (!fv_core_rst_n) begin
+      fv_mac_q      <= 1'b0;
+      fv_mac_op_q   <= OP_ARM;
+      fv_mac_addr_q <= {SM_ADDR_W{1'b0}};
+      fv_mac_port_q <= 1'b0;
+      fv_v_back_q   <= 1'b0;
+    end else begin
+      fv_mac_q    <= fv_take;
+      fv_v_back_q <= fv_v_back;
+      if (fv_take) begin
+        fv_mac_op_q   <= fv_op;
+        fv_mac_addr_q <= dir_addr;
+        fv_mac_port_q <= dir_port;
+      end
+    end
+  end
+
+  wire                 fv_mac_restore = fv_mac_q && (fv_mac_op_q == OP_RESTORE);
+  wire [SM_ADDR_W-1:0] fv_word_addr   = fv_mac_restore ? fv_mac_addr_q : dir_addr;
+  wire                 fv_word_port   = fv_mac_restore ? fv_mac_port_q : dir_port;
+
+  // model state
   reg                  fv_word_q;
   reg  [1:0]           fv_op_q;
   reg  [2:0]           fv_vwait_q;
   reg  [SM_ADDR_W-1:0] fv_addr_q;
   reg                  fv_port_q;
   reg  [WIDTH-1:0]     fv_value_q;
-  reg                  fv_mac_q;
-  reg  [1:0]           fv_mac_op_q;
 
-  wire                 col_dir_ready;
-  wire                 col_dir_rvalid;
-  wire [SM_DATA_W-1:0] col_dir_rdata;
+  // engine RTL state
+  wire [2:0]           fv_rtl_state;
+  wire                 fv_rtl_busy;
+  wire [SM_SLOT_W-1:0] fv_rtl_slot;
+  wire [3:0]           fv_rtl_arm_pipe;
+  wire                 fv_rtl_v_ready;
+  wire                 fv_rtl_idle;
+  wire                 fv_rtl_restore_s1;
 
-  // v is on the read data in the cycle fv_vwait_q is 1
-  wire                 fv_v_back = (fv_vwait_q == 3'd1);
+  generate
+    if (ENGINE == 0) begin : g_model
+      // ARM, CPL, CHECK and RESTORE of one word, then the next word's ARM,
+      // each in any cycle that op_go allows, which covers every share, hold
+      // and record wait. The collar's ready keeps two takes apart. CPL waits
+      // for v, which returns SM_DIR_LAT cycles after the ARM and is
+      // registered first. The port and address of each word are free, so
+      // the alternating-port mode is covered.
+      assign fv_op     = fv_op_q;
+      assign fv_v_back = (fv_vwait_q == 3'd1);
+      assign dir_req   = fv_word_q && op_go && ((fv_op_q != OP_CPL) || (fv_vwait_q == 3'd0));
+      assign dir_port  = fv_port_q;
+      assign dir_addr  = fv_addr_q;
+      assign dir_op    = (fv_op_q == OP_ARM) ? SM_DOP_ARM :
+                         (fv_op_q == OP_CPL) ? SM_DOP_CPL :
+                         (fv_op_q == OP_CHECK) ? SM_DOP_CHECK : SM_DOP_RESTORE;
+      assign dir_wdata = (fv_op_q == OP_CPL) ? {{(SM_DATA_W - WIDTH) {1'b1}}, ~fv_value_q} :
+                                               {SM_DATA_W{1'b0}};
+      assign dir_be    = (fv_op_q == OP_CPL) ? {SM_BE_W{1'b1}} : {SM_BE_W{1'b0}};
 
-  wire                 dir_req = fv_word_q && op_go && ((fv_op_q != OP_CPL) || (fv_vwait_q == 3'd0));
-  wire                 fv_take = dir_req && col_dir_ready;
-  wire                 fv_arm_take = fv_take && (fv_op_q == OP_ARM);
+      // Word idle is low from the cycle an ARM is taken up to the macro
+      // cycle of the word's RESTORE.
+      assign word_idle = !fv_arm_take && !(fv_word_q && (fv_op_q != OP_ARM)) && !fv_mac_restore;
 
-  // Word idle is low from the cycle an ARM is taken up to the macro cycle
-  // of the word's RESTORE.
-  wire                 word_idle = !fv_arm_take && !(fv_word_q && (fv_op_q != OP_ARM)) &&
-                                   !(fv_mac_q && (fv_mac_op_q == OP_RESTORE));
+      always @(posedge clk or negedge fv_core_rst_n) begin
+        if (!fv_core_rst_n) begin
+          fv_word_q  <= 1'b0;
+          fv_op_q    <= OP_ARM;
+          fv_vwait_q <= 3'd0;
+          fv_addr_q  <= {SM_ADDR_W{1'b0}};
+          fv_port_q  <= 1'b0;
+          fv_value_q <= {WIDTH{1'b0}};
+        end else begin
+          if (fv_v_back) begin
+            fv_value_q <= col_dir_rdata[WIDTH-1:0];
+          end
 
-  reg  [SM_DOP_W-1:0]  dir_op;
+          if (fv_arm_take) begin
+            fv_vwait_q <= SM_DIR_LAT[2:0];
+          end else if (fv_vwait_q != 3'd0) begin
+            fv_vwait_q <= fv_vwait_q - 3'd1;
+          end
 
-  always @* begin
-    case (fv_op_q)
-      OP_ARM:   dir_op = SM_DOP_ARM;
-      OP_CPL:   dir_op = SM_DOP_CPL;
-      OP_CHECK: dir_op = SM_DOP_CHECK;
-      default:  dir_op = SM_DOP_RESTORE;
-    endcase
-  end
-
-  wire [SM_DATA_W-1:0] dir_wdata = (fv_op_q == OP_CPL) ? {{(SM_DATA_W - WIDTH) {1'b1}}, ~fv_value_q} :
-                                                        {SM_DATA_W{1'b0}};
-  wire [SM_BE_W-1:0]   dir_be    = (fv_op_q == OP_CPL) ? {SM_BE_W{1'b1}} : {SM_BE_W{1'b0}};
-
-  always @(posedge clk or negedge fv_core_rst_n) begin
-    if (!fv_core_rst_n) begin
-      fv_word_q   <= 1'b0;
-      fv_op_q     <= OP_ARM;
-      fv_vwait_q  <= 3'd0;
-      fv_addr_q   <= {SM_ADDR_W{1'b0}};
-      fv_port_q   <= 1'b0;
-      fv_value_q  <= {WIDTH{1'b0}};
-      fv_mac_q    <= 1'b0;
-      fv_mac_op_q <= OP_ARM;
-    end else begin
-      fv_mac_q <= fv_take;
-      if (fv_take) begin
-        fv_mac_op_q <= fv_op_q;
-      end
-
-      if (fv_v_back) begin
-        fv_value_q <= col_dir_rdata[WIDTH-1:0];
-      end
-
-      if (fv_arm_take) begin
-        fv_vwait_q <= SM_DIR_LAT[2:0];
-      end else if (fv_vwait_q != 3'd0) begin
-        fv_vwait_q <= fv_vwait_q - 3'd1;
-      end
-
-      if (!fv_word_q) begin
-        if (word_start) begin
-          fv_word_q <= 1'b1;
-          fv_op_q   <= OP_ARM;
-          fv_addr_q <= word_addr;
-          fv_port_q <= word_port && (TWO_PORT != 0);
-        end
-      end else if (fv_take) begin
-        fv_op_q <= fv_op_q + 2'd1;
-        if (fv_op_q == OP_RESTORE) begin
-          fv_word_q <= 1'b0;
+          if (!fv_word_q) begin
+            if (word_start) begin
+              fv_word_q <= 1'b1;
+              fv_op_q   <= OP_ARM;
+              fv_addr_q <= word_addr;
+              fv_port_q <= word_port && (TWO_PORT != 0);
+            end
+          end else if (fv_take) begin
+            fv_op_q <= fv_op_q + 2'd1;
+            if (fv_op_q == OP_RESTORE) begin
+              fv_word_q <= 1'b0;
+            end
+          end
         end
       end
+    end else begin : g_rtl
+      // Registers, scheduler answers, logging and the START checks are free.
+      // Only this slot's collar answers the direct port, so a session on any
+      // other memory never takes an operation.
+      wire [S-1:0]           eng_dir_req;
+      wire [S-1:0]           eng_dir_ready  = {{(S - 1) {1'b0}}, col_dir_ready} << SLOT;
+      wire [S-1:0]           eng_dir_rvalid = {{(S - 1) {1'b0}}, col_dir_rvalid} << SLOT;
+      wire [S*SM_DATA_W-1:0] eng_dir_rdata  = {{((S - 1) * SM_DATA_W) {1'b0}}, col_dir_rdata} <<
+                                              (SLOT * SM_DATA_W);
+
+      /* verilator lint_off PINCONNECTEMPTY */
+      sm_tengine u_engine (
+          .clk           (clk),
+          .rst_n         (fv_core_rst_n),
+          .reg_valid     (reg_valid),
+          .reg_write     (reg_write),
+          .reg_addr      (reg_addr),
+          .reg_wdata     (reg_wdata),
+          .reg_strb      (reg_strb),
+          .reg_ready     (),
+          .reg_rvalid    (),
+          .reg_rdata     (),
+          .reg_err       (),
+          .march_busy    (1'b0),
+          .testmode_en   (1'b0),
+          .repair_loading(1'b0),
+          .repair_busy   (1'b0),
+          .log_en        (log_en),
+          .fifo_clr      (fifo_clr),
+          .budget        (budget),
+          .slot_weight   (slot_weight),
+          .slot_enable   (slot_enable),
+          .sess_req      (),
+          .sess_slot     (),
+          .sess_grant    (sess_grant),
+          .sess_qtimed   (sess_qtimed),
+          .sess_hold     (sess_hold),
+          .word_idle     (word_idle),
+          .sess_done     (),
+          .dir_req       (eng_dir_req),
+          .dir_op        (dir_op),
+          .dir_port      (dir_port),
+          .dir_addr      (dir_addr),
+          .dir_wdata     (dir_wdata),
+          .dir_be        (dir_be),
+          .dir_ready     (eng_dir_ready),
+          .dir_rvalid    (eng_dir_rvalid),
+          .dir_rdata     (eng_dir_rdata),
+          .rec_valid     (),
+          .rec_data      (),
+          .rec_ready     (rec_ready),
+          .busy          (),
+          .done_event    (),
+          .fail_event    (),
+          .alarm         ()
+      );
+      /* verilator lint_on PINCONNECTEMPTY */
+
+      assign dir_req           = eng_dir_req[SLOT];
+      assign fv_op             = u_engine.u_word.te_op_q;
+      assign fv_v_back         = u_engine.u_word.te_arm_pipe_q[SM_DIR_LAT-1];
+      assign fv_rtl_state      = u_engine.te_state_q;
+      assign fv_rtl_busy       = u_engine.te_busy_q;
+      assign fv_rtl_slot       = u_engine.te_slot_q;
+      assign fv_rtl_arm_pipe   = u_engine.u_word.te_arm_pipe_q;
+      assign fv_rtl_v_ready    = u_engine.u_word.te_v_ready_q;
+      assign fv_rtl_idle       = u_engine.u_word.te_idle_q;
+      assign fv_rtl_restore_s1 = u_engine.u_word.te_restore_s1_q;
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Collar, no repair, no March traffic
@@ -170,6 +291,7 @@ module fv_restore #(
   wire [SM_PHYS_W-1:0] mem_b_wmask;
   wire [SM_PHYS_W-1:0] mem_b_rdata;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   sm_collar #(
       .SLOT(SLOT)
   ) u_collar (
@@ -223,8 +345,8 @@ module fv_restore #(
       .mem_b_rdata   (mem_b_rdata),
       .dir_req       (dir_req),
       .dir_op        (dir_op),
-      .dir_port      (fv_port_q),
-      .dir_addr      (fv_addr_q),
+      .dir_port      (dir_port),
+      .dir_addr      (dir_addr),
       .dir_wdata     (dir_wdata),
       .dir_be        (dir_be),
       .dir_ready     (col_dir_ready),
@@ -411,40 +533,37 @@ module fv_restore #(
   endgenerate
 
   // ==========================================================================
-  // Reach of the engine model
+  // Reach of the engine
   // ==========================================================================
   // Every cover must be reached, to show that the proofs above do not hold
-  // only because the model never gets that far.
+  // only because the engine never gets that far.
   reg [2:0] fv_since_restore_q;
   reg       fv_restore_port_q;
-  reg       fv_v_back_q;
 
   always @(posedge clk or negedge fv_core_rst_n) begin
     if (!fv_core_rst_n) begin
       fv_since_restore_q <= 3'd7;
       fv_restore_port_q  <= 1'b0;
-      fv_v_back_q        <= 1'b0;
     end else begin
-      fv_v_back_q <= fv_v_back;
-      if (fv_take && (fv_op_q == OP_RESTORE)) begin
+      if (fv_take && (fv_op == OP_RESTORE)) begin
         fv_since_restore_q <= 3'd1;
-        fv_restore_port_q  <= fv_port_q;
+        fv_restore_port_q  <= dir_port;
       end else if (fv_since_restore_q != 3'd7) begin
         fv_since_restore_q <= fv_since_restore_q + 3'd1;
       end
     end
   end
 
-  wire fv_watched = (fv_addr_q == watch);
+  wire fv_watched = (dir_addr == watch);
 
   generate
     if (CHECK == 2) begin : g_reach
       always @* begin
         if (fv_started_q) begin
-          c_cpl_first : cover (fv_take && (fv_op_q == OP_CPL) && fv_v_back_q && fv_watched);
-          c_restore_merge : cover (fv_mac_q && (fv_mac_op_q == OP_RESTORE) && fv_watched && (fv_own_a || fv_own_b));
+          c_cpl_first : cover (fv_take && (fv_op == OP_CPL) && fv_v_back_q && fv_watched);
+          c_restore_merge : cover (fv_mac_restore && (fv_mac_addr_q == watch) && (fv_own_a || fv_own_b));
           c_next_arm_other_port : cover (fv_arm_take && fv_watched && (fv_since_restore_q == 3'd2) &&
-                                         (fv_restore_port_q != fv_port_q));
+                                         (fv_restore_port_q != dir_port));
           c_served_read : cover (fv_fr_clean && fv_flight && fv_fr_b_q[RD_LAT-1] && func_b_rvalid);
           c_fix_write : cover (u_collar.u_flight.fix_now && (u_collar.u_flight.col_addr_q == watch));
         end
@@ -458,46 +577,42 @@ module fv_restore #(
   // Invariants that tie the engine, the macro input register, the record and
   // the two models together. They are proved with the properties and
   // strengthen the induction.
-  wire                 fv_pend   = u_collar.u_flight.col_pend_q;
-  wire                 fv_have   = u_collar.u_flight.col_have_q;
-  wire                 fv_fix    = u_collar.u_flight.col_fix_q;
-  wire [SM_ADDR_W-1:0] fv_raddr  = u_collar.u_flight.col_addr_q;
-  wire                 fv_rport  = u_collar.u_flight.col_port_q;
-  wire [WIDTH-1:0]     fv_rdata  = u_collar.u_flight.col_data_q[WIDTH-1:0];
-  wire                 fv_mac_op = u_collar.u_test.mac_en && u_collar.u_test.mac_dir;
+  wire                 fv_pend      = u_collar.u_flight.col_pend_q;
+  wire                 fv_have      = u_collar.u_flight.col_have_q;
+  wire                 fv_fix       = u_collar.u_flight.col_fix_q;
+  wire [SM_ADDR_W-1:0] fv_raddr     = u_collar.u_flight.col_addr_q;
+  wire                 fv_rport     = u_collar.u_flight.col_port_q;
+  wire [WIDTH-1:0]     fv_rdata     = u_collar.u_flight.col_data_q[WIDTH-1:0];
+  wire                 fv_mac_op    = u_collar.u_test.mac_en && u_collar.u_test.mac_dir;
   wire [2:0]           fv_rst_state = {u_reset.rst_leave_q, u_reset.rst_block_q, u_reset.rst_core_q};
 
-  // engine phases: an operation at the macro, a word whose record stands
-  // until its RESTORE has reached the macro, and a record holding v
-  wire fv_recorded = (fv_word_q && (fv_op_q != OP_ARM) && !(fv_mac_q && (fv_mac_op_q == OP_ARM))) ||
-                     (fv_mac_q && (fv_mac_op_q == OP_RESTORE));
-  wire fv_returned = fv_recorded && !((fv_op_q == OP_CPL) && (fv_vwait_q > 3'd3 - RD_LAT[2:0]));
   wire [SM_DOP_W-1:0] fv_mac_dop = (fv_mac_op_q == OP_ARM)   ? SM_DOP_ARM :
                                    (fv_mac_op_q == OP_CPL)   ? SM_DOP_CPL :
                                    (fv_mac_op_q == OP_CHECK) ? SM_DOP_CHECK : SM_DOP_RESTORE;
+
+  // A word is recorded from the macro cycle of its ARM to that of its
+  // RESTORE, and its v has returned once the collar's read latency has
+  // passed since the ARM's macro cycle.
+  wire fv_open     = (fv_op != OP_ARM) && ((ENGINE != 0) || fv_word_q);
+  wire fv_recorded = (fv_open && !(fv_mac_q && (fv_mac_op_q == OP_ARM))) || fv_mac_restore;
+  wire fv_waiting  = (ENGINE == 0) ? (fv_vwait_q > 3'd3 - RD_LAT[2:0]) : (|fv_rtl_arm_pipe[RD_LAT:0]);
+  wire fv_returned = fv_recorded && !((fv_op == OP_CPL) && fv_waiting);
 
   always @* begin
     if (fv_started_q && LEMMAS != 0) begin
       l_reset_state : assert (fv_rst_state == 3'b001 || fv_rst_state == 3'b011 || fv_rst_state == 3'b010 ||
                               fv_rst_state == 3'b111);
-      l_engine_state : assert ((fv_vwait_q <= SM_DIR_LAT[2:0]) &&
-                               ((fv_vwait_q == 3'd0) || (fv_word_q && (fv_op_q == OP_CPL))) &&
-                               (fv_word_q || (fv_op_q == OP_ARM)));
-      l_engine_macro : assert (!fv_mac_q ||
-                               ((fv_mac_op_q == OP_ARM) && fv_word_q && (fv_op_q == OP_CPL) &&
-                                (fv_vwait_q == SM_DIR_LAT[2:0])) ||
-                               ((fv_mac_op_q == OP_CPL) && fv_word_q && (fv_op_q == OP_CHECK)) ||
-                               ((fv_mac_op_q == OP_CHECK) && fv_word_q && (fv_op_q == OP_RESTORE)) ||
-                               ((fv_mac_op_q == OP_RESTORE) && !fv_word_q));
+      l_mac_word : assert (!(fv_mac_q && !fv_mac_restore) ||
+                           ((fv_mac_addr_q == dir_addr) && (fv_mac_port_q == dir_port)));
       l_have_pend : assert (!fv_have || fv_pend);
       l_record_width : assert ((u_collar.u_flight.col_data_q >> WIDTH) == {SM_DATA_W{1'b0}});
       l_mac_engine : assert (!fv_mac_op || (fv_mac_q && (u_collar.u_test.mac_op == fv_mac_dop) &&
-                                            (u_collar.u_test.mac_addr == fv_addr_q) &&
-                                            (u_collar.u_test.mac_port == fv_port_q)));
+                                            (u_collar.u_test.mac_addr == fv_mac_addr_q) &&
+                                            (u_collar.u_test.mac_port == fv_mac_port_q)));
       l_engine_mac : assert (!(fv_mac_q && fv_core_rst_n) || fv_mac_op);
       l_v_back : assert (!fv_v_back || col_dir_rvalid);
-      l_engine_record : assert (!fv_recorded || (fv_pend && !fv_fix && (fv_raddr == fv_addr_q) &&
-                                                 (fv_rport == fv_port_q)));
+      l_engine_record : assert (!fv_recorded || (fv_pend && !fv_fix && (fv_raddr == fv_word_addr) &&
+                                                 (fv_rport == fv_word_port)));
       l_record_engine : assert (!(fv_pend && !fv_fix) || fv_recorded);
       l_engine_returned : assert (!fv_returned || fv_have);
       l_fix_idle : assert (!fv_fix || (!fv_recorded && !fv_mac_q && fv_pend && fv_have &&
@@ -507,5 +622,43 @@ module fv_restore #(
       l_word_owner : assert (!(!(fv_pend && (fv_raddr == watch)) && fv_started_q) || (fv_macro_q == fv_owner_q));
     end
   end
+
+  // engine phases of the model, and of the RTL's issue order, read pipeline
+  // and run state
+  generate
+    if (ENGINE == 0) begin : g_model_lemmas
+      always @* begin
+        if (fv_started_q && LEMMAS != 0) begin
+          l_engine_state : assert ((fv_vwait_q <= SM_DIR_LAT[2:0]) &&
+                                   ((fv_vwait_q == 3'd0) || (fv_word_q && (fv_op_q == OP_CPL))) &&
+                                   (fv_word_q || (fv_op_q == OP_ARM)));
+          l_engine_macro : assert (!fv_mac_q ||
+                                   ((fv_mac_op_q == OP_ARM) && fv_word_q && (fv_op_q == OP_CPL) &&
+                                    (fv_vwait_q == SM_DIR_LAT[2:0])) ||
+                                   ((fv_mac_op_q == OP_CPL) && fv_word_q && (fv_op_q == OP_CHECK)) ||
+                                   ((fv_mac_op_q == OP_CHECK) && fv_word_q && (fv_op_q == OP_RESTORE)) ||
+                                   ((fv_mac_op_q == OP_RESTORE) && !fv_word_q));
+        end
+      end
+    end else begin : g_rtl_lemmas
+      always @* begin
+        if (fv_started_q && LEMMAS != 0) begin
+          l_state_busy : assert ((fv_rtl_state != 3'd0) == fv_rtl_busy);
+          l_open_run : assert (!(fv_open || fv_mac_restore) || ((fv_rtl_state == 3'd3) && (fv_rtl_slot == SLOT)));
+          l_idle_reg : assert (fv_rtl_idle == !(fv_open || fv_mac_restore));
+          l_restore_reg : assert (fv_rtl_restore_s1 == fv_mac_restore);
+          l_arm_pipe : assert (((fv_rtl_arm_pipe & (fv_rtl_arm_pipe - 4'd1)) == 4'd0) &&
+                               ((fv_op == OP_CPL) == ((fv_rtl_arm_pipe != 4'd0) ^ fv_rtl_v_ready)) &&
+                               ((fv_rtl_arm_pipe == 4'd0) || (fv_op == OP_CPL)) &&
+                               (!fv_rtl_v_ready || (fv_op == OP_CPL)));
+          l_engine_macro : assert (!fv_mac_q ||
+                                   ((fv_mac_op_q == OP_ARM) && (fv_op == OP_CPL) && (fv_rtl_arm_pipe == 4'd1)) ||
+                                   ((fv_mac_op_q == OP_CPL) && (fv_op == OP_CHECK)) ||
+                                   ((fv_mac_op_q == OP_CHECK) && (fv_op == OP_RESTORE)) ||
+                                   ((fv_mac_op_q == OP_RESTORE) && (fv_op == OP_ARM)));
+        end
+      end
+    end
+  endgenerate
 
 endmodule
