@@ -236,6 +236,20 @@ def top_test():
     raise SystemExit("dv/tests/tests.list lists no test")
 
 
+def changed_lines(path, revision):
+    # new-side line numbers of the hunks of git diff against the revision; a
+    # file that the revision does not hold comes out as one added hunk
+    result = subprocess.run(["git", "diff", "--unified=0", "--no-color", revision, "--", path],
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"git diff {revision} -- {path}: {result.stderr.strip()}")
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or "1")
+        lines.update(range(start, start + count))
+    return lines
+
+
 def unit_files():
     with open("rtl/sm_top.f") as handle:
         words = handle.read().split()
@@ -266,6 +280,7 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="rows to add, half control")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--files", nargs="*", help="RTL files, all units when absent")
+    parser.add_argument("--since", help="draw only from lines added or changed since this git revision")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -275,8 +290,9 @@ def main():
     pools = {"control": {}, "data": {}}
     details = {}
     for path in args.files or unit_files():
+        fresh = changed_lines(path, args.since) if args.since else None
         for number, text, kind, usable, in_reset in candidates(path):
-            if (path, str(number)) in taken:
+            if (path, str(number)) in taken or (fresh is not None and number not in fresh):
                 continue
             key = f"{path}:{number}"
             pools[kind].setdefault(path, []).append(key)
