@@ -12,9 +12,13 @@ module sm_top_chk (
     elem_active,
     addr_step,
     addr_last,
-    fire
+    fire,
+    enc_path,
+    enc_fail
 );
   `include "sm_defs.vh"
+
+  localparam int S = SM_SLOTS;
 
   input logic                   clk;
   input logic                   rst_n;
@@ -27,6 +31,8 @@ module sm_top_chk (
   input logic                   addr_step;
   input logic                   addr_last;
   input logic                   fire;
+  input logic                   enc_path;
+  input logic [S-1:0]           enc_fail;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -83,6 +89,12 @@ module sm_top_chk (
   a_restore_bound : assert property (word_age <= share_w_cpl + 12'd2 * share_w_next)
     else $error("word in flight for %0d cycles, window %0d", word_age, te_share_w);
 
+  // ==========================================================================
+  // ECC events
+  // ==========================================================================
+  // The collar checker holds the flags to their valids and to ECC slots. An
+  // encoder-path fail needs MODE.ENC_PATH, which only the top sees.
+  a_enc_fail_enc_path : assert property (enc_fail != '0 |-> enc_path);
 
 endmodule
 
@@ -97,5 +109,7 @@ bind sm_top sm_top_chk u_sm_top_chk (
     .elem_active(u_seq.seq_elem_active_q),
     .addr_step  (u_seq.seq_addr_step),
     .addr_last  (u_seq.seq_step_last),
-    .fire       (u_seq.seq_fire)
+    .fire       (u_seq.seq_fire),
+    .enc_path   (rf_enc_path),
+    .enc_fail   (col_ecc_enc_fail)
 );
