@@ -13,6 +13,7 @@ module fv_mission #(
     input wire [13:0]                         addr_lo,
     input wire [13:0]                         addr_hi,
     input wire                                log_en,
+    input wire                                enc_path,
     input wire                                bus_valid,
     input wire [1:0]                          bus_op,
     input wire [13:0]                         bus_addr,
@@ -53,6 +54,13 @@ module fv_mission #(
 
 `include "sm_defs.vh"
 `include "sm_config.vh"
+`include "sm_ecc.vh"
+
+  localparam ECC       = sm_cfg_ecc(SLOT);
+  localparam WIDTH     = sm_cfg_width(SLOT);
+  localparam CHECK     = sm_cfg_check_bits(SLOT);
+  localparam DATA_BITS = sm_cfg_data_bits(SLOT);
+  localparam LANES     = (DATA_BITS + 7) / 8;
 
   // ==========================================================================
   // Reset sequencing and collar
@@ -98,6 +106,7 @@ module fv_mission #(
       .addr_lo       (addr_lo),
       .addr_hi       (addr_hi),
       .log_en        (log_en),
+      .enc_path      (enc_path),
       .bus_valid     (bus_valid),
       .bus_op        (bus_op),
       .bus_addr      (bus_addr),
@@ -116,6 +125,8 @@ module fv_mission #(
       .func_ready    (func_ready),
       .func_rvalid   (),
       .func_rdata    (),
+      .func_corr     (),
+      .func_uncorr   (),
       .func_b_req    (func_b_req),
       .func_b_we     (func_b_we),
       .func_b_addr   (func_b_addr),
@@ -124,6 +135,9 @@ module fv_mission #(
       .func_b_ready  (func_b_ready),
       .func_b_rvalid (),
       .func_b_rdata  (),
+      .func_b_corr   (),
+      .func_b_uncorr (),
+      .ecc_partial   (),
       .mem_en        (mem_en),
       .mem_we        (mem_we),
       .mem_addr      (mem_addr),
@@ -145,7 +159,10 @@ module fv_mission #(
       .dir_ready     (dir_ready),
       .dir_rvalid    (),
       .dir_rdata     (),
+      .dir_corr      (),
+      .dir_uncorr    (),
       .fail_valid    (),
+      .ecc_enc_fail  (),
       .fq_valid      (),
       .fq_data       (),
       .fq_pop        (fq_pop),
@@ -165,8 +182,14 @@ module fv_mission #(
   // ==========================================================================
   // Functional words as steered
   // ==========================================================================
+  // A slot without ECC writes the word under its byte enables. An ECC slot
+  // writes the whole codeword when every data lane is enabled and nothing
+  // otherwise. Its check bits are formed here column by column from the
+  // check matrix, apart from the collar's row-wise encoder.
   wire [SM_DATA_W-1:0] fv_a_lmask;
   wire [SM_DATA_W-1:0] fv_b_lmask;
+  wire [SM_DATA_W-1:0] fv_a_word;
+  wire [SM_DATA_W-1:0] fv_b_word;
   wire [SM_PHYS_W-1:0] fv_a_data;
   wire [SM_PHYS_W-1:0] fv_a_mask;
   wire [SM_PHYS_W-1:0] fv_b_data;
@@ -174,9 +197,37 @@ module fv_mission #(
 
   genvar b;
   generate
-    for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_lmask
-      assign fv_a_lmask[b] = func_be[b/8];
-      assign fv_b_lmask[b] = func_b_be[b/8];
+    if (ECC == 0) begin : g_plain
+      for (b = 0; b < SM_DATA_W; b = b + 1) begin : g_lmask
+        assign fv_a_lmask[b] = func_be[b/8];
+        assign fv_b_lmask[b] = func_b_be[b/8];
+      end
+
+      assign fv_a_word = func_wdata;
+      assign fv_b_word = func_b_wdata;
+    end else begin : g_code
+      localparam [SM_DATA_W-1:0] CODE_MASK = {SM_DATA_W{1'b1}} >> (SM_DATA_W - WIDTH);
+      localparam [SM_DATA_W-1:0] DATA_MASK = {SM_DATA_W{1'b1}} >> (SM_DATA_W - DATA_BITS);
+
+      wire [SM_ECC_CHECK_MAX-1:0] fv_a_check [0:DATA_BITS];
+      wire [SM_ECC_CHECK_MAX-1:0] fv_b_check [0:DATA_BITS];
+
+      assign fv_a_check[0] = {SM_ECC_CHECK_MAX{1'b0}};
+      assign fv_b_check[0] = {SM_ECC_CHECK_MAX{1'b0}};
+
+      for (b = 0; b < DATA_BITS; b = b + 1) begin : g_column
+        localparam [SM_ECC_CHECK_MAX-1:0] COLUMN = sm_ecc_column(WIDTH, b);
+
+        assign fv_a_check[b+1] = fv_a_check[b] ^ (func_wdata[b] ? COLUMN : {SM_ECC_CHECK_MAX{1'b0}});
+        assign fv_b_check[b+1] = fv_b_check[b] ^ (func_b_wdata[b] ? COLUMN : {SM_ECC_CHECK_MAX{1'b0}});
+      end
+
+      assign fv_a_word  = (func_wdata & DATA_MASK) |
+                          ({{(SM_DATA_W - CHECK) {1'b0}}, fv_a_check[DATA_BITS][CHECK-1:0]} << DATA_BITS);
+      assign fv_b_word  = (func_b_wdata & DATA_MASK) |
+                          ({{(SM_DATA_W - CHECK) {1'b0}}, fv_b_check[DATA_BITS][CHECK-1:0]} << DATA_BITS);
+      assign fv_a_lmask = (&func_be[LANES-1:0]) ? CODE_MASK : {SM_DATA_W{1'b0}};
+      assign fv_b_lmask = (&func_b_be[LANES-1:0]) ? CODE_MASK : {SM_DATA_W{1'b0}};
     end
   endgenerate
 
@@ -186,7 +237,7 @@ module fv_mission #(
       .col_valid (rep_col_valid),
       .col_bit   (rep_col_bit),
       .raw       (rep_raw),
-      .log_wdata (func_wdata),
+      .log_wdata (fv_a_word),
       .log_mask  (fv_a_lmask),
       .phys_wdata(fv_a_data),
       .phys_wmask(fv_a_mask),
@@ -201,7 +252,7 @@ module fv_mission #(
       .col_valid (rep_col_valid),
       .col_bit   (rep_col_bit),
       .raw       (rep_raw),
-      .log_wdata (func_b_wdata),
+      .log_wdata (fv_b_word),
       .log_mask  (fv_b_lmask),
       .phys_wdata(fv_b_data),
       .phys_wmask(fv_b_mask),

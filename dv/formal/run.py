@@ -89,7 +89,8 @@ def write_sby(job, folder, rtl_dir):
         f"read_slang --top {job['top']} {params} {names}\n"
         f"prep -top {job['top']}\nflatten\nmemory_map\ntechmap t:$shiftx\nsetundef -anyseq\nopt -fast\n\n"
         "[files]\n"
-        + "".join(f"{os.path.join(rtl_dir, 'include', name)}\n" for name in ("sm_defs.vh", "sm_config.vh"))
+        + "".join(f"{os.path.join(rtl_dir, 'include', name)}\n"
+                  for name in sorted(os.listdir(os.path.join(rtl_dir, "include"))) if name.endswith(".vh"))
         + "".join(f"{path}\n" for path in sources + [harness])
     )
     os.makedirs(folder, exist_ok=True)
