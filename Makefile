@@ -20,7 +20,7 @@ PYTHON       ?= python3
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv formal formal-faults formal-slow clean
+.PHONY: all tools-check lint lint-verilator lint-slang elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv mutants-planted formal formal-faults formal-slow clean
 
 all: lint test elab
 
@@ -235,6 +235,12 @@ mutants-ci:
 
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv.py --build $(BUILD)/mutants-equiv
+
+# The deliberate test bugs of the ECC codec, each against the test named for
+# it. Not in CI.
+mutants-planted:
+	$(PYTHON) dv/mutants/run.py --table dv/mutants/planted.tsv --jobs $(JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)" --build $(BUILD)/mutants-planted
 
 # ----------------------------------------------------------------------------
 # Formal proofs

@@ -108,12 +108,15 @@ def regress(args, root, build, tests):
     return statuses
 
 
-def mutant(row, args, source):
+def mutant(group, args, source):
+    # Rows that share an id form one fault, planted together.
+    row = group[0]
     folder = os.path.join(args.build, row["id"])
     make_copy(folder, source)
-    problem = plant(row, folder)
-    if problem:
-        return row, "error", problem
+    for part in group:
+        problem = plant(part, folder)
+        if problem:
+            return row, "error", f"{part['file']}:{part['line']} {problem}"
     statuses = regress(args, folder, os.path.join(folder, "test"), [row["test"]]).get(row["test"])
     if not statuses:
         return row, "error", "no result"
@@ -166,10 +169,13 @@ def main():
     for test in sorted(broken):
         print(f"ERROR  {test} does not pass on the clean design")
 
-    runnable = [r for r in rows if r["test"] not in broken]
+    groups = {}
+    for r in rows:
+        groups.setdefault(r["id"], []).append(r)
+    runnable = [g for g in groups.values() if g[0]["test"] not in broken]
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, detail in pool.map(lambda r: mutant(r, args, source), runnable):
+        for row, status, detail in pool.map(lambda g: mutant(g, args, source), runnable):
             if status == "survived" and row["id"] in equivalent:
                 status, detail = "equivalent", "proof in dv/mutants/equiv"
             elif status == "survived" and row["id"] in waived:
@@ -182,7 +188,7 @@ def main():
     survived = sum(s == "survived" for _, s, _ in outcomes)
     proved = sum(s == "equivalent" for _, s, _ in outcomes)
     excused = sum(s == "waived" for _, s, _ in outcomes)
-    other = len(rows) - killed - survived - proved - excused
+    other = len(groups) - killed - survived - proved - excused
     print(f"{killed} killed, {survived} survived, {proved} equivalent, {excused} waived, "
           f"{other} not run or in error")
     return 0 if survived == 0 and other == 0 else 1
