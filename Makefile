@@ -111,7 +111,7 @@ synth-reduced:
 # The full-size netlist of make synth and the four-slot netlist run top-level
 # tests with the kit's cell models and no delays, and must leave reset with
 # every control output known.
-GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000
+GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000 ecc_backdoor_decode
 GL_REDUCED_TESTS ?= march_rom_par
 GL_SEED          ?= 1
 
