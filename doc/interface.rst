@@ -1327,10 +1327,11 @@ With the collars ready, the RESTORE of a word is taken at most
 Each memory keeps one record of the word in flight (pending flag, address,
 saved value and the bytes written while the read is outstanding), on por_n.
 
-* The record is armed in the cycle ARM reaches the macro. For the next
-  ``L_m`` cycles functional accesses to the word from either port go to the
-  array as usual, and the bytes of each functional write are also kept. When
-  v returns, the saved value is v with those writes laid over in order.
+* The record is armed in the cycle ``a`` in which ARM reaches the macro. In
+  cycles ``a`` to ``a+L_m-1`` functional accesses to the word from either
+  port go to the array as usual, and the bytes of each functional write are
+  also kept. When v returns, in cycle ``a+L_m``, the saved value is v with
+  those writes laid over in order.
 * From then until the RESTORE's macro cycle, inclusive, a functional read of
   the word from either port returns the saved value as of the read's cycle,
   at the macro latency. A functional write of the word from either port is
