@@ -1621,7 +1621,8 @@ polarity's value, 0 or 1 for the complement.
 A failing compare of an ECC memory sets SLOT_FAIL, FAIL_CNT, the stop count
 and the fail FIFO as in section 6.5, and sets ECC_ENC_FAIL[m]. The analyzers
 never take it, so the verdicts and allocations of the last raw run are kept.
-Memories without ECC in the same session run raw, with their usual fails.
+Memories without ECC in the same session run the ordinary test of sections
+6.4 and 13.2, with their usual fails.
 Test time, stop and resume and the compare latency are unchanged. ENC_PATH has
 no effect on the backdoor or the in-field engine.
 

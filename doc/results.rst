@@ -3,9 +3,11 @@ Stewartia-MBIST measured results
 ================================
 
 This document gives the figures measured on release 1.0 of Stewartia-MBIST,
-each with the make target that read it. They were measured before the ECC
-slots of interface section 17 were begun, and have not been measured again on
-the later RTL. A figure from an earlier run is named as such. The release
+each with the make target that read it, in sections 2 to 12. They were
+measured before the ECC slots of interface section 17 were begun. Section 13
+gives the figures measured on the RTL with ECC slots, and names the release
+figures that were measured again on it and those that were not. A figure from
+an earlier run is named as such. The release
 runs were made on the RTL as it stood before a last change to comment lines
 only, and ``make format-equiv`` gives the same netlist for both. Section 4 of
 the README sets each target of the requirements beside its figure, and
@@ -548,3 +550,108 @@ Every file met the goal of 90 % of its branches. ``dv/README.rst`` (section
 ``bash .ci/run`` passed in 1,627 s on 8 cores, of which the coverage build
 and its 256 runs took 1,546 s beside the regression and the mutants. An
 earlier run of the release, beside the release layouts, took 2,462 s.
+
+13. ECC slots
+=============
+
+The figures below were measured on the RTL with ECC slots, in which slots 0,
+2, 6 and 7 of the delivered table and slot 0 of the four-slot table carry the
+SECDED code of interface section 17.
+
+13.1 Regression and proofs
+--------------------------
+
+The runs of the test command on this RTL are listed in the following table.
+Section 13.5 gives the figures of the last CI run.
+
+=================================== ==========================================
+Figure                              Make target
+=================================== ==========================================
+283 passed, 0 failed, on the RTL    ``make test`` (8 cores, 6 jobs, beside
+before the last test additions      other work)
+22 of 22 formal jobs as expected,   ``make formal``
+among them the mission-write
+property on collars of slots 0, 2,
+6 and 7 and the restore property on
+the in-field engine's RTL
+=================================== ==========================================
+
+13.2 Test time, fault detection and repair
+------------------------------------------
+
+The release figures of the following table were measured again on the new
+default table.
+
+======================================== ====================================== ==================
+Figure                                   Measured                               Make target
+======================================== ====================================== ==================
+Test time per session                    met at all 16 geometries and 4         ``test``
+(``march_test_time``)                    more sessions, 13 cycles beyond the
+                                         operations
+Encoder-path sessions (``ecc_enc_time``) each 13 cycles beyond its operations,  ``test``
+                                         within the bound of interface 6.7
+Fault detection, March C- with retention 720 of 720 (100.00 %), 80 of each of   ``fault-detect``
+                                         the 8 release classes and 20 of each
+                                         of 4 check-bit classes (stuck-at,
+                                         transition, inversion and idempotent
+                                         coupling in the word)
+Analyzer against exhaustive search       100,000 maps, 0 unsound, 100.00 %      ``bira-maps``
+                                         agreement, 51 s
+Wafer sort with soft repair              seed 1: 12 of 16 memories repairable;  ``test``
+(``repair_wafer_sort``)                  seed 2: 8 of 12; both re-tests pass
+======================================== ====================================== ==================
+
+The encoder-path sessions of ``ecc_enc_time`` run in address windows of 256
+words (64 in the joint session), and only slot 7 runs at full size. A full
+encoder-path run of slot 0 takes about 12 million cycles.
+
+13.3 Synthesis
+--------------
+
+The decoder adds the syndrome tree and the correction to the combinational
+read path from ``mem_rdata`` to ``func_rdata``. The macro data leave the block
+about 3.5 ns for that path (``syn/sm_top.sdc``). The first build missed it by
+0.738 ns on the flags and 0.149 ns on the data. The decoder was then reworked
+twice: the syndrome of the macro data is taken from the physical word with
+masks that follow the column repair, the record and spare-word sources get
+their own syndrome which is selected after the XOR trees, and the flags come
+from a table of the correctable syndromes. The data paths now meet, and the
+flags of the 72-bit ECC slots still miss, as the following table shows.
+
+=========================== ================ ================ =================
+Figure                      ``make synth``   ``make           Release 1.0
+                                             synth-reduced``  (``make synth``)
+=========================== ================ ================ =================
+Cells                       251,905          81,720           247,330
+Area um2                    3,688,053        1,266,922
+clk worst setup slack       -0.370 ns        -0.269 ns        +1.126 ns
+Worst endpoint              ``func_uncorr``  ``func_uncorr``
+                            of slot 0        of slot 0
+Worst ``func_rdata`` slack  +0.087 ns        +0.220 ns
+tck worst setup slack       +14.789 ns       +14.791 ns       +14.789 ns
+=========================== ================ ================ =================
+
+Both runs are estimates of synthesis, with wires by fan-out and ideal clocks.
+
+13.4 Layout
+-----------
+
+The collar rows of the three ECC geometries in the layout table were laid out
+again on this RTL (slot 6 is a new row). Each passed every check of section
+8, the equivalence of the routed netlist included, as the following table
+shows.
+
+========== ======= ========= ========== ========= ========== ========= ===
+Row        Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC
+========== ======= ========= ========== ========= ========== ========= ===
+collar0    16,306  219,813   +0.179     +0.484    +2.102     +0.154    0
+collar2    19,427  249,612   +0.414     +0.527    +2.195     +0.139    0
+collar6    14,284  186,829   +0.627     +0.528    +2.278     +0.136    0
+========== ======= ========= ========== ========= ========== ========= ===
+
+The row ``top4`` stops at its synthesis step, whose estimate is negative on
+the same flag path (section 13.3), so the four-slot block was not laid out on
+this RTL. The other unit rows were not laid out again. The gate-level run was
+not made on this RTL, because ``make gl-sim`` takes the netlists of
+``make synth`` and ``make synth-reduced``, which stop on the negative slack.
+
