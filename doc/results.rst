@@ -651,7 +651,22 @@ collar6    14,284  186,829   +0.627     +0.528    +2.278     +0.136    0
 
 The row ``top4`` stops at its synthesis step, whose estimate is negative on
 the same flag path (section 13.3), so the four-slot block was not laid out on
-this RTL. The other unit rows were not laid out again. The gate-level run was
-not made on this RTL, because ``make gl-sim`` takes the netlists of
-``make synth`` and ``make synth-reduced``, which stop on the negative slack.
+this RTL. The other unit rows were not laid out again.
+
+13.5 Gate-level run
+-------------------
+
+``make gl-sim`` depends on ``make synth`` and ``make synth-reduced``, which
+stop on the negative slack of section 13.3 after writing their netlists. The
+tests below were therefore run on those netlists with the gate-level script of
+``tools/`` that ``make gl-sim`` calls, with the same bound check of section 9.
+No control output was unknown after reset in any of them.
+
+========================= ========== ==== ========== ======== ======
+Test                      Netlist    Seed clk cycles Run time Result
+========================= ========== ==== ========== ======== ======
+``ecc_backdoor_decode``   full size  1    87,013     294 s    passed
+``mission_traffic``       full size  1    3,758      27 s     passed
+``march_rom_par``         four slots 1    14,587     13 s     passed
+========================= ========== ==== ========== ======== ======
 
