@@ -573,7 +573,17 @@ before the last test additions      other work)
 among them the mission-write
 property on collars of slots 0, 2,
 6 and 7 and the restore property on
-the in-field engine's RTL
+the in-field engine's RTL, proved
+unbounded by 8-induction
+13 of 13 planted faults found       ``make formal-faults``
+60 of 60 CI mutants killed          ``make mutants-ci``
+64 rows: 60 killed, 3 proved        ``make mutants``, ``make mutants-equiv``
+equivalent, 1 waived
+2 of 2 deliberate codec bugs        ``make mutants-planted``
+killed (a stuck encoder check bit
+by ``collar_seed1``, a port-B
+correction stuck on by
+``ecc_backdoor_decode``)
 =================================== ==========================================
 
 13.2 Test time, fault detection and repair
