@@ -562,15 +562,14 @@ SECDED code of interface section 17.
 --------------------------
 
 The runs of the test command on this RTL are listed in the following table.
-Section 13.5 gives the figures of the last CI run.
 
 =================================== ==========================================
 Figure                              Make target
 =================================== ==========================================
 283 passed, 0 failed                ``make test``
 line 100.0 %, branch 99.9 % of 41   ``make coverage`` (280 passing Verilator
-RTL files, every file at 100 %      runs; two tests fail in Verilator only,
-lines, 228 of 228 cover points      README section 5)
+RTL files, 228 of 228 cover         runs; two tests fail in Verilator only,
+points                              README section 5)
 ``bash .ci/run`` on a clean clone   4,657 s on 8 cores, beside layout and
                                     gate-level runs; it failed only on the
                                     two Verilator failures, listed since
