@@ -126,9 +126,14 @@ gl-sim: synth synth-reduced
 # ----------------------------------------------------------------------------
 # Regression
 # ----------------------------------------------------------------------------
+# Each bench's build cache is removed once its last test has run, so that
+# the regression leaves only its logs. KEEP_CACHES=1 keeps them for reruns.
+KEEP_CACHES  ?=
+
 test:
 	@rm -rf $(BUILD)/test/*/*.log
-	$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv
+	$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv \
+	  $(if $(KEEP_CACHES),,--drop-caches)
 
 # ----------------------------------------------------------------------------
 # Regression in Verilator

@@ -7,9 +7,11 @@ import concurrent.futures
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 
 # A run passes when the simulator exits 0, no line reports a failure, and one
@@ -154,10 +156,14 @@ def call(command, root, log, timeout):
 
 def build(bench, args):
     folder = os.path.join(args.build, bench.name)
-    os.makedirs(folder, exist_ok=True)
     log = os.path.join(folder, "build.log")
     command = shlex.split(args.compile) + [bench.flist, "tb", cache_dir(bench, args)]
-    code, bench.seconds = call(command, args.root, log, args.build_timeout)
+    try:
+        os.makedirs(folder, exist_ok=True)
+        code, bench.seconds = call(command, args.root, log, args.build_timeout)
+    except OSError as error:
+        bench.error = f"build could not start: {error}"
+        return bench
     if code is None:
         bench.error = f"build timed out, log {log}"
     elif code != 0:
@@ -169,6 +175,17 @@ def build(bench, args):
 
 def cache_dir(bench, args):
     return os.path.abspath(os.path.join(args.build, bench.name, "cache"))
+
+
+def drop_cache(bench, args):
+    path = cache_dir(bench, args)
+    if not os.path.lexists(path):
+        return None
+    try:
+        shutil.rmtree(path)
+    except OSError as error:
+        return f"NOTE   cache of {bench.name} not removed: {error}"
+    return None
 
 
 def judge(run, code, log):
@@ -205,9 +222,48 @@ def simulate(run, args):
     command = shlex.split(args.run) + [run.bench.flist, "tb",
                                        cache_dir(run.bench, args),
                                        str(run.seed)] + plusargs
-    code, run.seconds = call(command, args.root, run.log, args.timeout)
-    run.status, run.detail = judge(run, code, run.log)
+    # A full disk or a lost log is a failed run, never a crash of the
+    # regression that would hide the results of the other runs
+    try:
+        code, run.seconds = call(command, args.root, run.log, args.timeout)
+        run.status, run.detail = judge(run, code, run.log)
+    except OSError as error:
+        run.status, run.detail = "fail", f"could not run: {error}"
     return run
+
+
+class CacheRelease:
+    def __init__(self, args, runs):
+        self.args = args
+        self.pending = {}
+        for run in runs:
+            self.pending[run.bench.name] = self.pending.get(run.bench.name, 0) + 1
+        self.lock = threading.Lock()
+        self.notes = []
+
+    def done(self, run):
+        if not self.args.drop_caches:
+            return
+        with self.lock:
+            self.pending[run.bench.name] -= 1
+            last = self.pending[run.bench.name] == 0
+        if last:
+            self.drop(run.bench)
+
+    def drop(self, bench):
+        if not self.args.drop_caches:
+            return
+        note = drop_cache(bench, self.args)
+        if note:
+            with self.lock:
+                self.notes.append(note)
+
+
+def simulate_and_release(run, args, release):
+    try:
+        return simulate(run, args)
+    finally:
+        release.done(run)
 
 
 # ----------------------------------------------------------------------------
@@ -240,6 +296,14 @@ def report(run, known):
         tail(run.log)
 
 
+def close(args, passed, names):
+    where = os.path.relpath(args.build)
+    for name in names:
+        print(f"NOT PASSED  {where}  {name}")
+    print(f"{passed} passed, {len(names)} failed")
+    return 1 if names else 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--compile", required=True, help="command that builds a bench")
@@ -258,6 +322,8 @@ def main():
                         help="bench whose tests are run, all when absent")
     parser.add_argument("--build-only", action="store_true", help="build the benches, run nothing")
     parser.add_argument("--results", help="tab-separated results file")
+    parser.add_argument("--drop-caches", action="store_true",
+                        help="remove each bench's build cache once its last test has run")
     args = parser.parse_args()
     args.root = os.path.abspath(args.root)
     args.build = os.path.abspath(args.build)
@@ -272,26 +338,25 @@ def main():
             known.update(read_known(os.path.join(args.root, path)))
         except ValueError as error:
             print(f"FAIL   {path}: {error}")
-            print("0 passed, 1 failed")
-            return 1
+            return close(args, 0, [f"list    {path}"])
 
     benches = find_benches(args.root)
     if args.bench:
         unknown = sorted(set(args.bench) - {b.name for b in benches})
         if unknown:
             print(f"FAIL   {', '.join(unknown)}: no such bench")
-            print("0 passed, 1 failed")
-            return 1
+            return close(args, 0, [f"bench   {name}" for name in unknown])
         benches = [b for b in benches if b.name in args.bench]
     if args.select:
         for bench in benches:
             bench.tests = [r for r in bench.tests if r.ident in args.select]
         benches = [b for b in benches if b.tests]
         found = {r.ident for b in benches for r in b.tests}
-        for missing in sorted(set(args.select) - found):
-            print(f"FAIL   {missing}: no such test")
-            print("0 passed, 1 failed")
-            return 1
+        missing = sorted(set(args.select) - found)
+        for ident in missing:
+            print(f"FAIL   {ident}: no such test")
+        if missing:
+            return close(args, 0, [f"select  {ident}" for ident in missing])
 
     # Build every bench once, the largest first, then run the tests from its
     # cache
@@ -309,19 +374,21 @@ def main():
         print(f"{len(benches) - len(failed)} benches built, {len(failed)} failed")
         return 1 if failed else 0
 
-    runs = []
+    runs = [r for b in benches if not b.error for r in b.tests]
+    release = CacheRelease(args, runs)
     for bench in benches:
         if bench.error:
             for run in bench.tests:
                 run.status = "build"
                 run.detail = bench.error
                 report(run, {})
-        else:
-            runs.extend(bench.tests)
+            release.drop(bench)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for run in pool.map(lambda r: simulate(r, args), runs):
+        for run in pool.map(lambda r: simulate_and_release(r, args, release), runs):
             report(run, known)
+    for note in release.notes:
+        print(note)
 
     every = [r for b in benches for r in b.tests]
 
@@ -332,23 +399,36 @@ def main():
         if all(r.status == "pass" for r in every if r.ident == ident):
             stale.append(ident)
             print(f"FAIL   {ident:44s} listed as a known issue but passes; remove the entry")
+    unwritten = []
     if args.results:
-        os.makedirs(os.path.dirname(os.path.abspath(args.results)), exist_ok=True)
-        with open(args.results, "w") as out:
-            for run in every:
-                out.write(f"{run.ident}\t{run.seed}\t{run.status}\t{run.detail}\n")
+        try:
+            os.makedirs(os.path.dirname(os.path.abspath(args.results)), exist_ok=True)
+            with open(args.results, "w") as out:
+                for run in every:
+                    out.write(f"{run.ident}\t{run.seed}\t{run.status}\t{run.detail}\n")
+        except OSError as error:
+            print(f"FAIL   {args.results}: {error}")
+            unwritten.append(f"results {args.results}")
 
     passed = sum(r.status == "pass" for r in every)
     excused = sum(r.status == "known" for r in every)
-    failed = len(every) - passed - excused + len(stale)
     if excused:
         print(f"{excused} known issues ran and failed as listed in {' and '.join(args.known)}; "
               "they are not counted as failures")
+
+    # Name every failure once more just above the closing line, because the
+    # log of a long run keeps only its end
+    names = []
+    for run in every:
+        if run.status not in ("pass", "known"):
+            label = f"{run.ident} seed={run.seed}" if run.seed else run.ident
+            names.append(f"{run.status or 'not run':8s}{label}")
+    names += [f"{'stale':8s}{ident} (known issue that passed)" for ident in stale]
+    names += unwritten
     if not every:
         print("no test was found")
-        failed = 1
-    print(f"{passed} passed, {failed} failed")
-    return 1 if failed else 0
+        names.append("none    no test was found")
+    return close(args, passed, names)
 
 
 if __name__ == "__main__":
