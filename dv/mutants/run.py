@@ -65,6 +65,33 @@ def make_copy(folder, source):
     os.symlink(os.path.join(source, "dv"), os.path.join(folder, "dv"))
 
 
+def remove_products(folder, copy):
+    # Remove what a finished run built and keep its logs and results. A copy
+    # also loses its rtl/ and the link to dv/, never the source behind it.
+    problems = []
+
+    def note(function, path, info):
+        problems.append(f"{path}: {info[1]}")
+
+    targets = []
+    if copy:
+        targets.append(os.path.join(folder, "rtl"))
+        link = os.path.join(folder, "dv")
+        if os.path.islink(link):
+            try:
+                os.unlink(link)
+            except OSError as error:
+                problems.append(f"{link}: {error}")
+    test = os.path.join(folder, "test") if copy else folder
+    if os.path.isdir(test):
+        for bench in sorted(os.listdir(test)):
+            targets.append(os.path.join(test, bench, "cache"))
+    for path in targets:
+        if os.path.isdir(path) and not os.path.islink(path):
+            shutil.rmtree(path, onerror=note)
+    return "; ".join(problems)
+
+
 def plant(row, folder):
     path = os.path.join(folder, row["file"])
     if not os.path.exists(path):
@@ -92,7 +119,8 @@ def regress(args, root, build, tests):
     results = os.path.join(build, "results.tsv")
     command = shlex.split(args.regress) + ["--root", root, "--build", build,
                                            "--results", results, "--jobs", "1",
-                                           "--timeout", str(args.timeout)]
+                                           "--timeout", str(args.timeout),
+                                           "--drop-caches"]
     for test in tests:
         command += ["--select", test]
     os.makedirs(build, exist_ok=True)
@@ -109,24 +137,39 @@ def regress(args, root, build, tests):
 
 
 def mutant(group, args, source):
-    # Rows that share an id form one fault, planted together.
     row = group[0]
     folder = os.path.join(args.build, row["id"])
+    try:
+        status, detail = plant_and_run(group, args, source, folder)
+    except OSError as error:
+        status, detail = "error", f"copy or run failed: {error}"
+
+    # The verdict is read before the products go, and a removal that fails
+    # only adds to the detail
+    problem = remove_products(folder, copy=True)
+    if problem:
+        detail = "; ".join(filter(None, [detail, f"build products not removed: {problem}"]))
+    return row, status, detail
+
+
+def plant_and_run(group, args, source, folder):
+    # Rows that share an id form one fault, planted together.
+    row = group[0]
     make_copy(folder, source)
     for part in group:
         problem = plant(part, folder)
         if problem:
-            return row, "error", f"{part['file']}:{part['line']} {problem}"
+            return "error", f"{part['file']}:{part['line']} {problem}"
     statuses = regress(args, folder, os.path.join(folder, "test"), [row["test"]]).get(row["test"])
     if not statuses:
-        return row, "error", "no result"
+        return "error", "no result"
     if "build" in statuses:
-        return row, "error", "does not build"
+        return "error", "does not build"
     if "timeout" in statuses:
-        return row, "error", "wall-clock time-out"
+        return "error", "wall-clock time-out"
     if "fail" in statuses or "known" in statuses:
-        return row, "killed", ""
-    return row, "survived", ""
+        return "killed", ""
+    return "survived", ""
 
 
 def main():
@@ -164,10 +207,18 @@ def main():
 
     # Every catching test must pass on the clean design first
     tests = sorted({r["test"] for r in rows})
-    clean = regress(args, source, os.path.join(args.build, "clean"), tests)
+    clean_build = os.path.join(args.build, "clean")
+    try:
+        clean = regress(args, source, clean_build, tests)
+    except OSError as error:
+        print(f"ERROR  clean run failed: {error}")
+        clean = {}
     broken = {t for t in tests if not clean.get(t) or set(clean[t]) != {"pass"}}
     for test in sorted(broken):
         print(f"ERROR  {test} does not pass on the clean design")
+    problem = remove_products(clean_build, copy=False)
+    if problem:
+        print(f"NOTE   build products of the clean run not removed: {problem}")
 
     groups = {}
     for r in rows:
