@@ -34,12 +34,19 @@ case "$verb" in
     # Optimization levels of the generated code, see dv/README.rst
     # section 8 for the figures behind them
     # shellcheck disable=SC2086
-    exec verilator --binary --timing --timescale 1ns/1ps -Irtl/include \
+    verilator --binary --timing --timescale 1ns/1ps -Irtl/include \
       --x-initial unique \
       -j "$jobs" -fno-inline-funcs --output-split "${VLT_SPLIT:-4000}" --output-split-cfuncs "${VLT_SPLIT:-4000}" \
       -MAKEFLAGS "OPT_FAST=${VLT_OPT_FAST:--O1} OPT_SLOW=${VLT_OPT_SLOW:--O0} OPT_GLOBAL=${VLT_OPT_GLOBAL:--O1}" \
       "$here/tb/tb_waivers.vlt" "${bench_waivers[@]}" ${VLT_OPTS:-} \
-      --top-module "$top" -f "$flist" --Mdir "$dir" -o "V$top"
+      --top-module "$top" -f "$flist" --Mdir "$dir" -o "V$top" || exit $?
+    [ -x "$dir/V$top" ] || { echo "verilator.sh: no executable $dir/V$top" >&2; exit 1; }
+
+    # The objects, archives and precompiled headers are removed once linked,
+    # to keep the disk use of a full regression down. The runs need only the
+    # executable, and a later build compiles them again.
+    find "$dir" -maxdepth 1 -type f \( -name '*.o' -o -name '*.a' -o -name '*.gch' \) -delete ||
+      echo "verilator.sh: build products left in $dir" >&2
     ;;
 
   run)
