@@ -298,8 +298,10 @@ layouts of section 8 time it on every unit and on the block whole.
 8. Layout
 =========
 
-These figures were measured on release 1.0, except those named as from an
-earlier run.
+The unit rows other than the collars and the access manager were laid out
+again on the RTL with ECC slots. The collar rows, the access manager and the
+whole block give the figures of release 1.0 in this section, and section
+13.4 gives the collars of the ECC slots on the new RTL.
 
 ``make pnr`` lays out every unit of ``sm_top`` on its own and the block
 whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
@@ -356,20 +358,20 @@ collar0    clk   13,434  186,976   +2.237     +0.431    +2.986     +0.146    0  
 collar3    clk   17,918  241,711   +2.187     +0.493    +2.973     +0.143    0   211
 collar2    clk   15,804  206,575   +1.648     +0.476    +2.918     +0.145    0   192
 collar13   clk   11,085  156,396   +2.151     +0.430    +3.003     +0.162    0   170
-bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   320
-bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   150
-seq        clk   16,372  270,536   +5.419     +0.418    +8.481     +0.140    0   178
-sched      clk   5,570   73,273    +3.800     +0.455    +5.663     +0.185    0   226
-regfile    clk   7,931   111,660   +3.983     +0.389    +5.142     +0.141    0   89
-repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   213
-fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   215
-tengine    clk   6,868   84,526    +4.845     +0.436    +5.514     +0.168    0   333
+bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
+bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
+seq        clk   16,372  270,536   +5.419     +0.418    +8.481     +0.140    0   228
+sched      clk   5,570   73,273    +3.800     +0.455    +5.663     +0.185    0   140
+regfile    clk   7,984   112,146   +4.105     +0.469    +5.198     +0.160    0   245
+repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   359
+fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
+tengine    clk   6,868   84,526    +4.845     +0.436    +5.514     +0.168    0   102
 access     clk   3,765   38,271    +3.952     +0.442    +5.128     +0.191    0   255
-apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   88
-tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   232
-tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   130
+apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
+tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   75
+tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
            tck                     +40.648    +0.729    +42.166    +0.188
-reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   181
+reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
 top4       clk   102,383 1,510,030 +1.841     +0.395    +3.003     +0.128    0   1,172
            tck                     +14.253    +0.460    +14.739    +0.203
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
@@ -378,10 +380,17 @@ Every net of every row was routed with no wiring fault and no DRC violation
 left by the router, and every routed netlist was proved equal to its RTL.
 The smallest slack of each row is its hold slack at the fast corner. The
 flow repairs hold to a margin of 0.2 ns before routing, and the routed
-parasitics take part of that margin back. The run times were measured on one
-to three cores of a machine shared with other jobs, in four ``make pnr``
-runs side by side (each naming some rows in ``PNR_UNITS``) on the RTL of
-release 1.0.
+parasitics take part of that margin back.
+
+The rows ``bira0``, ``bira3``, ``seq``, ``sched``, ``regfile``, ``repair``,
+``fail_cap``, ``tengine``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
+were measured on the RTL with ECC slots by two ``make pnr`` runs side by side
+with ``PNR_CORES=2``, naming five and seven of these rows in ``PNR_UNITS``,
+on a machine shared with other jobs. Of these units only the register file
+has RTL files that changed with the ECC slots. The other eleven rows gave
+the cells, area and slacks of release 1.0 again, and only their run times
+differ. The run times of the remaining rows were measured on one to three
+cores in four ``make pnr`` runs side by side on the RTL of release 1.0.
 
 The whole block's worst setup path at the slow corner runs from the APB pin
 ``pwrite`` through the register path into the read port of the failure
@@ -665,7 +674,8 @@ collar6    14,284  186,829   +0.627     +0.528    +2.278     +0.136    0
 
 The row ``top4`` stops at its synthesis step, whose estimate is negative on
 the same flag path (section 13.3), so the four-slot block was not laid out on
-this RTL. The other unit rows were not laid out again.
+this RTL. The unit rows other than the collars and the access manager were
+laid out again on this RTL and passed (section 8).
 
 13.5 Gate-level run
 -------------------
