@@ -25,9 +25,9 @@ module sm_ecc_dec (
   // ==========================================================================
   localparam CHECK     = sm_ecc_check_bits(WIDTH);
   localparam DATA_BITS = WIDTH - CHECK;
-  localparam SYN_STATES = 1 << SM_ECC_CHECK_MAX;
+  localparam LOW_W     = SM_ECC_CHECK_MAX - 1;
 
-  localparam [SYN_STATES-1:0] CORR_SET = sm_ecc_corr_set(WIDTH);
+  localparam [(1<<LOW_W)-1:0] ODD_CORR_SET = sm_ecc_odd_corr_set(WIDTH);
 
   // ==========================================================================
   // Ports
@@ -98,10 +98,64 @@ module sm_ecc_dec (
   // ==========================================================================
   // Flags
   // ==========================================================================
-  // The flags are one table lookup of the syndrome, which is shallower than
-  // an OR over every column compare.
-  assign corr   = CORR_SET[ecc_syndrome];
-  assign uncorr = (|ecc_syndrome) && !CORR_SET[ecc_syndrome];
+  // Every Hsiao column has odd weight, so the codeword's parity is the
+  // syndrome's. An even syndrome is uncorrectable unless it is zero, and an
+  // odd one is looked up without its top bit, in rows of eight split on the
+  // upper bits. The parity trees run beside the syndrome trees, and the
+  // registered select comes after the lookup of each source.
+  localparam HALF = SM_ECC_CHECK_MAX / 2 - 1;
+  localparam GROUPS = 1 << (LOW_W - HALF);
+  localparam ROW_W = 1 << HALF;
+
+  localparam [SM_DATA_W-1:0] CODE_MASK = {SM_DATA_W{1'b1}} >> (SM_DATA_W - WIDTH);
+
+  wire [SM_PHYS_W-1:0] ecc_phys_used;
+
+  generate
+    for (p = 0; p < SM_PHYS_W; p = p + 1) begin : g_parity_mask
+      localparam [SM_BIT_W:0] PHYS_BIT = p;
+
+      if (p <= WIDTH) begin : g_placed
+        assign ecc_phys_used[p] = ecc_cut != PHYS_BIT;
+      end else begin : g_spare
+        assign ecc_phys_used[p] = 1'b0;
+      end
+    end
+  endgenerate
+
+  wire                          ecc_late_parity = ^(late_phys & ecc_phys_used);
+  wire                          ecc_early_parity = ^(early_code & CODE_MASK);
+  wire [1:0]                    ecc_both_parity = {ecc_early_parity, ecc_late_parity};
+  wire [2*SM_ECC_CHECK_MAX-1:0] ecc_both_syndrome = {ecc_early_syndrome, ecc_late_syndrome};
+  wire [1:0]                    ecc_src_corr;
+  wire [1:0]                    ecc_src_uncorr;
+
+  // Separate corrected and miss rows, so uncorr does not wait on corr
+  genvar s;
+  genvar h;
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_source
+      wire [SM_ECC_CHECK_MAX-1:0] ecc_syn = ecc_both_syndrome[s*SM_ECC_CHECK_MAX+:SM_ECC_CHECK_MAX];
+      wire [GROUPS-1:0]           ecc_corr_term;
+      wire [GROUPS-1:0]           ecc_miss_term;
+
+      for (h = 0; h < GROUPS; h = h + 1) begin : g_group
+        localparam [LOW_W-HALF-1:0] UPPER = h;
+        localparam [ROW_W-1:0] CORR_ROW = ODD_CORR_SET[h*ROW_W+:ROW_W];
+
+        wire ecc_upper_hit = ecc_syn[LOW_W-1:HALF] == UPPER;
+
+        assign ecc_corr_term[h] = ecc_upper_hit && CORR_ROW[ecc_syn[HALF-1:0]];
+        assign ecc_miss_term[h] = ecc_upper_hit && !CORR_ROW[ecc_syn[HALF-1:0]];
+      end
+
+      assign ecc_src_corr[s]   = ecc_both_parity[s] && (|ecc_corr_term);
+      assign ecc_src_uncorr[s] = ecc_both_parity[s] ? (|ecc_miss_term) : (|ecc_syn);
+    end
+  endgenerate
+
+  assign corr   = early_sel ? ecc_src_corr[1] : ecc_src_corr[0];
+  assign uncorr = early_sel ? ecc_src_uncorr[1] : ecc_src_uncorr[0];
 
   // ==========================================================================
   // Corrected data

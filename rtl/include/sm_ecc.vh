@@ -94,4 +94,25 @@ function [(1<<SM_ECC_CHECK_MAX)-1:0] sm_ecc_corr_set;
     end
   end
 endfunction
+
+// Corrected set of the odd-weight syndromes, indexed by the syndrome without
+// its top bit. Every Hsiao column has odd weight, so the top bit of a 72-bit
+// codeword's syndrome follows from its parity and the others.
+function [(1<<(SM_ECC_CHECK_MAX-1))-1:0] sm_ecc_odd_corr_set;
+  input integer width;
+  reg [(1<<SM_ECC_CHECK_MAX)-1:0] corr_set;
+  reg [SM_ECC_CHECK_MAX-1:0] syndrome;
+  integer low;
+  begin
+    corr_set            = sm_ecc_corr_set(width);
+    sm_ecc_odd_corr_set = {(1 << (SM_ECC_CHECK_MAX - 1)) {1'b0}};
+    for (low = 0; low < (1 << (SM_ECC_CHECK_MAX - 1)); low = low + 1) begin
+      syndrome = low[SM_ECC_CHECK_MAX-1:0];
+      if (sm_ecc_check_bits(width) == SM_ECC_CHECK_MAX) begin
+        syndrome[SM_ECC_CHECK_MAX-1] = ~^syndrome[SM_ECC_CHECK_MAX-2:0];
+      end
+      sm_ecc_odd_corr_set[low] = corr_set[syndrome];
+    end
+  end
+endfunction
 // verilog_format: on
