@@ -287,6 +287,16 @@ compare deep behind the syndrome. Both take the matrix from
 ``rtl/include/sm_ecc.vh``, whose functions ``sm_ecc_row`` and
 ``sm_ecc_column`` read the generated column table.
 
+The read flags are the slowest path of an ECC collar, so they are not taken
+from the column compares. Every column of a Hsiao code has odd weight, so
+the parity of the codeword equals the parity of the syndrome and comes from
+one more XOR tree beside the syndrome trees. A nonzero even syndrome is
+uncorrectable. An odd syndrome is looked up without its top bit, which its
+parity fixes, in a table from ``sm_ecc_odd_corr_set`` whose rows are split
+on the upper syndrome bits. The syndrome, parity and lookup are formed for
+the macro data and for the early source (spare word or record) apart, and
+the registered select between them comes last.
+
 The paths of an ECC slot are listed below.
 
 ======================== =====================================================
