@@ -22,7 +22,10 @@ package sm_ref_ecc_pkg;
   // Column tables
   // ==========================================================================
   // Typed from the column table of the interface specification, data bit 0
-  // first. Only the widths of the delivered and four-slot tables are given.
+  // first, for every width it lists. Those are the ECC widths of the
+  // delivered and four-slot tables.
+  localparam int ECC_WIDTHS [3] = '{72, 64, 40};
+
   localparam bit [7:0] ECC_COLS_72 [64] = '{
       8'h07, 8'h0B, 8'h0D, 8'h0E, 8'h13, 8'h15, 8'h16, 8'h19,
       8'h1A, 8'h1C, 8'h23, 8'h25, 8'h26, 8'h29, 8'h2A, 8'h2C,
@@ -68,7 +71,8 @@ package sm_ref_ecc_pkg;
   endfunction
 
   function automatic bit ecc_has_table(int width);
-    return width == 72 || width == 64 || width == 40;
+    foreach (ECC_WIDTHS[n]) if (ECC_WIDTHS[n] == width) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Column H_j of data bit j
@@ -198,9 +202,7 @@ package sm_ref_ecc_pkg;
     if (ecc_check_bits(64) != 7 || ecc_data_bits(64) != 57) errors++;
     if (ecc_check_bits(40) != 7 || ecc_data_bits(40) != 33) errors++;
     if (errors != 0) $error("sm_ref_ecc_pkg: code sizes of widths 72, 64 and 40 wrong");
-    errors += ecc_table_errors_of(72);
-    errors += ecc_table_errors_of(64);
-    errors += ecc_table_errors_of(40);
+    foreach (ECC_WIDTHS[n]) errors += ecc_table_errors_of(ECC_WIDTHS[n]);
     return errors;
   endfunction
 

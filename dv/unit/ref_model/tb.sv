@@ -5,6 +5,7 @@ module tb;
   import sm_fault_pkg::*;
   import sm_ref_pkg::*;
   import sm_ref_te_pkg::*;
+  import sm_ref_ecc_pkg::*;
 
 `include "sm_defs.vh"
 
@@ -685,6 +686,138 @@ module tb;
   endtask
 
   // ==========================================================================
+  // SECDED code of every listed width
+  // ==========================================================================
+  // Faults of a column set: zero, even weight, weight 1, beyond c bits or
+  // repeated columns
+  function automatic int column_faults(int width, bit [7:0] cols[$], int c);
+    int faults = 0;
+    foreach (cols[j]) begin
+      int weight = $countones(cols[j]);
+      if (cols[j] == 0 || weight % 2 == 0 || weight < 3 || (cols[j] >> c) != 0) begin
+        faults++;
+        if (faults <= 4)
+          $display("  width %0d column %0d = %02h, weight %0d", width, j, cols[j], weight);
+      end
+      for (int other = 0; other < j; other++)
+        if (cols[other] == cols[j]) begin
+          faults++;
+          if (faults <= 4) $display("  width %0d columns %0d and %0d both %02h", width, other, j,
+                                    cols[j]);
+        end
+    end
+    return faults;
+  endfunction
+
+  // Check bits computed here from the table, bit by bit
+  function automatic ecc_check_t own_check(bit [7:0] cols[$], int c, ecc_word_t data);
+    ecc_check_t parity = '0;
+    for (int i = 0; i < c; i++)
+      foreach (cols[j]) if (cols[j][i] && data[j]) parity[i] = ~parity[i];
+    return parity;
+  endfunction
+
+  task automatic test_ecc_code();
+    bit [7:0] planted[$];
+
+    // the column check itself finds a zero, an even and a repeated column
+    planted = '{8'h07, 8'h00, 8'h0B, 8'h03, 8'h07};
+    check(column_faults(0, planted, 4) == 3, "column check finds planted faults");
+
+    foreach (ECC_WIDTHS[n]) begin
+      int         width;
+      int         c;
+      int         k;
+      bit [7:0]   cols[$];
+      ecc_word_t  words[$];
+      int         bad_encode;
+      int         bad_single;
+      int         bad_double;
+      int         doubles;
+
+      width = ECC_WIDTHS[n];
+      c     = 1;
+      while (width > (1 << (c - 1))) c++;
+      k = width - c;
+      check(ecc_check_bits(width) == c && ecc_data_bits(width) == k && ecc_has_table(width),
+            $sformatf("width %0d: %0d data and %0d check bits", width, k, c));
+
+      cols.delete();
+      for (int j = 0; j < k; j++) cols.push_back(ecc_column(width, j));
+      check(column_faults(width, cols, c) == 0,
+            $sformatf("width %0d: %0d columns nonzero, odd weight 3 or more, distinct", width, k));
+
+      // zero, all ones, one data bit, and random data words
+      words.delete();
+      words.push_back('0);
+      words.push_back(ecc_data_mask(width));
+      words.push_back(ecc_word_t'(1) << $urandom_range(k - 1, 0));
+      for (int r = 0; r < 5; r++)
+        words.push_back({$urandom, $urandom, $urandom} & ecc_data_mask(width));
+
+      bad_encode = 0;
+      bad_single = 0;
+      bad_double = 0;
+      doubles    = 0;
+      foreach (words[w]) begin
+        ecc_word_t   data;
+        ecc_word_t   code;
+        ecc_check_t  expected;
+        ecc_result_t res;
+        data     = words[w];
+        code     = ecc_encode(width, data);
+        expected = own_check(cols, c, data);
+        for (int i = 0; i < c; i++) if (code[k+i] != expected[i]) bad_encode++;
+        if ((code & ecc_data_mask(width)) != data || (code & ~ecc_word_mask(width)) != 0)
+          bad_encode++;
+        res = ecc_decode(width, code);
+        if (res.data != data || res.corrected || res.uncorrectable || res.syndrome != 0)
+          bad_encode++;
+
+        // every single error corrected
+        for (int b = 0; b < width; b++) begin
+          ecc_word_t flipped;
+          flipped    = code;
+          flipped[b] = ~flipped[b];
+          res        = ecc_decode(width, flipped);
+          if (res.data != data || !res.corrected || res.uncorrectable ||
+              res.fixed_bit != ((b < k) ? b : -1)) begin
+            bad_single++;
+            if (bad_single <= 4)
+              $display("  width %0d data %h bit %0d: data %h corr %0d uncorr %0d fixed %0d",
+                       width, data, b, res.data, res.corrected, res.uncorrectable, res.fixed_bit);
+          end
+        end
+
+        // every double error detected, the data returned as read
+        for (int b1 = 0; b1 < width; b1++)
+          for (int b2 = b1 + 1; b2 < width; b2++) begin
+            ecc_word_t flipped;
+            flipped     = code;
+            flipped[b1] = ~flipped[b1];
+            flipped[b2] = ~flipped[b2];
+            res         = ecc_decode(width, flipped);
+            doubles++;
+            if (!res.uncorrectable || res.corrected ||
+                res.data != (flipped & ecc_data_mask(width))) begin
+              bad_double++;
+              if (bad_double <= 4)
+                $display("  width %0d data %h bits %0d %0d: corr %0d uncorr %0d", width, data,
+                         b1, b2, res.corrected, res.uncorrectable);
+            end
+          end
+      end
+      check(bad_encode == 0, $sformatf("width %0d: %0d words encoded against the own XOR, %0d wrong",
+                                       width, words.size(), bad_encode));
+      check(bad_single == 0, $sformatf("width %0d: %0d single errors corrected, %0d wrong", width,
+                                       width * words.size(), bad_single));
+      check(bad_double == 0, $sformatf("width %0d: %0d double errors detected, %0d wrong", width,
+                                       doubles, bad_double));
+    end
+    check(ecc_table_errors == 0, "time-0 table check of the package");
+  endtask
+
+  // ==========================================================================
   // Dispatcher
   // ==========================================================================
   initial begin
@@ -700,6 +833,7 @@ module tb;
       "ref_encoding":    test_encoding();
       "ref_ports":       test_ports();
       "ref_encoder_path": test_encoder_path();
+      "ref_ecc_code":    test_ecc_code();
       "all": begin
         test_faults();
         test_sweeps();
@@ -708,6 +842,7 @@ module tb;
         test_encoding();
         test_ports();
         test_encoder_path();
+        test_ecc_code();
       end
       default: begin
         failed++;
