@@ -13,6 +13,13 @@ package sm_tb_cfg_pkg;
 
   localparam int CFG_OPS        = 8;
   localparam int CFG_SLOT_FAULT = 8;
+  localparam int CFG_ENC_WINDOW = 24;
+
+  localparam bit [4:0] CFG_BG_WALK = 5'h1 << SM_BG_WALK;
+
+  // START refusals of an encoder-path draw, as bits of break_rule
+  localparam int CFG_BREAK_BIRA = 0;
+  localparam int CFG_BREAK_WALK = 1;
 
   // Class of a fault as draw_fault numbers them
   function automatic int fault_class_of(fault_t f);
@@ -77,6 +84,11 @@ package sm_tb_cfg_pkg;
     rand int unsigned loops;
     rand int unsigned budget;
 
+    // encoder path and repair mode
+    rand bit          enc_path;
+    rand bit          raw;
+    rand bit [1:0]    break_rule;
+
     // slots
     rand bit          enable     [SM_SLOTS];
     rand bit          heavy      [SM_SLOTS];
@@ -86,6 +98,13 @@ package sm_tb_cfg_pkg;
     // built in post_randomize
     bit [31:0]        program_words[$];
     sm_ref_cfg        ref_cfg;
+    bit [4:0]         refused_bgsel;
+    bit               refused_bira_en;
+
+    // preferences a test may fix, -1 leaves them to the draw
+    int               force_enc   = -1;
+    int               force_raw   = -1;
+    int               force_break = -1;
 
     // weighted preferences, drawn in pre_randomize
     bit               want_rom;
@@ -98,6 +117,9 @@ package sm_tb_cfg_pkg;
     bit               want_wide;
     bit               want_enable [SM_SLOTS];
     bit               want_heavy  [SM_SLOTS];
+    bit               want_enc;
+    bit               want_raw;
+    bit [1:0]         want_break;
 
     function void pre_randomize();
       want_rom         = pick_one(1, 3);
@@ -110,6 +132,10 @@ package sm_tb_cfg_pkg;
       want_wide        = pick_one(1, 5);
       foreach (want_enable[s]) want_enable[s] = pick_one(1, 2);
       foreach (want_heavy[s]) want_heavy[s] = pick_one(1, 9);
+      want_enc   = (force_enc >= 0) ? force_enc[0] : pick_one(3, 1);
+      want_raw   = (force_raw >= 0) ? force_raw[0] : pick_one(1, 1);
+      want_break = (force_break >= 0) ? force_break[1:0] :
+                   pick_one(1, 2) ? 2'($urandom_range(3, 1)) : 2'd0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -182,6 +208,24 @@ package sm_tb_cfg_pkg;
       window_span <= window_max;
     }
 
+    // Encoder-path runs are left to the tests that release c_enc
+    constraint c_enc {
+      enc_path == 1'b0;
+      raw == 1'b0;
+    }
+
+    // A drawn break of the START rules is kept for the refused START, and
+    // the run itself takes the walking background without the analyzers
+    constraint c_enc_rules {
+      soft enc_path == want_enc;
+      soft raw == want_raw;
+      soft break_rule == want_break;
+      !enc_path -> break_rule == 2'd0;
+      break_rule[CFG_BREAK_WALK] -> (bgsel & ~CFG_BG_WALK) != 5'd0;
+      enc_path -> parallel == 1'b1;
+      enc_path -> (!wide_window && window_span < CFG_ENC_WINDOW);
+    }
+
     constraint c_counts {
       pause <= 64;
       loops <= 2;
@@ -243,6 +287,12 @@ package sm_tb_cfg_pkg;
       ref_cfg.loops   = int'(loops);
       ref_cfg.stop_n  = int'(stop_n);
       ref_cfg.budget  = int'(budget);
+      ref_cfg.raw      = raw;
+      ref_cfg.enc_path = enc_path;
+      ref_cfg.bira_en  = 1'b0;
+      if (enc_path) ref_cfg.bgsel = bgsel | CFG_BG_WALK;
+      refused_bira_en = break_rule[CFG_BREAK_BIRA];
+      refused_bgsel   = break_rule[CFG_BREAK_WALK] ? (bgsel & ~CFG_BG_WALK) : ref_cfg.bgsel;
       foreach (enable[s]) begin
         ref_cfg.enable[s] = enable[s];
         ref_cfg.weight[s] = int'(weight[s]);
@@ -255,8 +305,46 @@ package sm_tb_cfg_pkg;
         s = $urandom_range(SM_SLOTS - 1, 0);
         ref_cfg.enable[s] = allowed[s];
       end
+
+      // an encoder-path run holds an ECC slot and a plain one
+      if (enc_path) begin
+        enable_one_of(1'b1);
+        enable_one_of(1'b0);
+      end
+    endfunction
+
+    function bit [15:0] ecc_mask();
+      bit [15:0] mask;
+      for (int s = 0; s < SM_SLOTS; s++) mask[s] = sm_cfg_ecc(s) != 0;
+      return mask;
+    endfunction
+
+    // Switches on an allowed slot with or without ECC unless one is on
+    function void enable_one_of(bit ecc);
+      bit [15:0] kind;
+      int        candidates[$];
+      kind = ecc ? ecc_mask() : ~ecc_mask();
+      if ((ref_cfg.enable_mask() & kind) != 0) return;
+      for (int s = 0; s < SM_SLOTS; s++) if (allowed[s] && kind[s]) candidates.push_back(s);
+      if (candidates.size() == 0) return;
+      ref_cfg.enable[candidates[$urandom_range(candidates.size() - 1, 0)]] = 1'b1;
+    endfunction
+
+    // Set when the drawn set-up breaks a START rule of the mode
+    function bit refused_draw();
+      return enc_path && break_rule != 2'd0;
     endfunction
   endclass
+
+  // Cell class of a check-bit fault class
+  function automatic int check_cell_class(int cls);
+    case (cls)
+      FC_CHK_SAF:       return FC_SAF;
+      FC_CHK_TF:        return FC_TF;
+      FC_CHK_CFIN_WORD: return FC_CFIN_WORD;
+      default:          return FC_CFID;
+    endcase
+  endfunction
 
   // ==========================================================================
   // Fault map
@@ -271,6 +359,7 @@ package sm_tb_cfg_pkg;
     int               addr_lo      = 0;
     int               addr_hi      = 16383;
     int unsigned      max_per_slot = 2;
+    bit               check_classes = 1'b0;
 
     rand int unsigned count       [SM_SLOTS];
     rand int unsigned fault_class [SM_SLOTS * CFG_SLOT_FAULT];
@@ -286,7 +375,10 @@ package sm_tb_cfg_pkg;
     }
 
     constraint c_class {
-      foreach (fault_class[i]) fault_class[i] <= FC_CFID_WORD;
+      foreach (fault_class[i]) {
+        !check_classes -> fault_class[i] <= FC_CFID_WORD;
+        check_classes -> fault_class[i] inside {[FC_SAF:FC_CFID_WORD], [FC_CHK_SAF:FC_CHK_CFID]};
+      }
     }
 
     function void post_randomize();
@@ -296,9 +388,16 @@ package sm_tb_cfg_pkg;
         used.delete();
         for (int n = 0; n < int'(count[s]); n++) begin
           fault_t f;
-          if (draw_fault(int'(fault_class[s*CFG_SLOT_FAULT+n]), s, addr_lo, addr_hi, 0, 0, used,
-                         f))
-            faults.push_back(f);
+          int     cls;
+          bit     ok;
+          cls = int'(fault_class[s*CFG_SLOT_FAULT+n]);
+          // a check-bit class on a plain slot takes its cell class
+          if (cls >= FC_CHK_SAF && sm_cfg_ecc(s) != 0)
+            ok = draw_check_fault(cls, s, addr_lo, addr_hi, used, f);
+          else if (cls >= FC_CHK_SAF)
+            ok = draw_fault(check_cell_class(cls), s, addr_lo, addr_hi, 0, 0, used, f);
+          else ok = draw_fault(cls, s, addr_lo, addr_hi, 0, 0, used, f);
+          if (ok) faults.push_back(f);
         end
       end
     endfunction

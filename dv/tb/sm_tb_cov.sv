@@ -20,6 +20,17 @@ package sm_tb_cov_pkg;
   localparam int COV_HOLD_TOKENS      = 2;
   localparam int COV_HOLD_QUIESCE     = 3;
 
+  // Repair loaded for an encoder-path run
+  localparam int COV_REPAIR_NONE  = 0;
+  localparam int COV_REPAIR_WORDS = 1;
+  localparam int COV_REPAIR_COL   = 2;
+  localparam int COV_REPAIR_BOTH  = 3;
+
+  // START rules broken by a refused encoder-path set-up
+  localparam int COV_REFUSE_WALK  = 1;
+  localparam int COV_REFUSE_BIRA  = 2;
+  localparam int COV_REFUSE_BOTH  = 3;
+
   // Check-bit cells of the ECC slots, numbered in slot order with check bit
   // 0 of each slot first
   function automatic int cov_check_base(int slot);
@@ -117,6 +128,37 @@ package sm_tb_cov_pkg;
       x_cell_value: cross cp_cell, cp_value;
     endgroup
 
+    // Encoder-path runs by repair mode, loaded repair, session make-up and
+    // the cells of the ECC slots' faults
+    covergroup cg_enc_run with function sample(bit raw, int repair, bit mixed, bit data_fault,
+                                               bit check_fault);
+      cp_raw: coverpoint raw;
+      cp_repair: coverpoint repair {
+        bins none         = {COV_REPAIR_NONE};
+        bins spare_words  = {COV_REPAIR_WORDS};
+        bins spare_column = {COV_REPAIR_COL};
+        bins both         = {COV_REPAIR_BOTH};
+      }
+      cp_mixed: coverpoint mixed {
+        bins ecc_and_plain = {1};
+      }
+      cp_data_fault: coverpoint data_fault {
+        bins data_cell = {1};
+      }
+      cp_check_fault: coverpoint check_fault {
+        bins check_cell = {1};
+      }
+      x_raw_repair: cross cp_raw, cp_repair;
+    endgroup
+
+    covergroup cg_enc_refusal with function sample(int rule);
+      cp_rule: coverpoint rule {
+        bins no_walk = {COV_REFUSE_WALK};
+        bins bira_en = {COV_REFUSE_BIRA};
+        bins both    = {COV_REFUSE_BOTH};
+      }
+    endgroup
+
     covergroup cg_record with function sample(int bg_kind, bit port, bit multi, bit pair);
       cp_bg: coverpoint bg_kind {
         bins kind[] = {[0:SM_BG_KINDS-1]};
@@ -187,6 +229,8 @@ package sm_tb_cov_pkg;
       cg_element      = new();
       cg_fault        = new();
       cg_check_bit    = new();
+      cg_enc_run      = new();
+      cg_enc_refusal  = new();
       cg_record       = new();
       cg_slot         = new();
       cg_read_latency = new();
@@ -232,6 +276,17 @@ package sm_tb_cov_pkg;
       samples++;
     endfunction
 
+    function void sample_enc_run(bit raw, int repair, bit mixed, bit data_fault,
+                                 bit check_fault);
+      cg_enc_run.sample(raw, repair, mixed, data_fault, check_fault);
+      samples++;
+    endfunction
+
+    function void sample_enc_refusal(int rule);
+      cg_enc_refusal.sample(rule);
+      samples++;
+    endfunction
+
     function void sample_record(int bg_kind, bit port, bit multi, bit pair);
       cg_record.sample(bg_kind, port, multi, pair);
       samples++;
@@ -261,6 +316,8 @@ package sm_tb_cov_pkg;
                cg_read_latency.get_coverage());
       $display("coverage: hold %5.1f %%  corner %5.1f %%  check bits %5.1f %%",
                cg_hold.get_coverage(), cg_corner.get_coverage(), cg_check_bit.get_coverage());
+      $display("coverage: encoder-path runs %5.1f %%  refusals %5.1f %%",
+               cg_enc_run.get_coverage(), cg_enc_refusal.get_coverage());
     endfunction
   endclass
 

@@ -767,6 +767,7 @@ task automatic run_ecc_march_test(input string name, output bit found);
     "ecc_enc_refusals":  ecc_enc_refusals();
     "ecc_enc_bira_kept": ecc_enc_bira_kept();
     "ecc_enc_time":      ecc_enc_time();
+    "ecc_enc_rand":      march_ucode_rand(1'b1, 1'b0, 1'b1);
     default:             found = 1'b0;
   endcase
 endtask

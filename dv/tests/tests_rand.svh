@@ -23,6 +23,7 @@ task automatic march_cover(march_cfg_t c, march_model_t m, march_result_t r);
     if (mem[s].reads > 0) cov.sample_reads(s, 1'b0);
     if (mem[s].reads_b > 0) cov.sample_reads(s, 1'b1);
   end
+  if (c.enc_path) march_cover_enc(c, m);
   if (r.full_holds > 0) cov.sample_hold(sm_tb_cov_pkg::COV_HOLD_FIFO_FULL);
   if (r.stops > 0) cov.sample_hold(sm_tb_cov_pkg::COV_HOLD_STOP);
   if (r.mid_element_stops > 0) cov.sample_corner(sm_tb_cov_pkg::COV_STOP_MID_ELEM);
@@ -39,6 +40,112 @@ task automatic march_cover(march_cfg_t c, march_model_t m, march_result_t r);
   end
 endtask
 
+// Repair, session make-up and fault cells of an encoder-path run
+function automatic void march_cover_enc(march_cfg_t c, march_model_t m);
+  bit [15:0] ecc;
+  bit        words;
+  bit        column;
+  bit        mixed;
+  bit        data_fault;
+  bit        check_fault;
+  ecc         = march_ecc_slots();
+  words       = 1'b0;
+  column      = 1'b0;
+  mixed       = 1'b0;
+  data_fault  = 1'b0;
+  check_fault = 1'b0;
+  for (int s = 0; s < S; s++) begin
+    if (!c.enable[s]) continue;
+    for (int k = 0; k < SM_SPARE_WORDS; k++) if (m.rep_word_valid[s][k]) words = 1'b1;
+    if (m.rep_col_valid[s]) column = 1'b1;
+    if (!ecc[s]) continue;
+    foreach (m.mem[s].faults[i]) begin
+      if (m.mem[s].faults[i].bit_idx < slot_data_bits(s)) data_fault = 1'b1;
+      else if (m.mem[s].faults[i].bit_idx < slot_width(s)) check_fault = 1'b1;
+    end
+  end
+  foreach (m.sessions[n])
+    if ((m.sessions[n].members & ecc) != 0 && (m.sessions[n].members & ~ecc) != 0) mixed = 1'b1;
+  cov.sample_enc_run(c.raw, {column, words}, mixed, data_fault, check_fault);
+endfunction
+
+// ============================================================================
+// Repair loaded for random runs
+// ============================================================================
+// Spare words in the run's window and a spare column on every enabled slot,
+// as the kind asks, loaded from the fuses by a power-on reset. A column of
+// an ECC slot is put on a check bit in half the draws. The model takes the
+// spare registers as cleared by the power-on reset.
+task automatic rand_load_repair(march_cfg_t c, int kind);
+  int record;
+  record = 0;
+  fuse.clear();
+  for (int s = 0; s < S; s++) begin
+    int hi;
+    bit used[int];
+    if (!c.enable[s]) continue;
+    hi = (c.addr_hi < slot_words(s)) ? c.addr_hi : slot_words(s) - 1;
+    used.delete();
+    if (kind[0] && c.addr_lo <= hi) begin
+      int count;
+      count = $urandom_range(SM_SPARE_WORDS, 1);
+      for (int n = 0; n < count; n++) begin
+        int addr;
+        addr = sm_ref_pkg::draw_addr(c.addr_lo, hi, used);
+        if (addr < 0) break;
+        fuse.preload(record, fuse_record(s, 1'b0, addr));
+        record++;
+      end
+    end
+    if (kind[1]) begin
+      int col_bit;
+      if (slot_check_bits(s) != 0 && $urandom_range(1, 0) == 1)
+        col_bit = $urandom_range(slot_width(s) - 1, slot_data_bits(s));
+      else col_bit = $urandom_range(slot_width(s) - 1, 0);
+      fuse.preload(record, fuse_record(s, 1'b1, col_bit));
+      record++;
+    end
+  end
+  rp_por_reload("repair of a random run");
+endtask
+
+// Issue cycles within the budget, and an encoder-path run with an ECC slot
+// and a plain one in some session
+function automatic bit rand_draw_fits(march_cfg_t c, longint max_issue);
+  march_model_t scratch;
+  longint       total;
+  bit           mixed;
+  bit [15:0]    ecc;
+  ecc     = march_ecc_slots();
+  scratch = new();
+  scratch.run(c);
+  total = 0;
+  mixed = 1'b0;
+  foreach (scratch.sessions[n]) begin
+    total += scratch.sessions[n].issue_cycles;
+    if ((scratch.sessions[n].members & ecc) != 0 && (scratch.sessions[n].members & ~ecc) != 0)
+      mixed = 1'b1;
+  end
+  return total <= max_issue && (!c.enc_path || mixed);
+endfunction
+
+// The START of a draw that breaks a rule of the encoder-path mode is
+// refused, then the run starts with the rule kept
+task automatic rand_refused_start(sm_tb_cfg_pkg::sm_run_cfg rc, march_cfg_t c, int run);
+  bit [4:0] bgsel;
+  int       rule;
+  bgsel     = c.bgsel;
+  c.bira_en = rc.refused_bira_en;
+  c.bgsel   = rc.refused_bgsel;
+  rule      = (rc.refused_bira_en ? sm_tb_cov_pkg::COV_REFUSE_BIRA : 0) |
+              (!rc.refused_bgsel[SM_BG_WALK] ? sm_tb_cov_pkg::COV_REFUSE_WALK : 0);
+  em_start_refused(c, 1'b1, $sformatf("random run %0d, BIRA_EN %0d BGSEL %02h", run, c.bira_en,
+                                      c.bgsel));
+  cov.sample_enc_refusal(rule);
+  c.bira_en = 1'b0;
+  c.bgsel   = bgsel;
+endtask
+
 // ============================================================================
 // Random microcode programs on random slot subsets
 // ============================================================================
@@ -46,7 +153,12 @@ endtask
 // fault map is drawn over the enabled slots and the run's window. A wide
 // draw also takes ROM programs, LOG_EN and STOP_N from the solver, and a draw
 // with every port mode takes PORT_MODE from it as well.
-task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0);
+//
+// With enc set the draw takes encoder-path runs, REPAIR_MODE.RAW, START
+// refusals and check-bit faults, and each run loads a new repair. Its first
+// eight runs step through RAW and the repair kinds and fix the refusals, so
+// that every combination is seen whatever the seed; later runs draw them.
+task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0, bit enc = 1'b0);
   sm_tb_cfg_pkg::sm_run_cfg   rc;
   sm_tb_cfg_pkg::sm_fault_map fm;
   int                         runs;
@@ -64,6 +176,10 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0);
     rc.c_stop.constraint_mode(0);
   end
   if (all_ports) rc.c_order.constraint_mode(0);
+  if (enc) begin
+    rc.c_enc.constraint_mode(0);
+    fm.check_classes = 1'b1;
+  end
 
   for (int run = 0; run < runs; run++) begin
     march_cfg_t    c;
@@ -77,13 +193,23 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0);
     rc.allowed = ($urandom_range(3, 0) == 0) ? 16'hFFFF : 16'hFFFE;
     tries      = 0;
     drawn      = 1'b0;
+    if (enc && run < 8) begin
+      int breaks[8] = '{0, 1, 0, 2, 0, 3, 0, 1};
+      rc.force_enc   = 1;
+      rc.force_raw   = run % 2;
+      rc.force_break = breaks[run];
+    end else begin
+      rc.force_enc   = -1;
+      rc.force_raw   = -1;
+      rc.force_break = -1;
+    end
     while (!drawn && tries < 200) begin
       tries++;
       if (rc.randomize() == 0) begin
         tb_error("run set-up constraints cannot be met");
         break;
       end
-      drawn = march_cost(rc.ref_cfg) <= longint'(o.max_issue);
+      drawn = rand_draw_fits(rc.ref_cfg, longint'(o.max_issue));
     end
     if (!drawn) begin
       tb_error("no random program within the issue budget");
@@ -91,7 +217,12 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0);
     end
     c = rc.ref_cfg;
 
+    if (enc) rand_load_repair(c, (run < 8) ? (run / 2) % 4 : $urandom_range(3, 0));
+    if (rc.refused_draw()) rand_refused_start(rc, c, run);
+    if (enc) em_repair_mode(c, c.raw);
+
     m = new();
+    if (enc) for (int s = 0; s < S; s++) cov_model_repair(m, s, rp_block.slot[s]);
     march_load(m, 1'b1);
     fm.slots   = c.enable_mask();
     fm.addr_lo = c.addr_lo;
@@ -105,6 +236,7 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0);
                       c.describe()));
     march_execute(c, m, o, r);
   end
+  if (enc) reg_write(SM_REG_REPAIR_MODE, 32'h0);
 endtask
 
 // ============================================================================
