@@ -755,6 +755,193 @@ task automatic ecc_enc_time();
 endtask
 
 // ============================================================================
+// Encoder-path runs with a repair on a plain slot and an ECC slot
+// ============================================================================
+// Slot 3 has no ECC and slot 6 has, and each has two spare words and its
+// spare column, slot 6's on a check bit. Faults in a repaired column and in
+// a spare word's macro word are seen in the raw runs only, the others in
+// both, and only slot 6 sets ECC_ENC_FAIL.
+function automatic void em_add_saf(march_model_t m, int s, int addr, int bit_idx);
+  fault_t f;
+  f.kind      = FK_SAF;
+  f.slot      = s;
+  f.addr      = addr;
+  f.bit_idx   = bit_idx;
+  f.aggr_addr = 0;
+  f.aggr_bit  = 0;
+  f.value     = 1'($urandom);
+  f.value2    = 1'b0;
+  f.delay     = 0;
+  march_fault(m, f);
+endfunction
+
+// Words of a slot with a fail record in the model, as a sorted list
+function automatic string em_fail_words(march_model_t m, int s);
+  bit    seen[int];
+  string text;
+  foreach (m.recs[n]) if (m.recs[n].mem == s) seen[m.recs[n].addr] = 1'b1;
+  text = "";
+  foreach (seen[a]) text = {text, $sformatf(" %0d", a)};
+  return text;
+endfunction
+
+function automatic string em_word_list(int words[$]);
+  string text;
+  words.sort();
+  text = "";
+  foreach (words[i]) text = {text, $sformatf(" %0d", words[i])};
+  return text;
+endfunction
+
+task automatic ecc_enc_plain_repair();
+  int        plain = 3;
+  int        coded = 6;
+  int        lo;
+  int        hi;
+  int        plain_col;
+  int        coded_col;
+  int        plain_bit;
+  int        plain_words[2];
+  int        coded_words[2];
+  int        record;
+  bit [15:0] slots;
+
+  tb_check(!march_ecc_slots()[plain] && march_ecc_slots()[coded],
+           "slot 3 must be plain and slot 6 an ECC slot");
+  slots       = (16'h1 << plain) | (16'h1 << coded);
+  lo          = $urandom_range(60, 0);
+  hi          = lo + 15;
+  plain_col   = $urandom_range(slot_width(plain) - 1, 0);
+  coded_col   = slot_data_bits(coded) + $urandom_range(slot_check_bits(coded) - 1, 0);
+  plain_words = '{lo + 2, lo + 6};
+  coded_words = '{lo + 4, lo + 10};
+  do plain_bit = $urandom_range(slot_width(plain), 0); while (plain_bit == plain_col);
+
+  fuse.clear();
+  record = 0;
+  foreach (plain_words[i]) begin
+    fuse.preload(record, fuse_record(plain, 1'b0, plain_words[i]));
+    fuse.preload(record + 1, fuse_record(coded, 1'b0, coded_words[i]));
+    record += 2;
+  end
+  fuse.preload(record, fuse_record(plain, 1'b1, plain_col));
+  fuse.preload(record + 1, fuse_record(coded, 1'b1, coded_col));
+  rp_por_reload("encoder path with a repaired plain slot");
+  tb_check(rp_block.slot[plain].col_valid && rp_block.slot[coded].col_valid &&
+           rp_block.slot[plain].word_valid[1] && rp_block.slot[coded].word_valid[1],
+           "both slots repaired after the load");
+
+  for (int faulty = 0; faulty < 2; faulty++)
+    for (int raw = 0; raw < 2; raw++) begin
+      march_cfg_t    c;
+      march_model_t  m;
+      march_result_t r;
+      string         what;
+      int            plain_fails[$];
+      int            coded_fails[$];
+      what = $sformatf("%s arrays, RAW %s", faulty ? "faulty" : "good", raw ? "set" : "clear");
+      c    = em_cfg(slots, lo, hi, (raw != 0) ? EM_WALK : (EM_WALK | 5'h03), 1'b1);
+      c.port_mode = (faulty != 0) ? SM_PORTM_A_B : SM_PORTM_ELEM;
+      m    = new();
+      for (int s = 0; s < S; s++) cov_model_repair(m, s, rp_block.slot[s]);
+      march_load(m, 1'b1);
+      if (faulty) begin
+        // repaired column cells and spare words' macro words
+        em_add_saf(m, plain, lo + 1, plain_col);
+        em_add_saf(m, plain, plain_words[0], 1);
+        em_add_saf(m, coded, lo + 5, coded_col);
+        em_add_saf(m, coded, coded_words[0], 2);
+        // cells in use in both modes: a plain bit, a check bit and the spare
+        // column, which holds the top logical bit of slot 6
+        em_add_saf(m, plain, lo + 3, plain_bit);
+        em_add_saf(m, coded, lo + 7, slot_data_bits(coded) +
+                                      ((coded_col == slot_data_bits(coded)) ? 1 : 0));
+        em_add_saf(m, coded, lo + 9, slot_width(coded));
+        plain_fails = '{lo + 3};
+        coded_fails = '{lo + 7, lo + 9};
+        if (raw) begin
+          plain_fails.push_back(lo + 1);
+          plain_fails.push_back(plain_words[0]);
+          coded_fails.push_back(lo + 5);
+          coded_fails.push_back(coded_words[0]);
+        end
+      end
+      em_repair_mode(c, raw[0]);
+      march_execute(c, m, march_default_opts(), r);
+      tb_check(m.sessions.size() == 1 && m.sessions[0].members == slots,
+               $sformatf("%s: model formed %0d sessions", what, m.sessions.size()));
+      tb_check(em_fail_words(m, plain) == em_word_list(plain_fails),
+               $sformatf("%s: slot %0d fails at words%s, expected%s", what, plain,
+                         em_fail_words(m, plain), em_word_list(plain_fails)));
+      tb_check(em_fail_words(m, coded) == em_word_list(coded_fails),
+               $sformatf("%s: slot %0d fails at words%s, expected%s", what, coded,
+                         em_fail_words(m, coded), em_word_list(coded_fails)));
+      tb_check(r.enc_fail == (faulty ? (16'h1 << coded) : 16'h0) &&
+               r.slot_fail == (faulty ? slots : 16'h0),
+               $sformatf("%s: SLOT_FAIL %04h ECC_ENC_FAIL %04h", what, r.slot_fail, r.enc_fail));
+      $display("encoder path with a repaired plain slot, %s: %0d records, SLOT_FAIL %04h ECC_ENC_FAIL %04h",
+               what, r.recs_seen, r.slot_fail, r.enc_fail);
+    end
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+endtask
+
+// ============================================================================
+// Encoder-path March C- on every slot of the table
+// ============================================================================
+// A passing run, then a stuck check-bit cell in each ECC slot, which the
+// walking background writes both ways
+task automatic ecc_enc_four_slot();
+  bit [15:0] ecc;
+  bit [15:0] slots;
+  int        lo;
+  int        hi;
+
+  ecc   = march_ecc_slots();
+  slots = 16'((32'h1 << S) - 1);
+  tb_check(ecc != '0, "no ECC slot in this table");
+  lo = $urandom_range(40, 0);
+  hi = lo + 7;
+  for (int faulty = 0; faulty < 2; faulty++) begin
+    march_cfg_t    c;
+    march_model_t  m;
+    march_result_t r;
+    fault_t        placed[$];
+    int            classes[$];
+    c = em_cfg(slots, lo, hi, EM_WALK, 1'b1);
+    m = new();
+    march_load(m, 1'b1);
+    if (faulty) begin
+      classes = '{sm_ref_pkg::FC_CHK_SAF};
+      em_place(m, ecc, lo, hi, classes, placed);
+    end
+    em_repair_mode(c, 1'b0);
+    march_execute(c, m, march_default_opts(), r);
+    if (!faulty) begin
+      tb_check(m.pass && r.slot_fail == 0 && r.enc_fail == 0,
+               $sformatf("passing run: SLOT_FAIL %04h ECC_ENC_FAIL %04h", r.slot_fail, r.enc_fail));
+    end else begin
+      tb_check(m.enc_fail == ecc && r.enc_fail == ecc && r.slot_fail == ecc,
+               $sformatf("check-bit faults: SLOT_FAIL %04h ECC_ENC_FAIL %04h, model %04h",
+                         r.slot_fail, r.enc_fail, m.enc_fail));
+      foreach (placed[i]) begin
+        bit found;
+        found = 1'b0;
+        foreach (m.recs[n])
+          if (m.recs[n].mem == placed[i].slot && m.recs[n].addr == placed[i].addr &&
+              m.recs[n].bit_idx == placed[i].bit_idx)
+            found = 1'b1;
+        tb_check(found, $sformatf("no record of %s", fault_name(placed[i])));
+        $display("encoder path on the table: %s %s", fault_name(placed[i]),
+                 found ? "found" : "MISSED");
+      end
+    end
+    $display("encoder path on the table: %s run, %0d operations, %0d records, SLOT_FAIL %04h ECC_ENC_FAIL %04h",
+             faulty ? "faulty" : "passing", m.total_ops, r.recs_seen, r.slot_fail, r.enc_fail);
+  end
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_ecc_march_test(input string name, output bit found);
@@ -767,6 +954,8 @@ task automatic run_ecc_march_test(input string name, output bit found);
     "ecc_enc_refusals":  ecc_enc_refusals();
     "ecc_enc_bira_kept": ecc_enc_bira_kept();
     "ecc_enc_time":      ecc_enc_time();
+    "ecc_enc_plain_repair": ecc_enc_plain_repair();
+    "ecc_enc_four_slot": ecc_enc_four_slot();
     "ecc_enc_rand":      march_ucode_rand(1'b1, 1'b0, 1'b1);
     default:             found = 1'b0;
   endcase
