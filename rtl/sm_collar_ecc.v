@@ -83,11 +83,11 @@ module sm_collar_ecc (
   localparam DATA_BITS = sm_cfg_data_bits(SLOT);
   localparam LANES     = (DATA_BITS + 7) / 8;
 
+  // codeword bits
   localparam [SM_DATA_W-1:0] CODE_MASK = {SM_DATA_W{1'b1}} >> (SM_DATA_W - WIDTH);
-  localparam [SM_DATA_W-1:0] DATA_MASK = {SM_DATA_W{1'b1}} >> (SM_DATA_W - DATA_BITS);
-  localparam [SM_PHYS_W-1:0] SPARE_BIT = {{(SM_PHYS_W - 1) {1'b0}}, 1'b1} << WIDTH;
 
   // A decoded backdoor read carries its flags above every data bit.
+  localparam [SM_DATA_W-1:0] DATA_MASK = {SM_DATA_W{1'b1}} >> (SM_DATA_W - DATA_BITS);
   localparam CORR_BIT   = SM_PHYS_W - 2;
   localparam UNCORR_BIT = SM_PHYS_W - 1;
 
@@ -239,7 +239,7 @@ module sm_collar_ecc (
 
       // With RAW set the codeword is not steered and the spare column takes
       // its raw background bit.
-      wire [SM_PHYS_W-1:0] ecc_a_raw_word = {1'b0, ecc_a_code} | (mac_wdata & SPARE_BIT);
+      wire [SM_PHYS_W-1:0] ecc_a_raw_word = sm_ecc_raw_word(ecc_a_code, mac_wdata, WIDTH);
 
       assign a_test_wdata = !ecc_a_test_s2 ? mac_wdata : raw ? ecc_a_raw_word : a_steer_data;
       assign a_test_wmask = !ecc_a_test_s2 ? mac_wmask : raw ? mac_wmask : a_steer_mask;
@@ -258,7 +258,7 @@ module sm_collar_ecc (
             .code(ecc_b_code)
         );
 
-        wire [SM_PHYS_W-1:0] ecc_b_raw_word = {1'b0, ecc_b_code} | (mac_wdata & SPARE_BIT);
+        wire [SM_PHYS_W-1:0] ecc_b_raw_word = sm_ecc_raw_word(ecc_b_code, mac_wdata, WIDTH);
 
         assign b_word       = ecc_b_code;
         assign b_lmask      = CODE_MASK & {SM_DATA_W{ecc_b_test_s2 || ecc_b_whole}};

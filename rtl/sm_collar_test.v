@@ -60,6 +60,7 @@ module sm_collar_test (
   // verilog_format: off (constants and ports)
 `include "sm_defs.vh"
 `include "sm_config.vh"
+`include "sm_ecc.vh"
 
   // ==========================================================================
   // Slot geometry
@@ -371,7 +372,7 @@ module sm_collar_test (
     end
   endgenerate
 
-  // expected-data descriptor, expanded again at the compare
+  // expected-data descriptor
   localparam DESC_W = SM_BGK_W + SM_BGIDX_W + 3 + SM_TAG_W + SM_ADDR_W;
 
   wire [DESC_W-1:0] col_desc_s2 = {
@@ -387,11 +388,14 @@ module sm_collar_test (
   reg [DESC_W-1:0] col_desc_s4;
   reg [DESC_W-1:0] col_desc_s5;
 
+  // The background fields are read at this stage by slots without ECC only.
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SM_BGK_W-1:0] col_bg_kind_s5;
   wire [SM_BGIDX_W-1:0] col_bg_idx_s5;
   wire col_pol_s5;
   wire col_row_odd_s5;
   wire col_column_odd_s5;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [SM_TAG_W-1:0] col_tag_s5;
   wire [SM_ADDR_W-1:0] col_addr_s5;
 
@@ -415,29 +419,17 @@ module sm_collar_test (
   assign dir_rdata  = col_dir_read_s5 ? col_rdata_s5 : {SM_PHYS_W{1'b0}};
 
   // ==========================================================================
-  // Stages 5 and 6: compare and fail summary
+  // Stages 4 and 5: expected word
   // ==========================================================================
+  // An ECC slot expands the background one stage early and registers the
+  // expected word, raw or through the second encoder, so the compare stage
+  // keeps its depth and SM_CMP_LAT stays. The encoded word is steered like
+  // the write.
   wire [SM_PHYS_W-1:0] col_expect_s5;
   wire [SM_PHYS_W-1:0] col_fail_vec_s6;
   wire [ SM_BIT_W-1:0] col_fail_bit_s6;
   wire                 col_fail_multi_s6;
   wire                 col_fail_s6;
-
-  sm_data_expand #(
-      .SLOT(SLOT)
-  ) u_expect_expand (
-      .bg_kind(col_bg_kind_s5),
-      .bg_idx (col_bg_idx_s5),
-      .pol    (col_pol_s5),
-      .row_odd(col_row_odd_s5),
-      .col_odd(col_column_odd_s5),
-      .data   (col_expect_s5)
-  );
-
-  // An encoder-path compare expects the codeword, built from the
-  // descriptor one stage early and registered, so the compare stage keeps
-  // its depth and SM_CMP_LAT stays. It is steered like the write.
-  wire [SM_PHYS_W-1:0] col_cmp_expect_s5;
 
   generate
     if (ECC != 0) begin : g_enc_expect
@@ -453,7 +445,7 @@ module sm_collar_test (
       wire [ SM_PHYS_W-1:0] col_bg_s4;
       wire [ SM_DATA_W-1:0] col_code_s4;
       wire [ SM_PHYS_W-1:0] col_placed_s4;
-      reg  [ SM_PHYS_W-1:0] col_enc_expect_s5;
+      reg  [ SM_PHYS_W-1:0] col_word_s5;
       reg                   col_enc_s5;
       reg                   col_enc_s6;
 
@@ -462,7 +454,7 @@ module sm_collar_test (
 
       sm_data_expand #(
           .SLOT(SLOT)
-      ) u_enc_expand (
+      ) u_expect_expand (
           .bg_kind(col_bg_kind_s4),
           .bg_idx (col_bg_idx_s4),
           .pol    (col_pol_s4),
@@ -497,13 +489,11 @@ module sm_collar_test (
 
       // With RAW set the codeword is not steered and the spare column
       // expects its raw background bit.
-      localparam [SM_PHYS_W-1:0] SPARE_BIT = {{(SM_PHYS_W - 1) {1'b0}}, 1'b1} << WIDTH;
-
-      wire [SM_PHYS_W-1:0] col_raw_word_s4 = {1'b0, col_code_s4} | (col_bg_s4 & SPARE_BIT);
+      wire [SM_PHYS_W-1:0] col_raw_word_s4 = sm_ecc_raw_word(col_code_s4, col_bg_s4, WIDTH);
 
       always @(posedge clk) begin
         if (col_cmp_s4) begin
-          col_enc_expect_s5 <= raw ? col_raw_word_s4 : col_placed_s4;
+          col_word_s5 <= !enc_path ? col_bg_s4 : raw ? col_raw_word_s4 : col_placed_s4;
         end
       end
 
@@ -521,20 +511,33 @@ module sm_collar_test (
         end
       end
 
-      assign col_cmp_expect_s5 = col_enc_s5 ? col_enc_expect_s5 : col_expect_s5;
-      assign fail_enc          = col_fail_s6 && col_enc_s6;
+      assign col_expect_s5 = col_word_s5;
+      assign fail_enc      = col_fail_s6 && col_enc_s6;
     end else begin : g_raw_expect
-      assign col_cmp_expect_s5 = col_expect_s5;
-      assign fail_enc          = 1'b0;
+      sm_data_expand #(
+          .SLOT(SLOT)
+      ) u_expect_expand (
+          .bg_kind(col_bg_kind_s5),
+          .bg_idx (col_bg_idx_s5),
+          .pol    (col_pol_s5),
+          .row_odd(col_row_odd_s5),
+          .col_odd(col_column_odd_s5),
+          .data   (col_expect_s5)
+      );
+
+      assign fail_enc = 1'b0;
     end
   endgenerate
 
+  // ==========================================================================
+  // Stages 5 and 6: compare and fail summary
+  // ==========================================================================
   sm_collar_cmp u_cmp (
       .clk        (clk),
       .rst_n      (rst_n),
       .cmp_en     (col_cmp_s5),
       .rdata      (col_rdata_s5),
-      .expect_data(col_cmp_expect_s5),
+      .expect_data(col_expect_s5),
       .cmp_mask   (cmp_mask),
       .fail_valid (col_fail_s6),
       .fail_vec   (col_fail_vec_s6),

@@ -94,4 +94,17 @@ function [(1<<SM_ECC_CHECK_MAX)-1:0] sm_ecc_corr_set;
     end
   end
 endfunction
+
+// ----------------------------------------------------------------------------
+// Raw codeword
+// ----------------------------------------------------------------------------
+// Codeword on the logical bits, spare column from its raw background bit
+function [SM_PHYS_W-1:0] sm_ecc_raw_word;
+  input [SM_DATA_W-1:0] codeword;
+  input [SM_PHYS_W-1:0] background;
+  input integer width;
+  begin
+    sm_ecc_raw_word = {1'b0, codeword} | (background & ({{(SM_PHYS_W - 1) {1'b0}}, 1'b1} << width));
+  end
+endfunction
 // verilog_format: on
