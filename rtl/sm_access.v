@@ -48,6 +48,7 @@ module sm_access (
 
   `include "sm_defs.vh"
   `include "sm_config.vh"
+  `include "sm_ecc.vh"
 
   // ==========================================================================
   // Ports
@@ -231,23 +232,8 @@ module sm_access (
   // ==========================================================================
   // Slot kinds
   // ==========================================================================
-  wire [SLOT_N-1:0] acc_ecc_slots;
-  wire [SLOT_N-1:0] acc_two_port_slots;
-
-  genvar n;
-  generate
-    for (n = 0; n < SLOT_N; n = n + 1) begin : g_slot_kind
-      if (n < S) begin : g_present
-        localparam integer ECC = sm_cfg_ecc(n);
-        localparam integer TWO_PORT = sm_cfg_two_port(n);
-        assign acc_ecc_slots[n]      = (ECC != 0);
-        assign acc_two_port_slots[n] = (TWO_PORT != 0);
-      end else begin : g_absent
-        assign acc_ecc_slots[n]      = 1'b0;
-        assign acc_two_port_slots[n] = 1'b0;
-      end
-    end
-  endgenerate
+  wire [SLOT_N-1:0] acc_ecc_slots = sm_cfg_slot_set(SM_SET_ECC);
+  wire [SLOT_N-1:0] acc_two_port_slots = sm_cfg_slot_set(SM_SET_TWO_PORT);
 
   // ==========================================================================
   // Backdoor command

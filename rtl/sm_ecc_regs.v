@@ -66,7 +66,9 @@ module sm_ecc_regs (
   // ==========================================================================
   // Code geometry
   // ==========================================================================
-  wire [S-1:0]            ecc_mask;
+  localparam [N-1:0] ECC_SLOTS = sm_cfg_slot_set(SM_SET_ECC);
+
+  wire [S-1:0]            ecc_mask = ECC_SLOTS[S-1:0];
   wire [N*32-1:0]         ecc_geom_table;
 
   genvar n;
@@ -79,7 +81,6 @@ module sm_ecc_regs (
         localparam [31:0] WORD = (FLAG << SM_EGEOM_ECC) | (CHECK << SM_EGEOM_C_LSB) |
             (DATA << SM_EGEOM_K_LSB);
 
-        assign ecc_mask[n] = (FLAG != 0);
         assign ecc_geom_table[n*32+:32] = WORD;
       end else begin : g_absent
         assign ecc_geom_table[n*32+:32] = 32'd0;

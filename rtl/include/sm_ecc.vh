@@ -107,4 +107,26 @@ function [SM_PHYS_W-1:0] sm_ecc_raw_word;
     sm_ecc_raw_word = {1'b0, codeword} | (background & ({{(SM_PHYS_W - 1) {1'b0}}, 1'b1} << width));
   end
 endfunction
+
+// ----------------------------------------------------------------------------
+// Slot sets
+// ----------------------------------------------------------------------------
+localparam SM_SET_ECC      = 0;
+localparam SM_SET_TWO_PORT = 1;
+
+// One bit per slot number, set where the slot is of the kind named
+function [(1<<SM_SLOT_W)-1:0] sm_cfg_slot_set;
+  input integer set_kind;
+  integer slot;
+  begin
+    sm_cfg_slot_set = {(1 << SM_SLOT_W) {1'b0}};
+    for (slot = 0; slot < SM_SLOTS; slot = slot + 1) begin
+      if (set_kind == SM_SET_TWO_PORT) begin
+        sm_cfg_slot_set[slot] = (sm_cfg_two_port(slot) != 0);
+      end else begin
+        sm_cfg_slot_set[slot] = (sm_cfg_ecc(slot) != 0);
+      end
+    end
+  end
+endfunction
 // verilog_format: on
