@@ -115,4 +115,39 @@ function [(1<<(SM_ECC_CHECK_MAX-1))-1:0] sm_ecc_odd_corr_set;
     end
   end
 endfunction
+
+// ----------------------------------------------------------------------------
+// Raw codeword
+// ----------------------------------------------------------------------------
+// Codeword on the logical bits, spare column from its raw background bit
+function [SM_PHYS_W-1:0] sm_ecc_raw_word;
+  input [SM_DATA_W-1:0] codeword;
+  input [SM_PHYS_W-1:0] background;
+  input integer width;
+  begin
+    sm_ecc_raw_word = {1'b0, codeword} | (background & ({{(SM_PHYS_W - 1) {1'b0}}, 1'b1} << width));
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Slot sets
+// ----------------------------------------------------------------------------
+localparam SM_SET_ECC      = 0;
+localparam SM_SET_TWO_PORT = 1;
+
+// One bit per slot number, set where the slot is of the kind named
+function [(1<<SM_SLOT_W)-1:0] sm_cfg_slot_set;
+  input integer set_kind;
+  integer slot;
+  begin
+    sm_cfg_slot_set = {(1 << SM_SLOT_W) {1'b0}};
+    for (slot = 0; slot < SM_SLOTS; slot = slot + 1) begin
+      if (set_kind == SM_SET_TWO_PORT) begin
+        sm_cfg_slot_set[slot] = (sm_cfg_two_port(slot) != 0);
+      end else begin
+        sm_cfg_slot_set[slot] = (sm_cfg_ecc(slot) != 0);
+      end
+    end
+  end
+endfunction
 // verilog_format: on
