@@ -22,6 +22,7 @@ PNR_TABLE := \
   collar3:sm_collar:SLOT=3:clk:45:- \
   collar2:sm_collar:SLOT=2:clk:45:- \
   collar6:sm_collar:SLOT=6:clk:45:- \
+  collar7:sm_collar:SLOT=7:clk:45:- \
   collar13:sm_collar:SLOT=13:clk:45:- \
   bira0:sm_bira:SLOT=0:clk:45:- \
   bira3:sm_bira:SLOT=3:clk:45:- \
