@@ -582,22 +582,32 @@ points                              README section 5)
 ``bash .ci/run`` on a clean clone   4,657 s on 8 cores, beside layout and
                                     gate-level runs; it failed only on the
                                     two Verilator failures, listed since
-22 of 22 formal jobs as expected,   ``make formal``
+22 of 22 formal jobs as expected,   ``make formal``, on the final RTL
 among them the mission-write
 property on collars of slots 0, 2,
 6 and 7 and the restore property on
 the in-field engine's RTL, proved
 unbounded by 8-induction
-13 of 13 planted faults found       ``make formal-faults``
-60 of 60 CI mutants killed          ``make mutants-ci``
-64 rows: 60 killed, 3 proved        ``make mutants``, ``make mutants-equiv``
-equivalent, 1 waived
-2 of 2 deliberate codec bugs        ``make mutants-planted``
-killed (a stuck encoder check bit
+13 of 13 planted faults found       ``make formal-faults``, on the final RTL
+68 rows: 64 killed, 3 proved        ``make mutants``, ``make mutants-equiv``
+equivalent, 1 waived                (section 13.6)
+64 rows in the CI list, each        ``make mutants`` (section 13.6); the CI
+killed when last run                list as a whole (``make mutants-ci``)
+                                    was not run on the final RTL
+2 of 2 deliberate codec bugs        ``make mutants-planted``, on the final
+killed (a stuck encoder check bit   RTL
 by ``collar_seed1``, a port-B
 correction stuck on by
 ``ecc_backdoor_decode``)
 =================================== ==========================================
+
+The final RTL is the RTL with ECC slots after the last changes of the ECC
+work: the read flags of the decoder formed from the codeword parity and a
+lookup of the odd syndromes, the expected background of ECC slots expanded
+once in the collar's test path, the raw codeword placement written once, and
+the slot sets of the access manager and ECC registers taken from one
+constant function. The test and coverage figures above were measured before
+these changes and were not run again on it.
 
 13.2 Test time, fault detection and repair
 ------------------------------------------
@@ -635,26 +645,37 @@ The decoder adds the syndrome tree and the correction to the combinational
 read path from ``mem_rdata`` to ``func_rdata``. The macro data leave the block
 about 3.5 ns for that path (``syn/sm_top.sdc``). The first build missed it by
 0.738 ns on the flags and 0.149 ns on the data. The decoder was then reworked
-twice: the syndrome of the macro data is taken from the physical word with
-masks that follow the column repair, the record and spare-word sources get
-their own syndrome which is selected after the XOR trees, and the flags come
-from a table of the correctable syndromes. The data paths now meet, and the
-flags of the 72-bit ECC slots still miss, as the following table shows.
+three times. The syndrome of the macro data is taken from the physical word
+with masks that follow the column repair, and the record and spare-word
+sources get their own syndrome, which is selected after the XOR trees. The
+flags are formed from the codeword parity and a lookup of the odd syndromes
+without their top bit, one lookup for each source ahead of the registered
+select. With the last rework both builds meet the clock, as the following
+table shows for the final RTL.
 
 =========================== ================ ================ =================
 Figure                      ``make synth``   ``make           Release 1.0
                                              synth-reduced``  (``make synth``)
 =========================== ================ ================ =================
-Cells                       251,905          81,720           247,330
-Area um2                    3,688,053        1,266,922
-clk worst setup slack       -0.370 ns        -0.269 ns        +1.126 ns
-Worst endpoint              ``func_uncorr``  ``func_uncorr``
-                            of slot 0        of slot 0
-Worst ``func_rdata`` slack  +0.087 ns        +0.220 ns
+Cells                       251,843          81,814           247,330
+Registers                   34,469           13,094           36,077
+Area um2                    3,683,307        1,265,581        3,685,167
+clk worst setup slack       +0.066 ns        +0.209 ns        +1.126 ns
+Worst endpoint              ``func_corr`` of ``func_uncorr``
+                            slot 0           of slot 0
+Worst ``func_rdata`` slack  +0.108 ns        +0.231 ns
 tck worst setup slack       +14.789 ns       +14.791 ns       +14.789 ns
 =========================== ================ ================ =================
 
 Both runs are estimates of synthesis, with wires by fan-out and ideal clocks.
+They were made by ``make gl-sim JOBS=2``, which runs both targets first. The
+ten worst clk endpoints of the full-size build are all read paths of ECC slots
+from the macro data: the flags of slot 0 (+0.066 ns), slot 7 (+0.079 ns) and
+slot 2 (+0.103 ns, uncorrectable), the read data of slot 0 from +0.108 ns,
+and the port B flag of slot 2 (+0.112 ns). At four slots every one of the ten
+worst endpoints is a read path of the ECC slot 0. Before the last rework the
+flags of slot 0 missed the clock by 0.370 ns at full size and 0.269 ns at four
+slots.
 
 13.4 Layout
 -----------
@@ -694,3 +715,66 @@ Test                      Netlist    Seed clk cycles Run time Result
 ``march_rom_par``         four slots 1    14,587     13 s     passed
 ========================= ========== ==== ========== ======== ======
 
+
+13.6 Mutation and planted bugs
+------------------------------
+
+The last changes of the ECC work moved or removed lines that rows of
+``dv/mutants/mutants.tsv`` name. M062 left the table with its line (the ECC
+slot set of the access manager, now a constant function), and M009, M011,
+M016 and M064 took their new line numbers, their text unchanged. Five rows,
+M069 to M073, were drawn by ``dv/mutants/draw.py`` with seed 5 from the lines
+changed in ``rtl/sm_ecc_dec.v``, ``rtl/sm_collar_test.v``,
+``rtl/sm_collar_ecc.v``, ``rtl/sm_access.v`` and ``rtl/sm_ecc_regs.v``. The
+changed lines hold only five candidates, all of the control class, so every
+one was drawn and no data row. The moved and new rows were run as the
+following table shows, and the five new rows joined ``dv/mutants/ci.list``.
+
+====== ======================== ================== ================ ======
+Row    Line                     Operator           Test             Result
+====== ======================== ================== ================ ======
+M009   ``sm_collar_test.v:403`` invert_condition   ``collar_seed1`` killed
+M011   ``sm_access.v:313``      invert_condition   ``regs_seed1``   killed
+M016   ``sm_access.v:384``      drop_invert        ``regs_seed1``   killed
+M064   ``sm_access.v:251``      drop_invert        ``regs_seed1``   killed
+M069   ``sm_ecc_dec.v:152``     swap_logic         ``collar_seed1`` killed
+M070   ``sm_collar_test.v:515`` swap_logic         ``collar_seed1`` killed
+M071   ``sm_ecc_dec.v:149``     swap_logic         ``collar_seed1`` killed
+M072   ``sm_ecc_dec.v:119``     swap_equality      ``collar_seed1`` killed
+M073   ``sm_ecc_dec.v:148``     swap_logic         ``collar_seed1`` killed
+====== ======================== ================== ================ ======
+
+The run (``make mutants MUTANTS="M009 M011 M016 M064 M069 M070 M071 M072
+M073" JOBS=2``) took about 7 minutes at a load of 17 to 44 on 8 cores. Each
+kill is a failed check of its test: the four decoder rows gave wrong read
+flags on slots 2, 6 and 7, and M070 raised the encoder-path fail on passing
+encoder-path compares of slot 7. The table now holds 68 rows, of
+which 64 are killed, 3 proved equivalent and 1 waived. The other rows were
+not run again on the final RTL. Their lines are unchanged, M067 and M068 of
+the decoder included, and the equivalence proofs of ``make mutants-equiv``
+name files that these changes did not touch.
+
+``make mutants-planted JOBS=2`` found both deliberate codec bugs of
+``dv/mutants/planted.tsv`` on the final RTL in about 4 minutes.
+``collar_seed1`` failed on T1 at the first functional port A writes of slots
+0, 6 and 7, whose pins differed from the expected codeword, and ``ecc_backdoor_decode`` failed
+on T2 with 2,166 errors, each a port B decoded read of slot 2 with data bit 7
+inverted and the flags unchanged. The second line of T2 moved from line 115
+to line 169 of ``rtl/sm_ecc_dec.v``, and the run found it by its text, so the
+table was left as it is.
+
+13.7 Formal proofs
+------------------
+
+``make formal`` passed all 22 jobs on the final RTL in about 12 minutes, two
+jobs at a time at a load of 17 to 44 on 8 cores. The jobs took 10 s to 193 s
+each and 1,434 s in all. The slowest were ``p3`` (193 s), the cover jobs with
+the engine RTL (173 s and 151 s, every cover reached) and ``p2b`` (130 s).
+The mission-write jobs of the ECC collars took 118 s (slot 2), 77 s (slot 0),
+64 s (slot 6) and 62 s (slot 7).
+
+``make formal-faults`` found all 13 planted faults of ``dv/formal/faults.tsv``
+on the final RTL, each on its named property, in about 10 minutes and 1,108 s
+of search time in all. F12 and F13 name lines of ``rtl/sm_collar_ecc.v`` by
+number, and both still hold their text. F12 was found in 82 s and F13 in
+150 s.
