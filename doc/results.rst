@@ -701,20 +701,22 @@ laid out again on this RTL and passed (section 8).
 13.5 Gate-level run
 -------------------
 
-``make gl-sim`` depends on ``make synth`` and ``make synth-reduced``, which
-stop on the negative slack of section 13.3 after writing their netlists. The
-tests below were therefore run on those netlists with the gate-level script of
-``tools/`` that ``make gl-sim`` calls, with the same bound check of section 9.
-No control output was unknown after reset in any of them.
+``make gl-sim JOBS=2`` passed on the final RTL, with both synthesis targets
+of section 13.3 run first. Its tests ran from X on the full-size netlist of
+``make synth`` and the four-slot netlist of ``make synth-reduced``, with the
+bound check of section 9, and no control output was unknown after reset in
+any of them, as the following table shows. The run took about 19 minutes,
+about 9 of them in the two syntheses, at a load of 6 to 40 on 8 cores.
 
 ========================= ========== ==== ========== ======== ======
 Test                      Netlist    Seed clk cycles Run time Result
 ========================= ========== ==== ========== ======== ======
-``ecc_backdoor_decode``   full size  1    87,013     294 s    passed
-``mission_traffic``       full size  1    3,758      27 s     passed
-``march_rom_par``         four slots 1    14,587     13 s     passed
+``regs_reset_values``     full size  1    1,180      13 s     passed
+``mission_traffic``       full size  1    3,758      25 s     passed
+``march_corner_1000``     full size  1    42,435     242 s    passed
+``ecc_backdoor_decode``   full size  1    87,013     261 s    passed
+``march_rom_par``         four slots 1    14,587     7 s      passed
 ========================= ========== ==== ========== ======== ======
-
 
 13.6 Mutation and planted bugs
 ------------------------------
