@@ -298,10 +298,9 @@ layouts of section 8 time it on every unit and on the block whole.
 8. Layout
 =========
 
-The unit rows other than the collars and the access manager were laid out
-again on the RTL with ECC slots. The collar rows, the access manager and the
-whole block give the figures of release 1.0 in this section, and section
-13.4 gives the collars of the ECC slots on the new RTL.
+Every row of this section was laid out on the final RTL with ECC slots
+(section 13.1), and section 13.4 gives the ECC collars and the whole block
+once more with their worst paths.
 
 ``make pnr`` lays out every unit of ``sm_top`` on its own and the block
 whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
@@ -311,18 +310,20 @@ the whole block takes the block's own constraints, ``syn/sm_top.sdc``,
 unchanged. ``PNR_UNITS`` selects a subset of rows, for example
 ``make pnr PNR_UNITS=top4`` for the whole block alone.
 
-The collar is laid out as a unit at four slot geometries: slot 0 (16,384
-words of 72 bits, single-port, the largest), slot 2 (4,096 words of 64 bits,
-two-port, read latency 1), slot 3 (2,048 words of 72 bits, two-port, read
-latency 2) and slot 13 (5,000 words of 56 bits, single-port, a word count
-that is not a power of two). The analyzer is laid out at slots 0 and 3.
+The collar is laid out as a unit at six slot geometries, among them every
+ECC slot of the delivered table: slot 0 (16,384 words of 72 bits,
+single-port, read latency 2, ECC, the largest), slot 2 (4,096 words of 64
+bits, two-port, read latency 1, ECC), slot 3 (2,048 words of 72 bits,
+two-port, read latency 2), slot 6 (3,000 words of 40 bits, two-port, read
+latency 2, ECC with 33 data bits), slot 7 (256 words of 72 bits, single-port,
+read latency 1, ECC) and slot 13 (5,000 words of 56 bits, single-port, a word
+count that is not a power of two). The analyzer is laid out at slots 0 and 3.
 
 The whole block (row ``top4``) is built from the same sources with the
-four-slot table of ``rtl/include/sm_config_reduced.vh``. In release 1.0 its
-slots were 1,000
-words of 72 bits (single-port, read latency 1), 1,024 words of 9 bits
-(two-port, read latency 2), 512 words of 8 bits (single-port, read latency
-2) and 100 words of 24 bits (two-port, read latency 1). It contains every
+four-slot table of ``rtl/include/sm_config_reduced.vh``. Its slots are
+1,000 words of 72 bits (single-port, read latency 1, ECC), 1,024 words of 9
+bits (two-port, read latency 2), 512 words of 8 bits (single-port, read
+latency 2) and 100 words of 24 bits (two-port, read latency 1). It contains every
 unit, the logic of ``sm_top`` itself (the direct-access multiplexers and the
 tck reset synchronizer) and ``sm_reg_decode``, so every path between units
 is timed there with routed wires, for setup and hold at both corners. The
@@ -354,10 +355,12 @@ steps.
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 Row        Clock Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC Time s
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
-collar0    clk   13,434  186,976   +2.237     +0.431    +2.986     +0.146    0   169
-collar3    clk   17,918  241,711   +2.187     +0.493    +2.973     +0.143    0   211
-collar2    clk   15,804  206,575   +1.648     +0.476    +2.918     +0.145    0   192
-collar13   clk   11,085  156,396   +2.151     +0.430    +3.003     +0.162    0   170
+collar0    clk   16,132  217,318   +0.434     +0.443    +2.208     +0.156    0   558
+collar3    clk   18,170  243,418   +1.736     +0.510    +2.879     +0.128    0   122
+collar2    clk   19,605  250,267   +0.290     +0.495    +2.133     +0.154    0   280
+collar6    clk   14,272  186,687   +0.626     +0.447    +2.280     +0.146    0   517
+collar7    clk   15,731  209,632   +0.490     +0.439    +2.213     +0.147    0   658
+collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0   171
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
 seq        clk   16,372  270,536   +5.419     +0.418    +8.481     +0.140    0   228
@@ -366,14 +369,14 @@ regfile    clk   7,984   112,146   +4.105     +0.469    +5.198     +0.160    0  
 repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   359
 fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
 tengine    clk   6,868   84,526    +4.845     +0.436    +5.514     +0.168    0   102
-access     clk   3,765   38,271    +3.952     +0.442    +5.128     +0.191    0   255
+access     clk   3,942   39,485    +3.834     +0.405    +5.077     +0.176    0   76
 apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
 tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   75
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
            tck                     +40.648    +0.729    +42.166    +0.188
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   102,383 1,510,030 +1.841     +0.395    +3.003     +0.128    0   1,172
-           tck                     +14.253    +0.460    +14.739    +0.203
+top4       clk   106,946 1,550,210 +0.651     +0.420    +2.279     +0.118    0   1,865
+           tck                     +14.236    +0.549    +14.725    +0.205
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -382,30 +385,35 @@ The smallest slack of each row is its hold slack at the fast corner. The
 flow repairs hold to a margin of 0.2 ns before routing, and the routed
 parasitics take part of that margin back.
 
-The rows ``bira0``, ``bira3``, ``seq``, ``sched``, ``regfile``, ``repair``,
+The collar rows, the access manager and the whole block were laid out on
+the final RTL by four ``make pnr`` runs, at most two side by side, on a
+machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
+``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
+``PNR_CORES=2``, and ``collar13 access`` with ``PNR_CORES=3``. The rows
+``bira0``, ``bira3``, ``seq``, ``sched``, ``regfile``, ``repair``,
 ``fail_cap``, ``tengine``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
-were measured on the RTL with ECC slots by two ``make pnr`` runs side by side
-with ``PNR_CORES=2``, naming five and seven of these rows in ``PNR_UNITS``,
-on a machine shared with other jobs. Of these units only the register file
-has RTL files that changed with the ECC slots. The other eleven rows gave
-the cells, area and slacks of release 1.0 again, and only their run times
-differ. The run times of the remaining rows were measured on one to three
-cores in four ``make pnr`` runs side by side on the RTL of release 1.0.
+were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
+side by side with ``PNR_CORES=2``. None of their RTL files changed after
+that run, so their figures hold for the final RTL. Of these units only the
+register file has RTL files that changed with the ECC slots, and the other
+eleven gave the cells, area and slacks of release 1.0 again. The run times
+depend on the load of the machine, which fell during the last runs.
 
-The whole block's worst setup path at the slow corner runs from the APB pin
-``pwrite`` through the register path into the read port of the failure
-capture's FIFO, a path that no unit layout times whole. Its worst hold path
-at the fast corner lies inside the sequencer. Its cell count is that after
-layout, with the clock tree, buffers, hold delay cells and tap cells, which
-is why it exceeds the 78,703 cells of ``make synth-reduced``.
+The whole block's worst setup path at both corners runs from the read data
+of the ECC slot 0 (``mem_rdata``) through its decoder to the corrected flag
+``func_corr[0]``. Its worst hold path at the fast
+corner lies inside the register file. Its cell count is that after layout,
+with the clock tree, buffers, hold delay cells and tap cells, which is why
+it exceeds the 81,814 cells of ``make synth-reduced``.
 
 Some ports have nothing to time, and the check counts them apart instead of
 failing on them. The collar of a single-port slot leaves its port-B inputs
 unread and ties its port-B outputs. The in-field engine, the repair unit and
 the access manager read only some bits of their wide buses, and the APB slave
-does not read ``penable``. The whole block leaves 951 inputs unread and ties
-1,345 outputs, which are the data bits above each slot's width and port B of
-its single-port slots. The three reset pins are false paths in the reset
+does not read ``penable``. The whole block leaves 960 inputs unread and ties
+1,367 outputs, which are the data bits above each slot's width (above the
+data bits on the ECC slot) and port B of its single-port slots, its flags
+included. The three reset pins are false paths in the reset
 controller, the TAP and the whole block, as described above.
 
 The equivalence check of the whole block takes unknown values of the RTL as
@@ -680,23 +688,32 @@ slots.
 13.4 Layout
 -----------
 
-The collar rows of the three ECC geometries in the layout table were laid out
-again on this RTL (slot 6 is a new row). Each passed every check of section
-8, the equivalence of the routed netlist included, as the following table
-shows.
+The collars of all four ECC slots of the delivered table and the four-slot
+block, whose slot 0 is an ECC slot, were laid out on the final RTL by
+``make pnr`` and passed every check of section 8, the equivalence of the
+routed netlist included. The row ``collar7`` is new. The following table
+gives their figures with the endpoint of the worst setup path at the slow
+corner, each path starting at the macro read data of port A (``mem_rdata``)
+or port B (``mem_b_rdata``).
 
-========== ======= ========= ========== ========= ========== ========= ===
-Row        Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC
-========== ======= ========= ========== ========= ========== ========= ===
-collar0    16,306  219,813   +0.179     +0.484    +2.102     +0.154    0
-collar2    19,427  249,612   +0.414     +0.527    +2.195     +0.139    0
-collar6    14,284  186,829   +0.627     +0.528    +2.278     +0.136    0
-========== ======= ========= ========== ========= ========== ========= ===
+========== ======= ========= ========== ========= ========== ========= === ==================
+Row        Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC Worst setup path
+========== ======= ========= ========== ========= ========== ========= === ==================
+collar0    16,132  217,318   +0.434     +0.443    +2.208     +0.156    0   ``func_rdata``
+collar2    19,605  250,267   +0.290     +0.495    +2.133     +0.154    0   ``func_uncorr``
+collar6    14,272  186,687   +0.626     +0.447    +2.280     +0.146    0   ``func_b_corr``
+collar7    15,731  209,632   +0.490     +0.439    +2.213     +0.147    0   ``func_corr``
+top4       106,946 1,550,210 +0.651     +0.420    +2.279     +0.118    0   ``func_corr`` of
+                                                                           slot 0
+========== ======= ========= ========== ========= ========== ========= === ==================
 
-The row ``top4`` stops at its synthesis step, whose estimate is negative on
-the same flag path (section 13.3), so the four-slot block was not laid out on
-this RTL. The unit rows other than the collars and the access manager were
-laid out again on this RTL and passed (section 8).
+The read paths through the decoder are the worst setup paths of every ECC
+collar and of the block, and they meet the clock with the routed wires at
+both corners. The smallest setup slack is that of ``collar2`` (+0.290 ns at
+the slow corner). The first layouts on the RTL with ECC slots, before the
+last rework of the read flags, gave +0.179 ns for ``collar0``, +0.414 ns for
+``collar2`` and +0.627 ns for ``collar6``, and the four-slot block then
+stopped at its synthesis step.
 
 13.5 Gate-level run
 -------------------
