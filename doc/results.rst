@@ -614,8 +614,8 @@ work: the read flags of the decoder formed from the codeword parity and a
 lookup of the odd syndromes, the expected background of ECC slots expanded
 once in the collar's test path, the raw codeword placement written once, and
 the slot sets of the access manager and ECC registers taken from one
-constant function. The test and coverage figures above were measured before
-these changes and were not run again on it.
+constant function. The test and coverage figures above and those of section
+13.2 were measured before these changes and were not run again on it.
 
 13.2 Test time, fault detection and repair
 ------------------------------------------
