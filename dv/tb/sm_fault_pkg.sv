@@ -15,7 +15,11 @@
 //              (value=0) inverts the victim bit
 // - FK_CFID    the same trigger forces the victim bit to value2
 // - FK_DRF     victim holding value loses it (becomes ~value) once it has
-//              not been written for at least delay cycles
+//              not been written for at least delay cycles. With delay above
+//              every access gap inside the elements and below a pause, only
+//              the first read element after a pause finds it, on any bit
+//              of the word, check bits included (sm_ref_pkg's
+//              retention_elements).
 // - FK_B_AF    port B's decoder: every port-B access to addr goes to
 //              aggr_addr instead; port A is not affected
 // - FK_B_RD    port B's sense path: bit bit_idx of every port-B read shows

@@ -363,7 +363,8 @@ package sm_ref_pkg;
   localparam int FC_CHK_TF        = 9;
   localparam int FC_CHK_CFIN_WORD = 10;
   localparam int FC_CHK_CFID      = 11;
-  localparam int FC_ALL_CLASSES   = 12;
+  localparam int FC_CHK_DRF       = 12;
+  localparam int FC_ALL_CLASSES   = 13;
 
   function automatic string fault_class_name(int cls);
     case (cls)
@@ -378,7 +379,8 @@ package sm_ref_pkg;
       FC_CHK_SAF:       return "check-bit stuck-at";
       FC_CHK_TF:        return "check-bit transition";
       FC_CHK_CFIN_WORD: return "check-bit inversion-coupling-in-word";
-      default:          return "check-bit idempotent-coupling";
+      FC_CHK_CFID:      return "check-bit idempotent-coupling";
+      default:          return "check-bit data-retention";
     endcase
   endfunction
 
@@ -458,23 +460,44 @@ package sm_ref_pkg;
 
   // One fault whose victim is a check-bit cell of an ECC slot. The in-word
   // coupling takes its aggressor among the data bits, the other coupling
-  // another word's cell anywhere in the codeword or the spare column.
+  // another word's cell anywhere in the codeword or the spare column. A
+  // negative check bit draws one, otherwise the victim is check bit
+  // check_bit. The retention delay follows the rule of retention_elements.
   function automatic bit draw_check_fault(int cls, int slot, int lo, int hi, ref bit used[int],
-                                          output fault_t f);
+                                          output fault_t f, input int check_bit = -1,
+                                          input int delay_lo = 0, input int delay_hi = 0);
     int cell_class;
     int data_bits;
     if (slot_check_bits(slot) == 0) return 0;
+    if (check_bit >= slot_check_bits(slot)) return 0;
     case (cls)
       FC_CHK_SAF:       cell_class = FC_SAF;
       FC_CHK_TF:        cell_class = FC_TF;
       FC_CHK_CFIN_WORD: cell_class = FC_CFIN_WORD;
+      FC_CHK_DRF:       cell_class = FC_DRF;
       default:          cell_class = FC_CFID;
     endcase
-    if (!draw_fault(cell_class, slot, lo, hi, 0, 0, used, f)) return 0;
+    if (!draw_fault(cell_class, slot, lo, hi, delay_lo, delay_hi, used, f)) return 0;
     data_bits = slot_data_bits(slot);
-    f.bit_idx = $urandom_range(sm_cfg_width(slot) - 1, data_bits);
+    if (check_bit < 0) f.bit_idx = $urandom_range(sm_cfg_width(slot) - 1, data_bits);
+    else f.bit_idx = data_bits + check_bit;
     if (cls == FC_CHK_CFIN_WORD) f.aggr_bit = $urandom_range(data_bits - 1, 0);
     return 1;
+  endfunction
+
+  // Elements that find a retention fault. A cell that loses its value after
+  // more cycles without a write than any gap between two accesses inside the
+  // elements, but fewer than a pause, keeps it through every element and is
+  // found only by the compare that starts the first element after a pause.
+  // That compare reads what the last write before the pause left, so a
+  // program needs such a read of each polarity to find either lost value.
+  // The indices are positions in the program, pauses included.
+  function automatic void retention_elements(bit [31:0] prog[$], output int elems[$]);
+    elems.delete();
+    for (int n = 0; n + 1 < prog.size(); n++)
+      if (uc_is_pause(prog[n]) && !uc_is_pause(prog[n+1]) &&
+          uc_kind(prog[n+1], 0) == SM_OPK_READ)
+        elems.push_back(n + 1);
   endfunction
 
   // ==========================================================================

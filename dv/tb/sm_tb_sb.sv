@@ -72,6 +72,9 @@ package sm_tb_sb_pkg;
     int          image_words;
     int          image_errors;
 
+    // cells the drained records name, by slot * 128 + bit
+    bit          seen_cells[int];
+
     function new(sm_coverage cov_in = null);
       cov = cov_in;
     endfunction
@@ -80,6 +83,7 @@ package sm_tb_sb_pkg;
       model     = model_in;
       recs_seen = 0;
       rec_errors = 0;
+      seen_cells.delete();
     endfunction
 
     // ------------------------------------------------------------------------
@@ -89,7 +93,10 @@ package sm_tb_sb_pkg;
     // counts as an error.
     function bit check_record(bit [31:0] word0, bit [31:0] word1);
       bit ok;
-      ok = 1'b1;
+      int location;
+      ok       = 1'b1;
+      location = int'(word0[25:22]) * 128 + int'(word0[20:14]);
+      seen_cells[location] = 1'b1;
       if (recs_seen >= model.recs.size()) begin
         ok = 1'b0;
         rec_errors++;

@@ -735,13 +735,105 @@ task automatic march_detect_run(bit [31:0] prog[$], int win, int pause, int cls[
   end
 endtask
 
-// March C- plus retention pauses against one fault per slot per run. The
-// runs after the first RUNS place a fault of a check-bit class in each ECC
-// slot only.
+// One raw run with check-bit faults in the ECC slots, the class of slot
+// ecc_slots[i] being classes[i]. With check_bit negative every check bit of
+// a slot gets a fault in its own word, and a fault counts as found when a
+// drained record names its slot and bit, which no other fault of the slot
+// shares. Otherwise each slot gets one fault, on that check bit (modulo the
+// slot's count), and SLOT_FAIL tells whether it was found. Retention faults
+// take the second form, because the model cannot time retention once a
+// logged fail may have held the issue.
+task automatic march_check_run(bit [31:0] prog[$], int win, int pause, int ecc_slots[$],
+                               int classes[$], int check_bit,
+                               ref int tot_class[sm_ref_pkg::FC_ALL_CLASSES],
+                               ref int det_class[sm_ref_pkg::FC_ALL_CLASSES],
+                               ref string misses[$], ref int total, ref int found,
+                               ref int agree);
+  march_cfg_t    c;
+  march_model_t  m;
+  march_result_t r;
+  fault_t        placed[$];
+  int            placed_class[$];
+  c          = new();
+  m          = new();
+  c.parallel = 1'b1;
+  c.log_en   = (check_bit < 0);
+  c.set_program(prog);
+  c.bgsel    = 5'h11;
+  c.pause    = pause;
+  c.addr_lo  = $urandom_range(64 - win, 0);
+  c.addr_hi  = c.addr_lo + win - 1;
+  foreach (c.enable[s]) c.enable[s] = 1'b0;
+  march_load(m, 1'b1);
+
+  foreach (ecc_slots[i]) begin
+    int s;
+    int bits;
+    bit used[int];
+    s           = ecc_slots[i];
+    bits        = sm_ref_pkg::slot_check_bits(s);
+    c.enable[s] = 1'b1;
+    for (int b = 0; b < bits; b++) begin
+      fault_t f;
+      int     victim;
+      victim = (check_bit < 0) ? b : check_bit % bits;
+      if (!sm_ref_pkg::draw_check_fault(classes[i], s, c.addr_lo, c.addr_hi, used, f, victim,
+                                        pause * 55 / 100, pause * 85 / 100)) begin
+        tb_error($sformatf("could not place a %s fault on check bit %0d of slot %0d",
+                           sm_ref_pkg::fault_class_name(classes[i]), victim, s));
+        continue;
+      end
+      march_fault(m, f);
+      placed.push_back(f);
+      placed_class.push_back(classes[i]);
+      if (check_bit >= 0) break;
+    end
+  end
+
+  c.raw = 1'b1;
+  reg_write(SM_REG_REPAIR_MODE, 32'h1);
+  march_execute(c, m, march_default_opts(), r);
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+
+  foreach (placed[i]) begin
+    bit seen;
+    bit predicted;
+    if (c.log_en) begin
+      seen      = march_sb.seen_cells.exists(placed[i].slot * 128 + placed[i].bit_idx);
+      predicted = 1'b0;
+      foreach (m.recs[n])
+        if (m.recs[n].mem == placed[i].slot && m.recs[n].bit_idx == placed[i].bit_idx)
+          predicted = 1'b1;
+    end else begin
+      seen      = r.slot_fail[placed[i].slot];
+      predicted = m.slot_fail[placed[i].slot];
+    end
+    total++;
+    tot_class[placed_class[i]]++;
+    if (seen) begin
+      found++;
+      det_class[placed_class[i]]++;
+    end else begin
+      misses.push_back($sformatf("%s: %s", sm_ref_pkg::fault_class_name(placed_class[i]),
+                                 fault_name(placed[i])));
+    end
+    if (seen == predicted) agree++;
+  end
+endtask
+
+// March C- plus retention pauses. The first RUNS runs place one fault of a
+// release class in each slot. The CHECK_RUNS runs after them place a fault
+// on every check bit of every ECC slot, of one check-bit class per slot, so
+// that every four runs give each check-bit class but retention every check
+// bit of every ECC slot once. The retention runs then place one fault
+// in each ECC slot, on check bit n of run n, as many runs as the widest code
+// has check bits.
 task automatic march_fault_detect();
   int        runs;
   int        check_runs;
+  int        retention_runs;
   int        win;
+  int        check_win;
   int        pause;
   int        total;
   int        found;
@@ -749,54 +841,90 @@ task automatic march_fault_detect();
   int        tot_class[sm_ref_pkg::FC_ALL_CLASSES];
   int        det_class[sm_ref_pkg::FC_ALL_CLASSES];
   int        ecc_slots[$];
-  int        check_classes;
+  int        logged_classes;
+  int        check_cells;
   string     misses[$];
   bit [31:0] prog[$];
 
+  logged_classes = sm_ref_pkg::FC_CHK_DRF - sm_ref_pkg::FC_CHK_SAF;
   if (!$value$plusargs("RUNS=%d", runs)) runs = 40;
-  if (!$value$plusargs("CHECK_RUNS=%d", check_runs)) check_runs = 20;
-  win           = 8;
-  pause         = 200;
-  total         = 0;
-  found         = 0;
-  agree         = 0;
-  check_classes = sm_ref_pkg::FC_ALL_CLASSES - sm_ref_pkg::FC_CHK_SAF;
+  if (!$value$plusargs("CHECK_RUNS=%d", check_runs)) check_runs = 2 * logged_classes;
+  win            = 8;
+  check_win      = 24;
+  pause          = 200;
+  total          = 0;
+  found          = 0;
+  agree          = 0;
+  check_cells    = 0;
+  retention_runs = 0;
   foreach (tot_class[n]) begin
     tot_class[n] = 0;
     det_class[n] = 0;
   end
-  for (int s = 0; s < S; s++) if (sm_cfg_ecc(s) != 0) ecc_slots.push_back(s);
+  for (int s = 0; s < S; s++)
+    if (sm_cfg_ecc(s) != 0) begin
+      ecc_slots.push_back(s);
+      check_cells += sm_ref_pkg::slot_check_bits(s);
+      if (sm_ref_pkg::slot_check_bits(s) > retention_runs)
+        retention_runs = sm_ref_pkg::slot_check_bits(s);
+    end
+  void'($value$plusargs("RETENTION_RUNS=%d", retention_runs));
   sm_ref_pkg::rom_program(SM_ALGO_MARCHC, prog);
   prog.push_back(uc("pause"));
   prog.push_back(uc("up col r0 w1"));
   prog.push_back(uc("pause"));
   prog.push_back(uc("up col r1"));
 
+  // a read of each polarity right after a pause, so either lost value is found
+  begin
+    int elems[$];
+    bit [1:0] polarities;
+    sm_ref_pkg::retention_elements(prog, elems);
+    polarities = '0;
+    foreach (elems[n]) polarities[sm_ref_pkg::uc_pol(prog[elems[n]], 0)] = 1'b1;
+    if (polarities != 2'b11)
+      tb_error($sformatf("program reads only polarities %b right after a pause", polarities));
+  end
+
   for (int run = 0; run < runs; run++) begin
     int cls[S];
     for (int s = 0; s < S; s++) cls[s] = (run * S + s) % sm_ref_pkg::FC_CLASSES;
     march_detect_run(prog, win, pause, cls, tot_class, det_class, misses, total, found, agree);
   end
-  for (int run = 0; run < check_runs; run++) begin
-    int cls[S];
-    foreach (cls[s]) cls[s] = -1;
+
+  // a victim word and an aggressor word for each check bit fit the window
+  for (int run = 0; run < check_runs && ecc_slots.size() > 0; run++) begin
+    int classes[$];
     foreach (ecc_slots[i])
-      cls[ecc_slots[i]] = sm_ref_pkg::FC_CHK_SAF + (run * ecc_slots.size() + i) % check_classes;
-    march_detect_run(prog, win, pause, cls, tot_class, det_class, misses, total, found, agree);
+      classes.push_back(sm_ref_pkg::FC_CHK_SAF + (run + i) % logged_classes);
+    march_check_run(prog, check_win, pause, ecc_slots, classes, -1, tot_class, det_class,
+                    misses, total, found, agree);
+  end
+  for (int run = 0; run < retention_runs && ecc_slots.size() > 0; run++) begin
+    int classes[$];
+    foreach (ecc_slots[i]) classes.push_back(sm_ref_pkg::FC_CHK_DRF);
+    march_check_run(prog, win, pause, ecc_slots, classes, run, tot_class, det_class, misses,
+                    total, found, agree);
   end
 
   for (int n = 0; n < sm_ref_pkg::FC_ALL_CLASSES; n++)
-    $display("fault class %s detected %3d of %3d", march_pad(sm_ref_pkg::fault_class_name(n), 36),
+    $display("fault class %s detected %3d of %3d", march_pad(sm_ref_pkg::fault_class_name(n), 38),
              det_class[n], tot_class[n]);
   foreach (misses[n]) $display("fault missed: %s", misses[n]);
   $display("fault detection: %0d of %0d (%0.2f%%)", found, total,
            total == 0 ? 0.0 : 100.0 * found / total);
   $display("fault model agreement: design and model agree on %0d of %0d", agree, total);
   if (total < 600) tb_error($sformatf("only %0d faults injected, at least 600 needed", total));
-  if (check_runs > 0 && ecc_slots.size() > 0)
-    for (int n = sm_ref_pkg::FC_CHK_SAF; n < sm_ref_pkg::FC_ALL_CLASSES; n++)
-      if (tot_class[n] == 0)
-        tb_error($sformatf("no %s fault injected", sm_ref_pkg::fault_class_name(n)));
+  if (agree != total)
+    tb_error($sformatf("design and model disagree on %0d faults", total - agree));
+  if (check_runs >= logged_classes && ecc_slots.size() > 0)
+    for (int n = sm_ref_pkg::FC_CHK_SAF; n < sm_ref_pkg::FC_CHK_DRF; n++)
+      if (tot_class[n] < check_cells)
+        tb_error($sformatf("%0d %s faults injected, %0d check bits to cover", tot_class[n],
+                           sm_ref_pkg::fault_class_name(n), check_cells));
+  if (ecc_slots.size() > 0 && tot_class[sm_ref_pkg::FC_CHK_DRF] < retention_runs * ecc_slots.size())
+    tb_error($sformatf("%0d check-bit retention faults injected, expected %0d",
+                       tot_class[sm_ref_pkg::FC_CHK_DRF], retention_runs * ecc_slots.size()));
   if (found * 100 < total * 99) tb_error("fault detection below 99%");
 endtask
 
