@@ -721,7 +721,8 @@ task automatic em_time_run(string label, bit [15:0] slots, int lo, int hi);
   march_result_t r;
   march_opts_t   o;
   march_sess_t   s;
-  longint        window_bound;
+  longint        bound;
+  int            words;
   c             = em_cfg(slots, lo, hi, EM_WALK, 1'b1);
   o             = march_default_opts();
   o.check_bound = 1'b1;
@@ -734,23 +735,41 @@ task automatic em_time_run(string label, bit [15:0] slots, int lo, int hi);
     return;
   end
   s = m.sessions[0];
-  // the bound with N taken as the words of the window
-  window_bound = 10 * longint'(hi - lo + 1) * s.backgrounds + 8 * s.elements + 32;
-  if (r.sess_cyc > window_bound)
-    tb_error($sformatf("%s: SESS_CYC %0d over the bound of the window %0d", label, r.sess_cyc,
-                       window_bound));
-  $display("test time %s window %5d B %2d E %3d  SESS_CYC %7d  window bound %7d  bound %8d  overhead %4d %s",
-           march_pad(label, 20), hi - lo + 1, s.backgrounds, s.elements, r.sess_cyc, window_bound,
-           s.bound, longint'(r.sess_cyc) - s.issue_cycles,
-           (r.sess_cyc <= window_bound) ? "ok" : "OVER");
+
+  // N is the words the window leaves of the largest member
+  words = 0;
+  for (int n = 0; n < S; n++)
+    if (slots[n]) begin
+      int top;
+      top = (hi < slot_words(n) - 1) ? hi : slot_words(n) - 1;
+      if (top - lo + 1 > words) words = top - lo + 1;
+    end
+  bound = 10 * longint'(words) * s.backgrounds + 8 * s.elements + 32;
+  if (r.sess_cyc > bound)
+    tb_error($sformatf("%s: SESS_CYC %0d over the bound %0d of N %0d", label, r.sess_cyc, bound,
+                       words));
+  $display("test time %s N %5d B %2d E %3d  SESS_CYC %7d  bound %8d  overhead %4d %s",
+           march_pad(label, 20), words, s.backgrounds, s.elements, r.sess_cyc, bound,
+           longint'(r.sess_cyc) - s.issue_cycles, (r.sess_cyc <= bound) ? "ok" : "OVER");
 endtask
 
+// Whole arrays, except the 16,384-word slot 0. Its walking run takes about
+// 12 million cycles, far past the run time-out, and encoder faults do not
+// depend on the address, so it keeps a window of 256 words. A 4,096-word
+// run takes most of a time-out alone, so +ENC_TIME_SLOTS=<hex> selects the
+// slots of one run, and the joint session goes with slot 0.
 task automatic ecc_enc_time();
-  em_time_run("slot0 encoder path", 16'h0001, 1000, 1255);
-  em_time_run("slot2 encoder path", 16'h0004, 0, 255);
-  em_time_run("slot6 encoder path", 16'h0040, 2744, 2999);
-  em_time_run("slot7 encoder path", 16'h0080, 0, 255);
-  em_time_run("slots 0,2,3,6,7", march_ecc_slots() | 16'h0008, 64, 127);
+  bit [15:0] selected;
+  if (!$value$plusargs("ENC_TIME_SLOTS=%h", selected)) selected = march_ecc_slots();
+  for (int n = 0; n < S; n++) begin
+    if (sm_cfg_ecc(n) == 0 || !selected[n]) continue;
+    if (slot_words(n) > 4096)
+      em_time_run($sformatf("slot%0d window", n), 16'h1 << n, 1000, 1255);
+    else
+      em_time_run($sformatf("slot%0d", n), 16'h1 << n, 0, slot_words(n) - 1);
+  end
+  if (selected[0]) em_time_run("slots 0,2,3,6,7", march_ecc_slots() | 16'h0008, 64, 127);
+  if ((selected & march_ecc_slots()) == '0) tb_error("ENC_TIME_SLOTS selects no ECC slot");
   reg_write(SM_REG_REPAIR_MODE, 32'h0);
 endtask
 
