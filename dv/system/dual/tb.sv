@@ -934,6 +934,96 @@ module tb;
     return SM_DATA_W'(ecc_encode(slot_width(s), ecc_word_t'(data & slot_func_mask(s))));
   endfunction
 
+  // --------------------------------------------------------------------------
+  // ECC read predictions
+  // --------------------------------------------------------------------------
+  // The owners of ECC slots check the data and both flags of every read
+  // against the reference decode of the word read, with the stuck cells and
+  // port-B read faults of the node's fault list laid over. In a transparent
+  // session the word is the codeword of the owner's shadow, which the collar
+  // also serves for the word in flight, and otherwise the macro word as the
+  // edge reads it. Neither node loads a repair. A whole-word write merged
+  // into the word in flight would hide a stuck cell of that word, so the
+  // tests keep the owners off the word they make faulty.
+  function automatic bit [SM_PHYS_W-1:0] dual_read_faults(sm_mem_store store, int target,
+                                                           bit [SM_PHYS_W-1:0] value,
+                                                           bit port_b);
+    value = store.stuck(target, value);
+    if (port_b) foreach (store.b_read[i]) value[store.b_read[i].bit_idx] = store.b_read[i].value;
+    return value;
+  endfunction
+
+  function automatic ecc_predict_t dual_predict(int n, int s, bit transparent, bit port_b,
+                                                int addr);
+    sm_owner            owner;
+    sm_mem_store        store;
+    ecc_predict_t       predict;
+    ecc_result_t        result;
+    bit [SM_PHYS_W-1:0] codeword;
+    int                 target;
+    owner   = node_owner(n, s);
+    store   = node_store(n, s);
+    predict = '{default: '0};
+    if (addr < 0 || addr >= slot_words(s)) return predict;
+    target = store.map_address(addr, port_b);
+    if (transparent) begin
+      if (!owner.known.exists(addr) || owner.known[addr] != slot_func_mask(s)) return predict;
+      codeword = SM_PHYS_W'(te_codeword(s, owner.shadow[addr]));
+    end else begin
+      store.decay(target);
+      codeword = store.cells[target];
+    end
+    codeword              = dual_read_faults(store, target, codeword, port_b);
+    result                = ecc_decode(slot_width(s),
+                                       ecc_word_t'(codeword & SM_PHYS_W'(slot_data_mask(s))));
+    predict.valid         = 1'b1;
+    predict.data          = data_word_t'(result.data);
+    predict.corrected     = result.corrected;
+    predict.uncorrectable = result.uncorrectable;
+    return predict;
+  endfunction
+
+  // Predictions and flags reach the owners at the falling edge, where the
+  // requests and the macro contents of the cycle are stable
+  task automatic dual_ecc_hook(int n, logic [S-1:0] req, logic [S-1:0] we,
+                               logic [S*SM_ADDR_W-1:0] addr, logic [S-1:0] b_req,
+                               logic [S-1:0] b_we, logic [S*SM_ADDR_W-1:0] b_addr,
+                               logic [S-1:0] corr, logic [S-1:0] uncorr, logic [S-1:0] b_corr,
+                               logic [S-1:0] b_uncorr, logic [S-1:0] q_mode,
+                               logic [S-1:0] q_req, logic [S-1:0] q_ack);
+    for (int s = 0; s < S; s++) begin
+      sm_owner owner;
+      bit      transparent;
+      owner = node_owner(n, s);
+      if (owner == null || !slot_ecc(s)) continue;
+      owner.ecc_hooked     = 1'b1;
+      transparent          = q_mode[s] === 1'b1 && (q_req[s] === 1'b1 || q_ack[s] === 1'b1);
+      owner.flags_now[0]   = {uncorr[s] === 1'b1, corr[s] === 1'b1};
+      owner.flags_now[1]   = {b_uncorr[s] === 1'b1, b_corr[s] === 1'b1};
+      owner.predict_now[0] = '{default: '0};
+      owner.predict_now[1] = '{default: '0};
+      if (req[s] === 1'b1 && we[s] === 1'b0)
+        owner.predict_now[0] = dual_predict(n, s, transparent, 1'b0,
+                                            int'(addr[s*SM_ADDR_W +: SM_ADDR_W]));
+      if (slot_two_port(s) != 0 && b_req[s] === 1'b1 && b_we[s] === 1'b0)
+        owner.predict_now[1] = dual_predict(n, s, transparent, 1'b1,
+                                            int'(b_addr[s*SM_ADDR_W +: SM_ADDR_W]));
+    end
+  endtask
+
+  always @(negedge clk) begin
+    if (armed && cycle > 1) begin
+      dual_ecc_hook(A, node_a.func_req, node_a.func_we, node_a.func_addr, node_a.func_b_req,
+                    node_a.func_b_we, node_a.func_b_addr, node_a.func_corr, node_a.func_uncorr,
+                    node_a.func_b_corr, node_a.func_b_uncorr, node_a.quiesce_mode,
+                    quiesce_req_a, node_a.quiesce_ack);
+      dual_ecc_hook(B, node_b.func_req, node_b.func_we, node_b.func_addr, node_b.func_b_req,
+                    node_b.func_b_we, node_b.func_b_addr, node_b.func_corr, node_b.func_uncorr,
+                    node_b.func_b_corr, node_b.func_b_uncorr, node_b.quiesce_mode,
+                    quiesce_req_b, node_b.quiesce_ack);
+    end
+  end
+
   task automatic te_take_image(int n, bit [15:0] slots);
     for (int s = 0; s < S; s++) begin
       sm_mem_store store;
@@ -1172,6 +1262,16 @@ module tb;
     tb_check(node_ecc_flags(n) == ecc_flags_before[n],
              $sformatf("node %0d: %0d corrected or uncorrectable reads of clean codewords", n,
                        node_ecc_flags(n) - ecc_flags_before[n]));
+    for (int s = 0; s < S; s++)
+      if (te_slots[s] && slot_ecc(s)) begin
+        sm_owner owner;
+        owner = node_owner(n, s);
+        tb_check(owner.predicted_reads == owner.reads_checked,
+                 $sformatf("node %0d owner%0d: %0d of %0d reads predicted", n, s,
+                           owner.predicted_reads, owner.reads_checked));
+        tb_note($sformatf("node %0d owner%0d: %0d reads decoded as predicted, %0d corrected", n,
+                          s, owner.predicted_reads, owner.corrected_reads));
+      end
     if (fault_slot >= 0) node_store(n, fault_slot).clear_faults();
     tb_note($sformatf("node %0d in-field run over %04h, port %0d, share %0d in %0d, HOLD_LIMIT %0d: %0d cycles, %0d grants%s%s",
                       n, te_slots, port, share_n, share_w, rand_hold_limit[n],
