@@ -352,10 +352,10 @@ module sm_tb_ecc_sticky
       value[r]  = '0;
       unsure[r] = '0;
     end
-    int_en       = '0;
-    int_en_known = 1'b1;
-    int_en_at    = edge_count;
-    int_clear_at = edge_count;
+    int_en           = '0;
+    int_en_known     = 1'b1;
+    int_en_at        = edge_count;
+    int_clear_at     = edge_count;
     tap_acc.valid    = 1'b0;
     tap_read_waiting = 1'b0;
   endfunction
