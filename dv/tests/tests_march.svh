@@ -571,6 +571,38 @@ endfunction
 // Tests
 // ============================================================================
 
+// Random faults of one ROM run, drawn again until the model finds one of
+// them. A draw can be empty, or hold only cells that the run never
+// compares (the spare column) or transitions that MATS+ never reads back.
+localparam int MARCH_ROM_DRAWS = 20;
+
+function automatic int march_rom_faults(march_cfg_t c, march_model_t m, int run);
+  for (int draw = 1; draw <= MARCH_ROM_DRAWS; draw++) begin
+    march_model_t trial;
+    fault_t       none[$];
+    string        names;
+    int           count;
+    trial = new();
+    cov_model_load(trial, march_content_seed, none);
+    count = march_random_faults(trial, 16'hFFFF, c.addr_lo, c.addr_hi, 2);
+    trial.run(c);
+    if (trial.recs.size() > 0) begin
+      for (int s = 0; s < S; s++) foreach (mem[s].faults[i]) m.add_fault(mem[s].faults[i]);
+      return count;
+    end
+
+    names = "";
+    for (int s = 0; s < S; s++)
+      foreach (mem[s].faults[i]) names = {names, "; ", fault_name(mem[s].faults[i])};
+    tb_note($sformatf("ROM run %0d, draw %0d: the model finds none of %0d faults%s", run, draw,
+                      count, names));
+    for (int s = 0; s < S; s++) mem[s].clear_faults();
+  end
+  tb_error($sformatf("ROM run %0d: no fault the model finds in %0d draws", run,
+                     MARCH_ROM_DRAWS));
+  return 0;
+endfunction
+
 // MATS+ and March C- on every slot, short windows, with and without faults
 task automatic march_rom_runs(bit parallel);
   march_check_rom();
@@ -593,7 +625,7 @@ task automatic march_rom_runs(bit parallel);
     end
     march_load(m, 1'b1);
     faults = 0;
-    if (run >= 2) faults = march_random_faults(m, 16'hFFFF, c.addr_lo, c.addr_hi, 2);
+    if (run >= 2) faults = march_rom_faults(c, m, run);
     tb_note($sformatf("ROM run %0d with %0d faults", run, faults));
     march_execute(c, m, march_default_opts(), r);
     if (run >= 2 && m.recs.size() == 0) tb_error("random faults produced no fail record");
