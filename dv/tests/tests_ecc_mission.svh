@@ -151,6 +151,9 @@ endtask
 // Reads of word addr on port A, one a cycle, with a W1C of ECC_CORR or of
 // INT_STATUS.ECC written delay cycles after the first
 task automatic ecc_w1c_race(int s, int addr, int reads, int delay, bit int_source);
+  // Queue the reads between edges. At a rising edge the owner might run
+  // before or after this thread, and the first read would move by a cycle.
+  @(negedge clk);
   for (int n = 0; n < reads; n++) ecc_request(s, addr, 1'b0, 1'b0);
   wait_clk(delay);
   if (int_source) reg_write(SM_REG_INT_STATUS, 32'h1 << SM_INT_ECC);
