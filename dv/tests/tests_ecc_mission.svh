@@ -225,7 +225,8 @@ task automatic test_ecc_mission_faults();
   // W1C in the cycles of a stream of corrected reads: the event wins
   ecc_clear_sticky();
   hits = ecc_w1c_same_cycle;
-  for (int delay = 0; delay < 12; delay++) ecc_w1c_race(slots[1], 1, 8, delay, delay % 2);
+  for (int delay = 0; delay < 12; delay++)
+    for (int source = 0; source < 2; source++) ecc_w1c_race(slots[1], 1, 8, delay, source);
   tb_check(ecc_w1c_same_cycle > hits, "no W1C met a corrected read in its own cycle");
   mem[slots[1]].clear_faults();
 
