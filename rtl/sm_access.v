@@ -232,8 +232,13 @@ module sm_access (
   // ==========================================================================
   // Slot kinds
   // ==========================================================================
-  wire [SLOT_N-1:0] acc_ecc_slots = sm_cfg_slot_set(SM_SET_ECC);
-  wire [SLOT_N-1:0] acc_two_port_slots = sm_cfg_slot_set(SM_SET_TWO_PORT);
+  // Constants first, because Verilator will not call the slot-table
+  // functions from a continuous assignment
+  localparam [SLOT_N-1:0] ECC_SLOTS = sm_cfg_slot_set(SM_SET_ECC);
+  localparam [SLOT_N-1:0] TWO_PORT_SLOTS = sm_cfg_slot_set(SM_SET_TWO_PORT);
+
+  wire [SLOT_N-1:0] acc_ecc_slots      = ECC_SLOTS;
+  wire [SLOT_N-1:0] acc_two_port_slots = TWO_PORT_SLOTS;
 
   // ==========================================================================
   // Backdoor command
