@@ -433,10 +433,13 @@ module tb;
       ecc_unsure[2]     &= ~partial_now;
       ecc_unsure[3]      = '0;
     end
-    ecc_recent[0] = '{corr_now, ecc_recent[0][0]};
-    ecc_recent[1] = '{uncorr_now, ecc_recent[1][0]};
-    ecc_recent[2] = '{partial_now, ecc_recent[2][0]};
-    ecc_recent[3] = '{16'((corr_now | uncorr_now | partial_now) != '0), ecc_recent[3][0]};
+    // Shift element by element, because Verilator assigns a pattern that
+    // reads its own target one element at a time
+    for (int i = 0; i < 4; i++) ecc_recent[i][1] = ecc_recent[i][0];
+    ecc_recent[0][0] = corr_now;
+    ecc_recent[1][0] = uncorr_now;
+    ecc_recent[2][0] = partial_now;
+    ecc_recent[3][0] = 16'((corr_now | uncorr_now | partial_now) != '0);
 
     // The core reset clears them at its fourth edge, and no event can come
     // from then until a few edges after its release
