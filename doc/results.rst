@@ -369,7 +369,7 @@ regfile    clk   7,984   112,146   +4.105     +0.469    +5.198     +0.160    0  
 repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   359
 fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
 tengine    clk   6,868   84,526    +4.845     +0.436    +5.514     +0.168    0   102
-access     clk   3,942   39,485    +3.834     +0.405    +5.077     +0.176    0   76
+access     clk   3,942   39,485    +3.834     +0.405    +5.077     +0.176    0   536
 apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
 tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   75
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
@@ -389,7 +389,11 @@ The collar rows, the access manager and the whole block were laid out on
 the final RTL by four ``make pnr`` runs, at most two side by side, on a
 machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 ``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
-``PNR_CORES=2``, and ``collar13 access`` with ``PNR_CORES=3``. The rows
+``PNR_CORES=2``, and ``collar13 access`` with ``PNR_CORES=3``. The access
+manager's slot-kind vectors were then moved into local constants, and
+``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to
+84, with the same synthesis, cells, area and slacks and the run time of the
+table. The rows
 ``bira0``, ``bira3``, ``seq``, ``sched``, ``regfile``, ``repair``,
 ``fail_cap``, ``tengine``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
@@ -614,7 +618,9 @@ work: the read flags of the decoder formed from the codeword parity and a
 lookup of the odd syndromes, the expected background of ECC slots expanded
 once in the collar's test path, the raw codeword placement written once, and
 the slot sets of the access manager and ECC registers taken from one
-constant function. The test and coverage figures above and those of section
+constant function, which the access manager then holds in local constants.
+The formal harnesses do not contain the access manager, so the formal runs
+made before that last step hold for the final RTL. The test and coverage figures above and those of section
 13.2 were measured before these changes and were not run again on it.
 
 13.2 Test time, fault detection and repair
@@ -753,9 +759,9 @@ following table shows, and the five new rows joined ``dv/mutants/ci.list``.
 Row    Line                     Operator           Test             Result
 ====== ======================== ================== ================ ======
 M009   ``sm_collar_test.v:403`` invert_condition   ``collar_seed1`` killed
-M011   ``sm_access.v:313``      invert_condition   ``regs_seed1``   killed
-M016   ``sm_access.v:384``      drop_invert        ``regs_seed1``   killed
-M064   ``sm_access.v:251``      drop_invert        ``regs_seed1``   killed
+M011   ``sm_access.v:318``      invert_condition   ``regs_seed1``   killed
+M016   ``sm_access.v:389``      drop_invert        ``regs_seed1``   killed
+M064   ``sm_access.v:256``      drop_invert        ``regs_seed1``   killed
 M069   ``sm_ecc_dec.v:152``     swap_logic         ``collar_seed1`` killed
 M070   ``sm_collar_test.v:515`` swap_logic         ``collar_seed1`` killed
 M071   ``sm_ecc_dec.v:149``     swap_logic         ``collar_seed1`` killed
@@ -764,8 +770,11 @@ M073   ``sm_ecc_dec.v:148``     swap_logic         ``collar_seed1`` killed
 ====== ======================== ================== ================ ======
 
 The run (``make mutants MUTANTS="M009 M011 M016 M064 M069 M070 M071 M072
-M073" JOBS=2``) took about 7 minutes at a load of 17 to 44 on 8 cores. Each
-kill is a failed check of its test: the four decoder rows gave wrong read
+M073" JOBS=2``) took about 7 minutes at a load of 17 to 44 on 8 cores. The
+slot-kind constants of the access manager then moved by five lines, and
+M011, M016 and M064 took their lines once more and were killed again on the
+final RTL (``make mutants MUTANTS="M011 M016 M064" JOBS=2``). Each kill is a
+failed check of its test: the four decoder rows gave wrong read
 flags on slots 2, 6 and 7, and M070 raised the encoder-path fail on passing
 encoder-path compares of slot 7. The table now holds 68 rows, of
 which 64 are killed, 3 proved equivalent and 1 waived. The other rows were
@@ -780,7 +789,8 @@ name files that these changes did not touch.
 on T2 with 2,166 errors, each a port B decoded read of slot 2 with data bit 7
 inverted and the flags unchanged. The second line of T2 moved from line 115
 to line 169 of ``rtl/sm_ecc_dec.v``, and the run found it by its text, so the
-table was left as it is.
+table was left as it is. This run was made before the access manager's
+slot-kind vectors moved into local constants and was not repeated after it.
 
 13.7 Formal proofs
 ------------------
