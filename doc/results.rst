@@ -393,7 +393,9 @@ machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 manager's slot-kind vectors were then moved into local constants, and
 ``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to
 84, with the same synthesis, cells, area and slacks and the run time of the
-table. The rows
+table. The row ``top4`` of the table was laid out before that step, and the
+synthesis step of its row gives the same cells, area and worst paths after
+it. The rows
 ``bira0``, ``bira3``, ``seq``, ``sched``, ``regfile``, ``repair``,
 ``fail_cap``, ``tengine``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
@@ -682,7 +684,8 @@ tck worst setup slack       +14.789 ns       +14.791 ns       +14.789 ns
 =========================== ================ ================ =================
 
 Both runs are estimates of synthesis, with wires by fan-out and ideal clocks.
-They were made by ``make gl-sim JOBS=2``, which runs both targets first. The
+They were made by ``make gl-sim JOBS=2``, which runs both targets first,
+before the access manager's slot-kind vectors moved into local constants. The
 ten worst clk endpoints of the full-size build are all read paths of ECC slots
 from the macro data: the flags of slot 0 (+0.066 ns), slot 7 (+0.079 ns) and
 slot 2 (+0.103 ns, uncorrectable), the read data of slot 0 from +0.108 ns,
