@@ -699,7 +699,8 @@ slots.
 
 The collars of all four ECC slots of the delivered table and the four-slot
 block, whose slot 0 is an ECC slot, were laid out on the final RTL by
-``make pnr`` and passed every check of section 8, the equivalence of the
+``make pnr`` (the block before the last step of the access manager, as
+section 8 gives) and passed every check of section 8, the equivalence of the
 routed netlist included. The row ``collar7`` is new. The following table
 gives their figures with the endpoint of the worst setup path at the slow
 corner, each path starting at the macro read data of port A (``mem_rdata``)
@@ -727,8 +728,9 @@ stopped at its synthesis step.
 13.5 Gate-level run
 -------------------
 
-``make gl-sim JOBS=2`` passed on the final RTL, with both synthesis targets
-of section 13.3 run first. Its tests ran from X on the full-size netlist of
+``make gl-sim JOBS=2`` passed, with both synthesis targets of section 13.3
+run first, on the final RTL as it stood before the access manager's slot-kind
+vectors moved into local constants. Its tests ran from X on the full-size netlist of
 ``make synth`` and the four-slot netlist of ``make synth-reduced``, with the
 bound check of section 9, and no control output was unknown after reset in
 any of them, as the following table shows. The run took about 19 minutes,
