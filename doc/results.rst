@@ -685,7 +685,9 @@ tck worst setup slack       +14.789 ns       +14.791 ns       +14.789 ns
 
 Both runs are estimates of synthesis, with wires by fan-out and ideal clocks.
 They were made by ``make gl-sim JOBS=2``, which runs both targets first,
-before the access manager's slot-kind vectors moved into local constants. The
+before the access manager's slot-kind vectors moved into local constants. A
+second ``make gl-sim JOBS=2`` after that step printed the same figures and
+worst paths for both builds. The
 ten worst clk endpoints of the full-size build are all read paths of ECC slots
 from the macro data: the flags of slot 0 (+0.066 ns), slot 7 (+0.079 ns) and
 slot 2 (+0.103 ns, uncorrectable), the read data of slot 0 from +0.108 ns,
