@@ -375,7 +375,7 @@ tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0  
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
            tck                     +40.648    +0.729    +42.166    +0.188
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   106,946 1,550,210 +0.651     +0.420    +2.279     +0.118    0   1,865
+top4       clk   106,946 1,550,210 +0.651     +0.420    +2.279     +0.118    0   2,108
            tck                     +14.236    +0.549    +14.725    +0.205
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
@@ -393,9 +393,9 @@ machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 manager's slot-kind vectors were then moved into local constants, and
 ``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to
 84, with the same synthesis, cells, area and slacks and the run time of the
-table. The row ``top4`` of the table was laid out before that step, and the
-synthesis step of its row gives the same cells, area and worst paths after
-it. The rows
+table. The row ``top4`` was laid out once more after that step as well, with
+``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures with the
+run time of the table. The rows
 ``bira0``, ``bira3``, ``seq``, ``sched``, ``regfile``, ``repair``,
 ``fail_cap``, ``tengine``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
@@ -701,8 +701,7 @@ slots.
 
 The collars of all four ECC slots of the delivered table and the four-slot
 block, whose slot 0 is an ECC slot, were laid out on the final RTL by
-``make pnr`` (the block before the last step of the access manager, as
-section 8 gives) and passed every check of section 8, the equivalence of the
+``make pnr`` and passed every check of section 8, the equivalence of the
 routed netlist included. The row ``collar7`` is new. The following table
 gives their figures with the endpoint of the worst setup path at the slow
 corner, each path starting at the macro read data of port A (``mem_rdata``)
@@ -730,22 +729,23 @@ stopped at its synthesis step.
 13.5 Gate-level run
 -------------------
 
-``make gl-sim JOBS=2`` passed, with both synthesis targets of section 13.3
-run first, on the final RTL as it stood before the access manager's slot-kind
-vectors moved into local constants. Its tests ran from X on the full-size netlist of
+``make gl-sim JOBS=2`` passed on the final RTL, with both synthesis targets
+of section 13.3 run first. Its tests ran from X on the full-size netlist of
 ``make synth`` and the four-slot netlist of ``make synth-reduced``, with the
 bound check of section 9, and no control output was unknown after reset in
-any of them, as the following table shows. The run took about 19 minutes,
-about 9 of them in the two syntheses, at a load of 6 to 40 on 8 cores.
+any of them, as the following table shows. The run took about 37 minutes,
+about 20 of them in the two syntheses, at a load of 28 to 84 on 8 cores. A
+first run before the access manager's slot-kind vectors moved into local
+constants had passed the same tests in 19 minutes.
 
 ========================= ========== ==== ========== ======== ======
 Test                      Netlist    Seed clk cycles Run time Result
 ========================= ========== ==== ========== ======== ======
-``regs_reset_values``     full size  1    1,180      13 s     passed
-``mission_traffic``       full size  1    3,758      25 s     passed
-``march_corner_1000``     full size  1    42,435     242 s    passed
-``ecc_backdoor_decode``   full size  1    87,013     261 s    passed
-``march_rom_par``         four slots 1    14,587     7 s      passed
+``regs_reset_values``     full size  1    1,180      21 s     passed
+``mission_traffic``       full size  1    3,758      48 s     passed
+``march_corner_1000``     full size  1    42,435     282 s    passed
+``ecc_backdoor_decode``   full size  1    87,013     513 s    passed
+``march_rom_par``         four slots 1    15,349     4 s      passed
 ========================= ========== ==== ========== ======== ======
 
 13.6 Mutation and planted bugs
