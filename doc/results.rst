@@ -734,7 +734,7 @@ of section 13.3 run first. Its tests ran from X on the full-size netlist of
 ``make synth`` and the four-slot netlist of ``make synth-reduced``, with the
 bound check of section 9, and no control output was unknown after reset in
 any of them, as the following table shows. The run took about 37 minutes,
-about 20 of them in the two syntheses, at a load of 28 to 84 on 8 cores. A
+about 18 of them in the two syntheses, at a load of 28 to 84 on 8 cores. A
 first run before the access manager's slot-kind vectors moved into local
 constants had passed the same tests in 19 minutes.
 
