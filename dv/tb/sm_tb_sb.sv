@@ -273,6 +273,7 @@ module sm_tb_ecc_sticky
   int        reset_quiet;
   bit [8:0]  int_en;
   bit        int_en_known;
+  bit        int_en_lost;
   longint    int_en_at;
   longint    int_clear_at;
 
@@ -353,7 +354,7 @@ module sm_tb_ecc_sticky
       unsure[r] = '0;
     end
     int_en           = '0;
-    int_en_known     = 1'b1;
+    int_en_known     = !int_en_lost;
     int_en_at        = edge_count;
     int_clear_at     = edge_count;
     tap_acc.valid    = 1'b0;
@@ -521,8 +522,16 @@ module sm_tb_ecc_sticky
            {c_paddr[11:2], 2'b00} == SM_REG_INT_STATUS)))
       check_irq();
 
-    // APB: a read compared where it completes, a write applied there
+    // APB: a read compared where it completes, a write applied there. A
+    // write of INT_EN while the model is held is taken by the register file
+    // all the same, so the enables stay unknown until the next one is seen.
     if (c_psel === 1'b1 && c_penable !== 1'b1) apb_start = edge_count;
+    if (!(armed && reset_quiet == 0) && c_psel === 1'b1 && c_penable === 1'b1 &&
+        c_pready === 1'b1 && c_pslverr === 1'b0 && c_pwrite === 1'b1 &&
+        {c_paddr[11:2], 2'b00} == SM_REG_INT_EN) begin
+      int_en_lost  = 1'b1;
+      int_en_known = 1'b0;
+    end
     if (armed && reset_quiet == 0 && c_psel === 1'b1 && c_penable === 1'b1 && c_pready === 1'b1 &&
         c_pslverr === 1'b0) begin
       int index;
@@ -536,6 +545,10 @@ module sm_tb_ecc_sticky
           if (c_pstrb[0]) int_en[7:0] = data[7:0];
           if (c_pstrb[1]) int_en[8] = data[8];
           int_en_at     = edge_count;
+          if (c_pstrb[1:0] == 2'b11) begin
+            int_en_lost  = 1'b0;
+            int_en_known = 1'b1;
+          end
         end
       end else if (index >= 0) begin
         check_read(index, reg_bits(index, c_prdata), apb_start, "APB");
@@ -745,6 +758,7 @@ module sm_tb_ecc_sticky
         else begin
           if (ran) int_en = tap_acc.wdata[8:0];
           int_en_known = 1'b1;
+          int_en_lost  = 1'b0;
           int_en_at    = edge_count;
         end
       end
@@ -818,6 +832,7 @@ module sm_tb_ecc_sticky
     reset_quiet   = 5;
     int_en        = '0;
     int_en_known  = 1'b1;
+    int_en_lost   = 1'b0;
     tap_acc.valid = 1'b0;
     if ($value$plusargs("ECC_PROBE=%d", probe_gap)) begin
       bit [11:0]   targets[4];
