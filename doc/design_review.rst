@@ -5,13 +5,15 @@ Stewartia-MBIST design review
 1. Method
 =========
 
-The architecture plan was reviewed before design work by reviewers who had no
-part in it and worked only from the requirements and the plan. They traced
-concrete cases through it (requests meeting on one state, full queues, errors
-and resets in mid-operation) and recomputed its budgets. A second reading of
-the plan against the requirements added the cases of section 3. Every finding
-below held for the plan and changed it. A row whose covering test does not
-exist yet says so.
+The architecture plan was reviewed against the requirements before design
+work, from the requirements and the plan alone. Concrete cases were traced
+through it (requests meeting on one state, full queues, errors and resets in
+mid-operation) and its budgets were recomputed. A second reading of the plan
+against the requirements added the cases of section 3, and the later changes
+of the plan were reviewed against the requirements as well (sections 5 to 7).
+Every finding of those sections held for the plan and changed it. Section 4
+lists the findings of the build. A row whose covering test does not exist yet
+says so.
 
 2. First review
 ===============
@@ -138,7 +140,7 @@ Row   Failing case                                   Severity Fix               
 B1    The broadcast bus carried no complement flag,  serious  The sequencer sends a complement-sweep flag    ``march_corner_1000``,
       so a memory smaller than the session took               with every operation.                          ``march_test_time``, ``march_ucode_rand``.
       first-half steps it should skip.
-B2    Within a loop pass every pending memory has    minor    AGE_LIMIT and the ages are removed. Interface  ``sched_random``, ``sched_groups``,       
+B2    Within a loop pass every pending memory has    minor    AGE_LIMIT and the ages are removed. Interface  ``sched_random``, ``sched_groups``,
       the same age, so the age limit never changes a          section 7.1 states how starvation is           scheduler unit bench (round-robin first
       session.                                                excluded without them.                         member, every memory tested per pass).
 B3    The first synthesis run missed the 64 MHz      serious  The oldest-head choice compares every pair of  ``make synth`` (figure in ``doc/results.rst``),
@@ -178,8 +180,8 @@ B12   A merge trusted the analyzer to propose no     minor    A merge that does 
 5. Review of the two-port change
 ================================
 
-One reviewer read the requirements and the changed plan for two read-write
-ports per two-port slot, the port level and the transparent write merge. Each
+The changed plan for two read-write ports per two-port slot, the port level
+and the transparent write merge was reviewed against the requirements. Each
 finding held and changed the plan. The findings are listed below.
 
 ===== ============================================== ======== ============================================== ==========================================
@@ -217,12 +219,12 @@ T5    The in-field engine never uses port B, so a    serious  The engine port is
 6. Review of the in-field word pipeline
 =======================================
 
-One reviewer read the requirements, the changed plan for the in-field word
-pipeline and the in-field specification as it then stood. The three findings
-below held and changed the plan. The other cases worked through held, among
-them mission traffic to the word at every step, RESTORE and the next ARM on
-two ports, the share at 8 in 64 and 16 in 64, the hold bound and a core reset
-at each step. The findings are listed below.
+The changed plan for the in-field word pipeline and the in-field
+specification as it then stood were reviewed against the requirements. The
+three findings below held and changed the plan. The other cases worked
+through held, among them mission traffic to the word at every step, RESTORE
+and the next ARM on two ports, the share at 8 in 64 and 16 in 64, the hold
+bound and a core reset at each step. The findings are listed below.
 
 ===== ============================================== ======== ============================================== ==========================================
 Row   Failing case                                   Severity Fix                                            Covered by
@@ -265,16 +267,16 @@ W3    RESTORE k is taken and ARM k+1 follows two     serious  Word idle is a lev
 7. Review of the ECC slots
 ==========================
 
-One reviewer read the requirements, the whole plan and the released interface
-specification, with the ECC slots added. The five findings below held and
-changed the plan. The other cases worked through held, among them mission
-reads and writes on both ports with flags per port, spare words and a spare
-column on a check bit, raw March over every check-bit cell, a two-port read
-and write of one address, the word in flight decoded and encoded through the
-record, a core reset with a word in flight, stop and resume, an uncorrectable
-word restored unchanged in the field, the test-time bound and the fixed
-compare latency. The delay of the decoder in the read path was left to
-synthesis and layout. The findings are listed below.
+The whole plan with the ECC slots added and the released interface
+specification were reviewed against the requirements. The five findings below
+held and changed the plan. The other cases worked through held, among them
+mission reads and writes on both ports with flags per port, spare words and a
+spare column on a check bit, raw March over every check-bit cell, a two-port
+read and write of one address, the word in flight decoded and encoded through
+the record, a core reset with a word in flight, stop and resume, an
+uncorrectable word restored unchanged in the field, the test-time bound and
+the fixed compare latency. The delay of the decoder in the read path was left
+to synthesis and layout. The findings are listed below.
 
 ===== ============================================== ======== ============================================== ==========================================
 Row   Failing case                                   Severity Fix                                            Covered by
@@ -282,27 +284,46 @@ Row   Failing case                                   Severity Fix               
 E1    An ECC slot with a spare column loaded from    serious  The expected codeword passes through the same  ``ecc_enc_repair`` (spare column, also on
       fuses runs the encoder-path test. Its writes            steering as the write and the unused physical  a check-bit column, and spare words, RAW
       are steered but an unsteered expected codeword          bit stays masked. With RAW the codeword is not clear and set, good and faulty arrays
-      is compared, so every bit above the repaired            steered and the spare column gets its raw      against the model), collar unit bench
-      column fails, and with RAW the spare column is          background (interface 17.5).                   encoder-path sessions, ``a_enc_write_a``,
-      compared against whatever it held.                                                                     ``a_enc_write_b``.
-E2    An encoder-path run with BIRA_EN set lets the  serious  Encoder-path fails never reach the analyzers   ``ecc_enc_refusals``,
-      analyzer allocate the spare column for a stuck          and set ECC_ENC_FAIL. START in that mode with  ``ecc_enc_bira_kept`` (verdicts and
-      encoder output, which MERGE and PROGRAM then            BIRA_EN set is refused (interface 17.5).       allocations of a raw run kept through an
-      burn into the fuses.                                                                                   encoder-path run with fails),
-                                                                                                             ``ecc_enc_faulty``, the deliberate
-                                                                                                             stuck-encoder test bug of ``dv/mutants``,
-                                                                                                             ``a_no_bira_on_enc_fail``.
+      is compared, so every bit above the repaired            steered and the spare column gets its raw      against the model),
+      column fails, and with RAW the spare column is          background (interface 17.5).                   ``ecc_enc_plain_repair`` (spare column on
+      compared against whatever it held.                                                                     a check bit of slot 6 beside a repaired
+                                                                                                             plain slot), ``ecc_enc_rand`` (a repair
+                                                                                                             loaded from the fuses before each run),
+                                                                                                             collar unit bench encoder-path sessions,
+                                                                                                             ``a_enc_write_a``, ``a_enc_write_b``.
+E2    An encoder-path run with BIRA_EN set lets the  serious  Encoder-path fails never reach the analyzers   ``ecc_enc_refusals`` (START with BIRA_EN
+      analyzer allocate the spare column for a stuck          and set ECC_ENC_FAIL. START in that mode with  refused with and without RAW and the
+      encoder output, which MERGE and PROGRAM then            BIRA_EN set is refused (interface 17.5).       walking background, nothing changed),
+      burn into the fuses.                                                                                   ``ecc_enc_bira_kept`` (verdicts and
+                                                                                                             allocations of a raw run kept through an
+                                                                                                             encoder-path run with fails, MERGE of the
+                                                                                                             raw allocations), ``ecc_enc_faulty``
+                                                                                                             (verdicts and allocations unchanged by
+                                                                                                             failing encoder-path runs),
+                                                                                                             ``a_no_bira_on_enc_fail``. The stuck
+                                                                                                             encoder check bit T1 of
+                                                                                                             ``dv/mutants/planted.tsv`` is run against
+                                                                                                             ``collar_seed1`` only, which found it at
+                                                                                                             functional port-A writes. No planted
+                                                                                                             encoder bug is run against an encoder-path
+                                                                                                             test.
 E3    The decoded backdoor read uses port A only, so serious  The decoded backdoor read selects the decoder  ``ecc_backdoor_decode`` (no, one and two
       a port-B decoder with a correction stuck on             of port A or port B (interface 17.7).          flipped bits at every codeword position,
       passes every test while every port-B mission                                                           decoded on each port of slots 2 and 6 and
       read is wrong.                                                                                         on port A of slots 0 and 7), port-B reads
-                                                                                                             of ``ecc_mission_faults``, the deliberate
-                                                                                                             port-B decoder test bug of ``dv/mutants``.
-E4    With a balanced Hsiao matrix the all-ones word serious  START in the encoder-path mode is refused      ``ecc_enc_refusals``, ``ecc_enc_good``
-      has zero check bits, so solid and stripe                unless the walking background is selected      (fails when any check bit of an ECC slot
-      backgrounds write every check bit as 0 in the           (interface 17.5).                              was never written as 0 and as 1), cover
-      encoder-path test and a check bit stuck at 0                                                           points of ``dv/README.rst`` section 10.5,
-      passes.                                                                                                the deliberate stuck-encoder test bug.
+                                                                                                             of ``ecc_mission_faults``, the stuck
+                                                                                                             port-B correction T2 of
+                                                                                                             ``dv/mutants/planted.tsv``, killed by
+                                                                                                             ``ecc_backdoor_decode``.
+E4    With a balanced Hsiao matrix the all-ones word serious  START in the encoder-path mode is refused      ``ecc_enc_refusals`` (START refused with
+      has zero check bits, so solid and stripe                unless the walking background is selected      BGSEL 0x01, 0x0F and 0x06),
+      backgrounds write every check bit as 0 in the           (interface 17.5).                              ``ecc_enc_good`` (fails when any check bit
+      encoder-path test and a check bit stuck at 0                                                           of an ECC slot was never written as 0 and
+      passes.                                                                                                as 1), ``cg_check_bit`` (``dv/README.rst``
+                                                                                                             section 10.5). T1 of
+                                                                                                             ``dv/mutants/planted.tsv`` holds a check
+                                                                                                             bit at 1, and no planted bug holds one at
+                                                                                                             0.
 E5    A byte write to an ECC slot encodes the whole  serious  ECC slots take whole-word writes. A partial    ``ecc_partial_writes`` (both ports,
       func_wdata, so the bytes the owner kept are             write is taken, not performed, and sets        mission mode, spare words),
       overwritten with no flag.                               ECC_PARTIAL and the ECC interrupt (interface   ``mission_byte_enables``,
