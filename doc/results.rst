@@ -622,37 +622,100 @@ once in the collar's test path, the raw codeword placement written once, and
 the slot sets of the access manager and ECC registers taken from one
 constant function, which the access manager then holds in local constants.
 The formal harnesses do not contain the access manager, so the formal runs
-made before that last step hold for the final RTL. The test and coverage figures above and those of section
-13.2 were measured before these changes and were not run again on it.
+made before that last step hold for the final RTL. The test and coverage
+figures above were measured before these changes and were not run again on
+it. Every figure of section 13.2 was measured again on the final RTL.
 
-13.2 Test time, fault detection and repair
-------------------------------------------
+13.2 Test time, fault detection, repair and two instances
+---------------------------------------------------------
 
-The release figures of the following table were measured again on the new
-default table.
+The figures of the following table were measured on the final RTL. The
+``test`` rows come from the named tests alone, each run from its list in the
+simulator as ``make test`` runs it, at a load of 3 to 56 on 8 cores.
 
 ======================================== ====================================== ==================
 Figure                                   Measured                               Make target
 ======================================== ====================================== ==================
 Test time per session                    met at all 16 geometries and 4         ``test``
 (``march_test_time``)                    more sessions, 13 cycles beyond the
-                                         operations
+                                         operations, each SESS_CYC and bound
+                                         as in the table of section 2
 Encoder-path sessions (``ecc_enc_time``) each 13 cycles beyond its operations,  ``test``
                                          within the bound of interface 6.7
-Fault detection, March C- with retention 720 of 720 (100.00 %), 80 of each of   ``fault-detect``
-                                         the 8 release classes and 20 of each
-                                         of 4 check-bit classes (stuck-at,
-                                         transition, inversion and idempotent
-                                         coupling in the word)
+Fault detection, March C- with retention 912 of 912 (100.00 %), with five       ``fault-detect``
+                                         check-bit classes
 Analyzer against exhaustive search       100,000 maps, 0 unsound, 100.00 %      ``bira-maps``
-                                         agreement, 51 s
-Wafer sort with soft repair              seed 1: 12 of 16 memories repairable;  ``test``
-(``repair_wafer_sort``)                  seed 2: 8 of 12; both re-tests pass
+                                         agreement, no miss, 41 s
+Wafer sort with soft repair              12 of 16 memories repairable (seed     ``test``
+(``repair_wafer_sort``)                  1) and 9 of 12 (seed 2), both
+                                         re-tests pass
+Two instances, aging bound               every wait within it, closest 844      ``test``
+(``dual_rand_pool``)                     cycles against 855 (seed 3)
 ======================================== ====================================== ==================
 
-The encoder-path sessions of ``ecc_enc_time`` run in address windows of 256
-words (64 in the joint session), and only slot 7 runs at full size. A full
-encoder-path run of slot 0 takes about 12 million cycles.
+Three figures differ from the earlier runs. ``make fault-detect`` counted
+720 of 720 before, with 20 faults in each of four check-bit classes. The test
+now places faults of each of those classes on every check bit of every ECC
+slot, twice over, and adds check-bit data retention, so it counted the faults
+of the following table. Seed 2 of ``repair_wafer_sort`` found 9 of its 12 memories
+repairable, where the earlier run found 8. The cause of that change was not
+traced, and the run's verdicts agree with the reference model. The figures
+of ``dual_rand_pool`` were last measured on release 1.0, closest 957 cycles
+against 968 (seed 2). The two-instance bench has changed with the ECC slots
+since, and each seed now draws another pool and aging bound.
+
+The fault classes of ``make fault-detect`` were counted as follows.
+
+==================================================== ===============
+Fault class                                          Detected
+==================================================== ===============
+stuck-at, transition, address decoder, inversion     80 of 80 each
+and idempotent coupling (between words and in the
+word), data retention
+check-bit stuck-at, transition, inversion coupling   60 of 60 each
+in the word, idempotent coupling
+check-bit data retention                             32 of 32
+==================================================== ===============
+
+The design and the reference model agreed on all 912 faults. The run took
+255 s, and ``make bira-maps`` took 41 s against 51 s before, both wall-clock
+times on a loaded machine.
+
+The runs of ``ecc_enc_time`` gave the sessions of the following table, in
+which the bound is ``10*N*B + 8*E + 32``. Slots 2, 6 and 7 run over the whole
+array, slot 0 in a window of 256 words (1,000 to 1,255) and the joint session
+over words 64 to 127. A full encoder-path run of slot 0 would take about 12
+million cycles.
+
+==== ================== =========================== ===== === === ========== ==========
+Seed ``ENC_TIME_SLOTS`` Session                     N     B   E   SESS_CYC   Bound
+==== ================== =========================== ===== === === ========== ==========
+1    0081               slot 0, window              256   73  438 186,893    190,416
+1    0081               slot 7                      256   73  438 186,893    190,416
+1    0081               slots 0, 2, 3, 6 and 7      64    73  438 46,733     50,256
+2    0004               slot 2                      4,096 65  390 2,662,413  2,665,552
+3    0040               slot 6                      3,000 41  246 1,230,013  1,232,000
+==== ================== =========================== ===== === === ========== ==========
+
+The four-slot bench has no test-time test and no wafer-sort test. Its
+``ecc_enc_four_slot`` passed with seeds 1 and 2 in the same regression run.
+
+The three seeds of ``dual_rand_pool`` gave the following figures, where the
+runs and grants are counted over both instances and the longest wait is that
+of either instance.
+
+==== ====== ======= ========== ============= ============== ======
+Seed Pool   ``T``   March runs In-field runs Longest wait   Grants
+==== ====== ======= ========== ============= ============== ======
+1    9      1,414   5          3             867            211
+2    10     1,471   8          8             1,213          88
+3    10     855     9          3             844            332
+==== ====== ======= ========== ============= ============== ======
+
+``dual_hold_limit`` and ``dual_hold_none`` gave the figures of section 4 once
+more. With HOLD_LIMIT at 978 the waiting instance was granted after 969
+cycles, against an aging bound of 1,000, and with HOLD_LIMIT at 0 it waited
+20,477 cycles.
 
 13.3 Synthesis
 --------------
