@@ -300,13 +300,13 @@ E2    An encoder-path run with BIRA_EN set lets the  serious  Encoder-path fails
                                                                                                              raw allocations), ``ecc_enc_faulty``
                                                                                                              (verdicts and allocations unchanged by
                                                                                                              failing encoder-path runs),
-                                                                                                             ``a_no_bira_on_enc_fail``. The stuck
-                                                                                                             encoder check bit T1 of
-                                                                                                             ``dv/mutants/planted.tsv`` is run against
-                                                                                                             ``collar_seed1`` only, which found it at
-                                                                                                             functional port-A writes. No planted
-                                                                                                             encoder bug is run against an encoder-path
-                                                                                                             test.
+                                                                                                             ``a_no_bira_on_enc_fail``. The deliberate
+                                                                                                             test bugs of ``dv/mutants/planted.tsv``
+                                                                                                             hold check bit 3 of the port-A functional
+                                                                                                             encoder at 1 (T1, killed by
+                                                                                                             ``collar_seed1`` at functional writes;
+                                                                                                             T3, killed by ``ecc_enc_good``) and at 0
+                                                                                                             (T4, killed by ``ecc_enc_good``).
 E3    The decoded backdoor read uses port A only, so serious  The decoded backdoor read selects the decoder  ``ecc_backdoor_decode`` (no, one and two
       a port-B decoder with a correction stuck on             of port A or port B (interface 17.7).          flipped bits at every codeword position,
       passes every test while every port-B mission                                                           decoded on each port of slots 2 and 6 and
@@ -320,10 +320,10 @@ E4    With a balanced Hsiao matrix the all-ones word serious  START in the encod
       backgrounds write every check bit as 0 in the           (interface 17.5).                              ``ecc_enc_good`` (fails when any check bit
       encoder-path test and a check bit stuck at 0                                                           of an ECC slot was never written as 0 and
       passes.                                                                                                as 1), ``cg_check_bit`` (``dv/README.rst``
-                                                                                                             section 10.5). T1 of
-                                                                                                             ``dv/mutants/planted.tsv`` holds a check
-                                                                                                             bit at 1, and no planted bug holds one at
-                                                                                                             0.
+                                                                                                             section 10.5). A check bit stuck at 0 in
+                                                                                                             the port-A encoder is the deliberate test
+                                                                                                             bug T4 of ``dv/mutants/planted.tsv``,
+                                                                                                             killed by ``ecc_enc_good``.
 E5    A byte write to an ECC slot encodes the whole  serious  ECC slots take whole-word writes. A partial    ``ecc_partial_writes`` (both ports,
       func_wdata, so the bytes the owner kept are             write is taken, not performed, and sets        mission mode, spare words),
       overwritten with no flag.                               ECC_PARTIAL and the ECC interrupt (interface   ``mission_byte_enables``,
