@@ -60,6 +60,9 @@ mutants-ci     runs the rows listed in ``dv/mutants/ci.list``, each of which
                must be killed by its test
 mutants-equiv  proves the rows of ``dv/mutants/equivalent.list`` equivalent
                to the design
+mutants-planted runs each deliberate codec bug of ``dv/mutants/planted.tsv``,
+               planted in a copy of the RTL, against its named test (not in
+               CI)
 formal         proves with SymbiYosys that no test write reaches a memory in
                mission mode, that the in-field engine restores every word,
                that the granted power stays within the budget and with the
@@ -852,15 +855,17 @@ not run again on the final RTL. Their lines are unchanged, M067 and M068 of
 the decoder included, and the equivalence proofs of ``make mutants-equiv``
 name files that these changes did not touch.
 
-``make mutants-planted JOBS=2`` found both deliberate codec bugs of
-``dv/mutants/planted.tsv`` on the final RTL in about 4 minutes.
-``collar_seed1`` failed on T1 at the first functional port A writes of slots
-0, 6 and 7, whose pins differed from the expected codeword, and ``ecc_backdoor_decode`` failed
-on T2 with 2,166 errors, each a port B decoded read of slot 2 with data bit 7
-inverted and the flags unchanged. The second line of T2 moved from line 115
-to line 169 of ``rtl/sm_ecc_dec.v``, and the run found it by its text, so the
-table was left as it is. This run was made before the access manager's
-slot-kind vectors moved into local constants and was not repeated after it.
+``make mutants-planted JOBS=2`` found all four deliberate codec bugs of
+``dv/mutants/planted.tsv`` on the final RTL. ``collar_seed1`` failed on T1 at
+the first functional port A writes of slots 0, 6 and 7, whose pins differed
+from the expected codeword, and ``ecc_backdoor_decode`` failed on T2 with
+port B decoded reads of slot 2 with data bit 7 inverted and the flags
+unchanged. T3 and T4 hold the same check bit of the port-A encoder at 1 and
+at 0 and are run against the encoder-path test ``ecc_enc_good``, which fails
+on both in the first encoder-path run at the checker's assertion
+``a_enc_write_a``. Each run stopped at its limit of 100 errors before the
+test's own compare of the fail records, so whether that compare alone finds
+T3 and T4 was not seen.
 
 13.7 Formal proofs
 ------------------
