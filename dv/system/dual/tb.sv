@@ -1313,7 +1313,8 @@ module tb;
     check_pool_end();
     for (int n = 0; n < NODES; n++) begin
       longint longest = 0;
-      foreach (waits[n][i]) if (waits[n][i] > longest) longest = waits[n][i];
+      for (int i = 0; i < waits[n].size(); i++)
+        if (waits[n][i] > longest) longest = waits[n][i];
       $display("dual_rand_pool: node %0d March runs %0d in-field runs %0d aborts %0d resumes %0d grants %0d longest wait %0d longest hold %0d HOLD_LIMIT last %0d",
                n, rand_runs[n], rand_te_runs[n], rand_aborts[n], rand_stops[n], grants[n], longest,
                rand_longest_hold[n], rand_hold_limit[n]);
