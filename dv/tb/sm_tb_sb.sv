@@ -800,6 +800,9 @@ module sm_tb_ecc_sticky
 
   always @(negedge por_n) por_falls++;
 
+  // The two-instance bench ties its TAPs idle and has no driver, so it
+  // defines SM_TB_NO_TAP_DRIVER and the probe is left out
+`ifndef SM_TB_NO_TAP_DRIVER
   // Static flags, because a fork branch may work on its own copy of an
   // automatic variable
   task automatic probe_access(bit [11:0] addr, output bit cut);
@@ -819,6 +822,7 @@ module sm_tb_ecc_sticky
     cut = !probe_done;
     if (cut) tb.jtag.forget();
   endtask
+`endif
 
   initial begin
     foreach (value[r]) begin
@@ -835,6 +839,9 @@ module sm_tb_ecc_sticky
     int_en_lost   = 1'b0;
     tap_acc.valid = 1'b0;
     if ($value$plusargs("ECC_PROBE=%d", probe_gap)) begin
+`ifdef SM_TB_NO_TAP_DRIVER
+      tb_error($sformatf("%m: +ECC_PROBE given, but the bench has no TAP driver"));
+`else
       bit [11:0]   targets[4];
       int unsigned falls;
       targets = '{SM_REG_ECC_CORR, SM_REG_ECC_UNCORR, SM_REG_ECC_PARTIAL, SM_REG_INT_STATUS};
@@ -852,6 +859,7 @@ module sm_tb_ecc_sticky
         if (probes % 16 == 15 && tap_reads_checked == 0)
           tb_error($sformatf("%m: %0d probes, but no TAP read was compared", probes));
       end
+`endif
     end
   end
 
