@@ -1325,6 +1325,334 @@ module tb;
     tb_check(rand_te_runs[A] + rand_te_runs[B] > 0, "no in-field run was started");
   endtask
 
+  // ==========================================================================
+  // ECC faults on one node beside March sessions on both
+  // ==========================================================================
+  // Word base+a of a faulty slot holds: 0 no fault, 1 one data cell, 2 one
+  // check cell, 3 two data cells, 4 a data and a check cell, 5 two check
+  // cells, 6 a stuck spare-column cell, which no logical access uses. The
+  // two nodes take different slots and words. The other node runs the same
+  // traffic on its own copies of those slots, which hold no fault.
+  localparam int ECC_WORDS          = 35;
+  localparam int ECC_TRAFFIC_CYCLES = 1500;
+  localparam int ECC_SLOTS[NODES][2] = '{'{2, 7}, '{6, 0}};
+  localparam int ECC_BASE[NODES]     = '{0, 128};
+
+  bit     ecc_phase_on;
+  longint ecc_overlap_cycles;
+  longint ecc_clean_irq_cycles;
+
+  function automatic int ecc_kind(int a);
+    return a % 7;
+  endfunction
+
+  function automatic bit [SM_DATA_W-1:0] ecc_random_data();
+    return SM_DATA_W'({$urandom, $urandom, $urandom});
+  endfunction
+
+  // Stuck-at cell holding the opposite of what the macro holds now
+  function automatic void ecc_flip(int n, int s, int addr, int phys);
+    sm_mem_store store = node_store(n, s);
+    store.add_fault(stuck_at(s, addr, phys, ~store.peek(addr)[phys]));
+  endfunction
+
+  function automatic void ecc_place_faults(int n, int s);
+    int k = slot_data_bits(s);
+    int c = slot_check_bits(s);
+    node_store(n, s).clear_faults();
+    for (int a = 0; a < ECC_WORDS; a++) begin
+      int addr = ECC_BASE[n] + a;
+      int d0   = (a * 7 + 3) % k;
+      int d1   = (d0 + 1 + a % (k - 1)) % k;
+      int c0   = k + a % c;
+      int c1   = k + (a + 1 + a % (c - 1)) % c;
+      case (ecc_kind(a))
+        1: ecc_flip(n, s, addr, d0);
+        2: ecc_flip(n, s, addr, c0);
+        3: begin
+          ecc_flip(n, s, addr, d0);
+          ecc_flip(n, s, addr, d1);
+        end
+        4: begin
+          ecc_flip(n, s, addr, d0);
+          ecc_flip(n, s, addr, c0);
+        end
+        5: begin
+          ecc_flip(n, s, addr, c0);
+          ecc_flip(n, s, addr, c1 != c0 ? c1 : k + (a + 2) % c);
+        end
+        6: ecc_flip(n, s, addr, slot_width(s));
+        default: ;
+      endcase
+    end
+  endfunction
+
+  // Outcomes of one read of every word, by the fault kinds placed
+  function automatic int ecc_expected(bit uncorrectable);
+    int count = 0;
+    for (int a = 0; a < ECC_WORDS; a++)
+      if (uncorrectable ? ecc_kind(a) inside {3, 4, 5} : ecc_kind(a) inside {1, 2}) count++;
+    return count;
+  endfunction
+
+  function automatic void ecc_push_read(int n, int s, int addr, bit port_b);
+    owner_req_t r;
+    r.port_b  = port_b;
+    r.we      = 1'b0;
+    r.addr    = addr;
+    r.data    = '0;
+    r.be      = '0;
+    r.anytime = 1'b0;
+    node_owner(n, s).directed.push_back(r);
+  endfunction
+
+  // Reads of every word on each port of the slots, on both nodes
+  function automatic void ecc_read_all(int faulty);
+    for (int n = 0; n < NODES; n++)
+      for (int i = 0; i < 2; i++) begin
+        int s = ECC_SLOTS[faulty][i];
+        for (int a = 0; a < ECC_WORDS; a++)
+          for (int p = 0; p <= slot_two_port(s); p++)
+            ecc_push_read(n, s, ECC_BASE[faulty] + a, p != 0);
+      end
+  endfunction
+
+  task automatic ecc_drain(int faulty, string what);
+    int count = 0;
+    bit busy;
+    do begin
+      busy = 1'b0;
+      for (int n = 0; n < NODES; n++)
+        for (int i = 0; i < 2; i++)
+          if (!node_owner(n, ECC_SLOTS[faulty][i]).idle()) busy = 1'b1;
+      if (busy) wait_clk(1);
+      count++;
+    end while (busy && count < 5000);
+    if (busy) tb_error($sformatf("%s: owners still busy after 5000 cycles", what));
+    wait_clk(4);
+  endtask
+
+  function automatic void ecc_traffic(int faulty, bit on);
+    for (int n = 0; n < NODES; n++)
+      for (int i = 0; i < 2; i++) begin
+        sm_owner owner = node_owner(n, ECC_SLOTS[faulty][i]);
+        owner.traffic_en = on;
+      end
+  endfunction
+
+  function automatic bit [15:0] ecc_slot_bits(int faulty);
+    bit [15:0] mask = '0;
+    for (int i = 0; i < 2; i++) mask[ECC_SLOTS[faulty][i]] = 1'b1;
+    return mask;
+  endfunction
+
+  task automatic ecc_check_sticky(int n, bit [15:0] corr, bit [15:0] uncorr, bit ecc_int,
+                                  string what);
+    bit [31:0] data;
+    reg_check(n, SM_REG_ECC_CORR, 32'(corr), {what, ": ECC_CORR"});
+    reg_check(n, SM_REG_ECC_UNCORR, 32'(uncorr), {what, ": ECC_UNCORR"});
+    reg_check(n, SM_REG_ECC_PARTIAL, 32'd0, {what, ": ECC_PARTIAL"});
+    reg_read(n, SM_REG_INT_STATUS, data);
+    tb_check(data[SM_INT_ECC] == ecc_int,
+             $sformatf("node %0d %s: INT_STATUS 0x%03h, ECC expected %0d", n, what, data,
+                       ecc_int));
+    tb_check(irq[n] === ecc_int,
+             $sformatf("node %0d %s: irq %b with INT_EN.ECC, expected %0d", n, what, irq[n],
+                       ecc_int));
+  endtask
+
+  // irq of the clean node stays low, and March sessions run beside the reads
+  always @(posedge clk) begin
+    if (ecc_phase_on) begin
+      if (held[A] > 0 || held[B] > 0) ecc_overlap_cycles++;
+    end
+  end
+
+  task automatic ecc_watch_clean(int clean);
+    while (ecc_phase_on) begin
+      @(posedge clk);
+      if (irq[clean] !== 1'b0) begin
+        if (ecc_clean_irq_cycles == 0)
+          tb_error($sformatf("node %0d irq %b at cycle %0d, though none of its reads is faulty",
+                             clean, irq[clean], cycle));
+        ecc_clean_irq_cycles++;
+      end
+    end
+  endtask
+
+  // One phase: faults in the slots of node faulty, traffic on both nodes and
+  // March C- on slots without ECC of both nodes over a shared pool
+  task automatic ecc_phase(int faulty);
+    int          clean = 1 - faulty;
+    run_cfg_t    cfg[NODES];
+    int unsigned flags_before;
+    bit [15:0]   slots;
+    int          expect_corr;
+    int          expect_uncorr;
+    longint      start;
+
+    slots         = ecc_slot_bits(faulty);
+    expect_corr   = ecc_expected(1'b0);
+    expect_uncorr = ecc_expected(1'b1);
+
+    // whole words in every node, then the faults
+    for (int n = 0; n < NODES; n++)
+      for (int i = 0; i < 2; i++) begin
+        int      s     = ECC_SLOTS[faulty][i];
+        sm_owner owner = node_owner(n, s);
+        node_store(n, s).clear_faults();
+        owner.forget();
+        owner.reset_counters();
+        owner.expect_mode = 1'b0;
+        owner.addr_lo     = ECC_BASE[faulty];
+        owner.addr_hi     = ECC_BASE[faulty] + ECC_WORDS - 1;
+        owner.rate_pct    = 70;
+        owner.write_pct   = 25;
+        owner.partial_pct = 0;
+        owner.no_lane_pct = 0;
+        for (int a = 0; a < ECC_WORDS; a++)
+          owner.push_write(ECC_BASE[faulty] + a, ecc_random_data(), 9'h1FF);
+      end
+    ecc_drain(faulty, "whole-word writes");
+    for (int i = 0; i < 2; i++) ecc_place_faults(faulty, ECC_SLOTS[faulty][i]);
+
+    // sticky bits clear, only the ECC interrupt enabled
+    for (int n = 0; n < NODES; n++) begin
+      reg_write(n, SM_REG_ECC_CORR, 32'hFFFF);
+      reg_write(n, SM_REG_ECC_UNCORR, 32'hFFFF);
+      reg_write(n, SM_REG_ECC_PARTIAL, 32'hFFFF);
+      reg_write(n, SM_REG_INT_STATUS, 32'h1FF);
+      reg_write(n, SM_REG_INT_EN, 32'h1 << SM_INT_ECC);
+    end
+    wait_clk(4);
+    for (int n = 0; n < NODES; n++) begin
+      ecc_check_sticky(n, '0, '0, 1'b0, "before the reads");
+      for (int i = 0; i < 2; i++) node_owner(n, ECC_SLOTS[faulty][i]).reset_counters();
+    end
+    flags_before = node_ecc_flags(clean);
+
+    // March C- on both nodes as in dual_march_shared
+    setup_pool(9, 1, 4);
+    cfg[A]            = cfg_default();
+    cfg[A].parallel   = 1'b1;
+    cfg[A].budget     = 6;
+    cfg[A].weight[9]  = 3;
+    cfg[A].weight[12] = 3;
+    cfg[A].weight[14] = 5;
+    cfg[B]            = cfg_default();
+    cfg[B].budget     = 8;
+    cfg[B].weight[9]  = 5;
+    cfg[B].weight[12] = 5;
+    cfg[B].weight[14] = 6;
+    configure_both(cfg[A], cfg[B]);
+    fork
+      start_run(A);
+      start_run(B);
+    join
+    ecc_overlap_cycles   = 0;
+    ecc_clean_irq_cycles = 0;
+    ecc_phase_on         = 1'b1;
+    start                = longint'(cycle);
+
+    fork
+      ecc_watch_clean(clean);
+      begin
+        // one read of every word on each port: the kinds give the flags
+        ecc_read_all(faulty);
+        ecc_drain(faulty, "first reads");
+        for (int i = 0; i < 2; i++) begin
+          int      s     = ECC_SLOTS[faulty][i];
+          sm_owner owner = node_owner(faulty, s);
+          for (int p = 0; p <= slot_two_port(s); p++)
+            tb_check(owner.corrected_on[p] == expect_corr &&
+                     owner.uncorrectable_on[p] == expect_uncorr,
+                     $sformatf("node %0d slot %0d port %s: %0d corrected and %0d uncorrectable reads of %0d faulty words, expected %0d and %0d",
+                               faulty, s, p != 0 ? "B" : "A", owner.corrected_on[p],
+                               owner.uncorrectable_on[p], ECC_WORDS, expect_corr,
+                               expect_uncorr));
+        end
+
+        // random traffic over the faulty words, then every word again
+        ecc_traffic(faulty, 1'b1);
+        wait_clk(ECC_TRAFFIC_CYCLES);
+        ecc_traffic(faulty, 1'b0);
+        ecc_drain(faulty, "random traffic");
+        ecc_read_all(faulty);
+        ecc_drain(faulty, "last reads");
+        ecc_phase_on = 1'b0;
+      end
+    join
+
+    // the March runs pass on both nodes
+    fork
+      wait_done(A, 60000);
+      wait_done(B, 60000);
+    join
+    check_pass(A, cfg[A], 2);
+    check_pass(B, cfg[B], 3);
+    check_pool_end();
+    tb_check(ecc_overlap_cycles > 0,
+             "no ECC read ran while a node held tokens, so nothing ran beside the sessions");
+
+    // every read predicted, flagged reads only in the faulty node
+    for (int n = 0; n < NODES; n++)
+      for (int i = 0; i < 2; i++) begin
+        int      s     = ECC_SLOTS[faulty][i];
+        sm_owner owner = node_owner(n, s);
+        tb_check(owner.mismatches == 0 && owner.predicted_reads == owner.reads_checked &&
+                 owner.predicted_reads >= 4 * ECC_WORDS,
+                 $sformatf("node %0d owner%0d: %0d reads, %0d predicted, %0d wrong", n, s,
+                           owner.reads_checked, owner.predicted_reads, owner.mismatches));
+        if (n == faulty) begin
+          for (int p = 0; p <= slot_two_port(s); p++)
+            tb_check(owner.corrected_on[p] > 0 && owner.uncorrectable_on[p] > 0,
+                     $sformatf("node %0d owner%0d port %s: %0d corrected, %0d uncorrectable",
+                               n, s, p != 0 ? "B" : "A", owner.corrected_on[p],
+                               owner.uncorrectable_on[p]));
+        end else
+          tb_check(owner.corrected_reads == 0 && owner.uncorrectable_reads == 0,
+                   $sformatf("node %0d owner%0d: %0d corrected and %0d uncorrectable reads without a fault",
+                             n, s, owner.corrected_reads, owner.uncorrectable_reads));
+        $display("dual_ecc_faults: node %0d slot %0d, %0d reads decoded, %0d corrected, %0d uncorrectable, %0d writes",
+                 n, s, owner.predicted_reads, owner.corrected_reads, owner.uncorrectable_reads,
+                 owner.writes);
+      end
+    tb_check(node_ecc_flags(clean) == flags_before,
+             $sformatf("node %0d: %0d flagged reads, none faulty", clean,
+                       node_ecc_flags(clean) - flags_before));
+    tb_check(ecc_clean_irq_cycles == 0,
+             $sformatf("node %0d irq high in %0d cycles", clean, ecc_clean_irq_cycles));
+
+    // sticky bits and irq of each node
+    ecc_check_sticky(faulty, slots, slots, 1'b1, "after the faulty reads");
+    ecc_check_sticky(clean, '0, '0, 1'b0, "beside the faulty node");
+
+    // W1C of the faulty node's bits leaves both nodes clear
+    reg_write(faulty, SM_REG_ECC_CORR, 32'(slots));
+    reg_write(faulty, SM_REG_ECC_UNCORR, 32'(slots));
+    reg_write(faulty, SM_REG_INT_STATUS, 32'h1 << SM_INT_ECC);
+    wait_clk(4);
+    ecc_check_sticky(faulty, '0, '0, 1'b0, "after W1C");
+    ecc_check_sticky(clean, '0, '0, 1'b0, "after W1C of the other node");
+
+    // words written whole again without the faults
+    for (int i = 0; i < 2; i++) begin
+      int s = ECC_SLOTS[faulty][i];
+      node_store(faulty, s).clear_faults();
+      for (int a = 0; a < ECC_WORDS; a++)
+        node_owner(faulty, s).push_write(ECC_BASE[faulty] + a, ecc_random_data(), 9'h1FF);
+    end
+    ecc_drain(faulty, "rewrite");
+    for (int n = 0; n < NODES; n++) reg_write(n, SM_REG_INT_EN, 32'd0);
+    $display("dual_ecc_faults: faults in node %0d, slots %04h, %0d cycles, %0d of them with tokens held, grants A %0d B %0d",
+             faulty, slots, longint'(cycle) - start, ecc_overlap_cycles, grants[A], grants[B]);
+  endtask
+
+  task automatic test_dual_ecc_faults();
+    ecc_phase(A);
+    ecc_phase(B);
+  endtask
+
   task automatic run_named_test(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1334,6 +1662,7 @@ module tb;
       "dual_stop_release": test_dual_stop_release();
       "dual_core_reset":   test_dual_core_reset();
       "dual_rand_pool":    test_dual_rand_pool();
+      "dual_ecc_faults":   test_dual_ecc_faults();
       default:             found = 1'b0;
     endcase
   endtask
