@@ -1461,13 +1461,14 @@ module tb;
                        ecc_int));
   endtask
 
-  // irq of the clean node stays low, and March sessions run beside the reads
+  // Cycles of the reads with tokens held by either node
   always @(posedge clk) begin
     if (ecc_phase_on) begin
       if (held[A] > 0 || held[B] > 0) ecc_overlap_cycles++;
     end
   end
 
+  // irq of the clean node, every cycle
   task automatic ecc_watch_clean(int clean);
     while (ecc_phase_on) begin
       @(posedge clk);
