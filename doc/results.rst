@@ -652,8 +652,8 @@ Analyzer against exhaustive search       100,000 maps, 0 unsound, 100.00 %      
 Wafer sort with soft repair              12 of 16 memories repairable (seed     ``test``
 (``repair_wafer_sort``)                  1) and 9 of 12 (seed 2), both
                                          re-tests pass
-Two instances, aging bound               every wait within it, closest 844      ``test``
-(``dual_rand_pool``)                     cycles against 855 (seed 3)
+Two instances, aging bound               every wait within it, closest 620      ``test``
+(``dual_rand_pool``)                     cycles against 631 (seed 3)
 ======================================== ====================================== ==================
 
 Three figures differ from the earlier runs. ``make fault-detect`` counted
@@ -705,14 +705,17 @@ The four-slot bench has no test-time test and no wafer-sort test. Its
 
 The three seeds of ``dual_rand_pool`` gave the following figures, where the
 runs and grants are counted over both instances and the longest wait is that
-of either instance.
+of either instance. They come from a second run, made after the bench bound
+the sticky-bit monitor into both instances and its report of the longest
+wait was mended to count each instance's own waits, which changed every
+seed's draws. The first run gave a closest wait of 844 cycles against 855.
 
 ==== ====== ======= ========== ============= ============== ======
 Seed Pool   ``T``   March runs In-field runs Longest wait   Grants
 ==== ====== ======= ========== ============= ============== ======
-1    9      1,414   5          3             867            211
-2    10     1,471   8          8             1,213          88
-3    10     855     9          3             844            332
+1    19     422     3          7             376            491
+2    4      1,566   3          8             1,452          83
+3    14     631     6          5             620            598
 ==== ====== ======= ========== ============= ============== ======
 
 ``dual_hold_limit`` and ``dual_hold_none`` gave the figures of section 4 once
