@@ -55,6 +55,7 @@ package sm_tb_cfg_pkg;
     bit [15:0]        allowed     = 16'hFFFF;
     bit [2:0]         sweep_mask  = 3'b111;
     int               window_max  = 200;
+    bit               port_draw   = 1'b0;
 
     // program
     rand bit          use_rom;
@@ -121,6 +122,9 @@ package sm_tb_cfg_pkg;
     bit               want_raw;
     bit [1:0]         want_break;
 
+    // port bit of each element, drawn only with port_draw set
+    bit               port_b      [SM_ELEMS];
+
     function void pre_randomize();
       want_rom         = pick_one(1, 3);
       want_long        = pick_one(1, 3);
@@ -136,6 +140,7 @@ package sm_tb_cfg_pkg;
       want_raw   = (force_raw >= 0) ? force_raw[0] : pick_one(1, 1);
       want_break = (force_break >= 0) ? force_break[1:0] :
                    pick_one(1, 2) ? 2'($urandom_range(3, 1)) : 2'd0;
+      if (port_draw) foreach (port_b[n]) port_b[n] = pick_one(1, 1);
     endfunction
 
     // ------------------------------------------------------------------------
@@ -222,6 +227,10 @@ package sm_tb_cfg_pkg;
       soft break_rule == want_break;
       !enc_path -> break_rule == 2'd0;
       break_rule[CFG_BREAK_WALK] -> (bgsel & ~CFG_BG_WALK) != 5'd0;
+    }
+
+    // Encoder-path draws kept parallel and narrow
+    constraint c_enc_short {
       enc_path -> parallel == 1'b1;
       enc_path -> (!wide_window && window_span < CFG_ENC_WINDOW);
     }
@@ -264,6 +273,7 @@ package sm_tb_cfg_pkg;
       e[SM_UC_OPCNT_LSB+:3] = 3'(nops - 1);
       e[SM_UC_DOWN_BIT]     = down[n];
       e[SM_UC_SWEEP_LSB+:2] = sweep[n];
+      e[SM_UC_PORT_BIT]     = port_draw && port_b[n];
       return e;
     endfunction
 
