@@ -961,6 +961,311 @@ task automatic ecc_enc_four_slot();
 endtask
 
 // ============================================================================
+// Random encoder-path runs
+// ============================================================================
+// Issue cycles that a draw takes at least, from the geometry alone. A
+// session costs at least what its largest member costs alone, and a
+// sequential run has one session per memory. It keeps the scratch model
+// off the many draws that are far over the budget.
+function automatic longint em_issue_floor(march_cfg_t c);
+  bit [31:0] prog[$];
+  longint    floor;
+  int        loops;
+  c.get_program(prog);
+  loops = (c.loops == 0) ? 1 : c.loops;
+  floor = 0;
+  for (int s = 0; s < S; s++) begin
+    longint cost;
+    int     backgrounds;
+    int     top;
+    int     window;
+    if (!c.enable[s] || c.weight[s] > c.budget) continue;
+    backgrounds = 0;
+    for (int k = 0; k < SM_BG_KINDS; k++)
+      if (c.bgsel[k]) backgrounds += (k == SM_BG_WALK) ? slot_width(s) + 1 : 1;
+    top    = (c.addr_hi < slot_words(s) - 1) ? c.addr_hi : slot_words(s) - 1;
+    window = (top >= c.addr_lo) ? top - c.addr_lo + 1 : 0;
+    cost   = 0;
+    foreach (prog[n]) begin
+      if (sm_ref_pkg::uc_is_pause(prog[n])) cost += c.pause;
+      else if (prog[n][SM_UC_SWEEP_LSB+:2] == SM_SWEEP_COL)
+        cost += longint'(window) * sm_ref_pkg::uc_nops(prog[n]);
+      else cost += longint'(slot_words(s)) * sm_ref_pkg::uc_nops(prog[n]);
+    end
+    cost *= longint'(backgrounds) * loops;
+    if (c.port_mode == SM_PORTM_A_B && slot_two_port(s) != 0) cost *= 2;
+    if (c.parallel) floor = (cost > floor) ? cost : floor;
+    else floor += cost;
+  end
+  return floor;
+endfunction
+
+// Verdicts of a draw against the budget and the session rules
+localparam int EM_FITS       = 0;
+localparam int EM_OVER       = 1;
+localparam int EM_NO_SESSION = 2;
+
+// Issue cycles of one random run. A draw over it is cut down rather than
+// drawn again, so runs come close to it, and it is half the budget of the
+// other random March tests to keep the run time. A program with a row or
+// complement sweep gets twice the budget, because one operation of such an
+// element takes some 18,700 cycles on the 256-word ECC slot with the
+// walking background.
+localparam int EM_RAND_ISSUE = 20000;
+
+function automatic bit em_whole_sweeps(march_cfg_t c);
+  bit [31:0] prog[$];
+  c.get_program(prog);
+  foreach (prog[n])
+    if (!sm_ref_pkg::uc_is_pause(prog[n]) && prog[n][SM_UC_SWEEP_LSB+:2] != SM_SWEEP_COL)
+      return 1'b1;
+  return 1'b0;
+endfunction
+
+// A draw fits when its issue cycles are within the budget and, with
+// ENC_PATH, some session tests an ECC slot. A parallel draw without a row
+// sweep must also put an ECC slot and a plain one in a session. A row
+// sweep keeps a session to one column fold, and no small plain slot shares
+// the fold of the small ECC slot.
+function automatic int em_rand_fits(march_cfg_t c, longint max_issue);
+  march_model_t scratch;
+  longint       total;
+  bit           tested;
+  bit           mixed;
+  bit [15:0]    ecc;
+  if (em_whole_sweeps(c)) max_issue *= 2;
+  if (em_issue_floor(c) > max_issue) return EM_OVER;
+  ecc     = march_ecc_slots();
+  scratch = new();
+  scratch.run(c);
+  total  = 0;
+  tested = 1'b0;
+  mixed  = 1'b0;
+  foreach (scratch.sessions[n]) begin
+    bit [15:0] members;
+    members = scratch.sessions[n].members;
+    total += scratch.sessions[n].issue_cycles;
+    if ((members & ecc) != 0) tested = 1'b1;
+    if ((members & ecc) != 0 && (members & ~ecc) != 0) mixed = 1'b1;
+  end
+  if (total > max_issue) return EM_OVER;
+  if (c.enc_path && !(tested && (mixed || !c.parallel || scratch.prog_fast_row)))
+    return EM_NO_SESSION;
+  return EM_FITS;
+endfunction
+
+// A draw over the budget has its window cut to 256 words and then halved
+// until it fits, which keeps the rest of the draw. Row and complement
+// sweeps run over whole arrays whatever the window, so such a draw may
+// still be given up.
+function automatic bit em_rand_shrink(march_cfg_t c, longint max_issue);
+  forever begin
+    int verdict;
+    verdict = em_rand_fits(c, max_issue);
+    if (verdict != EM_OVER) return verdict == EM_FITS;
+    if (c.addr_hi == c.addr_lo) return 1'b0;
+    if (c.addr_hi - c.addr_lo > 255) c.addr_hi = c.addr_lo + 255;
+    else c.addr_hi = c.addr_lo + (c.addr_hi - c.addr_lo) / 2;
+  end
+endfunction
+
+// Slots a run may enable: every slot, every slot but the 16,384-word slot
+// 0, or the slots of 256 words or fewer, whose whole arrays let row and
+// complement sweeps fit the budget beside the walking background
+function automatic bit [15:0] em_rand_allowed();
+  bit [15:0] few_words;
+  for (int s = 0; s < S; s++) few_words[s] = slot_words(s) <= 256;
+  case ($urandom_range(3, 0))
+    0: return 16'hFFFF;
+    1:
+      if ((few_words & march_ecc_slots()) != 0 && (few_words & ~march_ecc_slots()) != 0)
+        return few_words;
+      else return 16'hFFFE;
+    default: return 16'hFFFE;
+  endcase
+endfunction
+
+// MATS+ over the run's window, cut to 256 words, with the analyzers, RAW
+// set or clear at random
+function automatic march_cfg_t em_prime_cfg(march_cfg_t c);
+  march_cfg_t prime;
+  prime         = em_cfg(c.enable_mask(), c.addr_lo, c.addr_hi, 5'h01, 1'b0);
+  prime.algo    = SM_ALGO_MATS;
+  prime.raw     = 1'($urandom_range(1, 0));
+  prime.bira_en = 1'b1;
+  if (prime.addr_hi > prime.addr_lo + 255) prime.addr_hi = prime.addr_lo + 255;
+  return prime;
+endfunction
+
+// Gives the analyzers verdicts for the encoder-path run to keep, checked
+// against the exhaustive search over the model's fails
+task automatic em_rand_verdicts(march_cfg_t prime, march_model_t m, int run);
+  march_result_t r;
+  rr_alloc       alloc[S];
+  int            order[S][$];
+  bit [15:0]     repairable;
+  reg_write(SM_REG_REPAIR_MODE, {30'd0, 1'b1, prime.raw});
+  m.fail_vec_en = 1'b1;
+  march_execute(prime, m, march_default_opts(), r);
+  cov_check_verdicts(m, prime.enable_mask(), prime.raw,
+                     $sformatf("random run %0d, %s test with the analyzers", run,
+                               prime.raw ? "raw" : "repaired"), alloc, order, repairable);
+  m.fail_vec_en = 1'b0;
+endtask
+
+// Most stops and fail records of one run. Each stop takes over 200 cycles
+// to drain and check, which the run's time limit leaves out, and a stuck
+// cell read in every walking pass can give over 10,000 records.
+localparam int EM_STOPS_MAX   = 24;
+localparam int EM_RECORDS_MAX = 4000;
+
+// STOP_N raised to keep the stops within EM_STOPS_MAX, and LOG_EN and
+// STOP_N cleared above EM_RECORDS_MAX fails, from a scratch model given the
+// run's contents, repair and faults
+function automatic void em_log_cap(march_cfg_t c, march_cfg_t prime, fault_t faults[$]);
+  march_model_t scratch;
+  longint       fails;
+  if (!c.log_en && c.stop_n == 0) return;
+  scratch = new();
+  for (int s = 0; s < S; s++) cov_model_repair(scratch, s, rp_block.slot[s]);
+  cov_model_load(scratch, march_content_seed, faults);
+  scratch.run(prime);
+  scratch.run(c);
+  fails = scratch.total_fails;
+  if (fails > EM_RECORDS_MAX) begin
+    c.log_en = 1'b0;
+    c.stop_n = 0;
+  end else if (c.stop_n != 0 && fails > longint'(c.stop_n) * EM_STOPS_MAX) begin
+    c.stop_n = int'((fails + EM_STOPS_MAX - 1) / EM_STOPS_MAX);
+  end
+endfunction
+
+// REPAIRABLE, UNREPAIRABLE and every allocation word
+task automatic em_read_verdicts(output bit [31:0] verdicts[2 + 3 * S]);
+  reg_read(SM_REG_REPAIRABLE, verdicts[0]);
+  reg_read(SM_REG_UNREPAIRABLE, verdicts[1]);
+  for (int s = 0; s < S; s++)
+    for (int k = 0; k < 3; k++) reg_read(rp_reg(s, 5 + k), verdicts[2 + 3 * s + k]);
+endtask
+
+task automatic em_check_verdicts(bit [31:0] kept[2 + 3 * S], string what);
+  bit [31:0] seen[2 + 3 * S];
+  em_read_verdicts(seen);
+  tb_check_eq(seen[0], kept[0], {what, ": REPAIRABLE kept"});
+  tb_check_eq(seen[1], kept[1], {what, ": UNREPAIRABLE kept"});
+  for (int s = 0; s < S; s++)
+    for (int k = 0; k < 3; k++)
+      tb_check_eq(seen[2 + 3 * s + k], kept[2 + 3 * s + k],
+                  $sformatf("%s: REPAIR[%0d][%0d] kept", what, s, 5 + k));
+endtask
+
+// Each run loads a new repair, sets verdicts by a run with the analyzers,
+// tries the START of a draw that breaks a rule, then runs the draw. The
+// first eight runs fix ENC_PATH, RAW, the break and the repair kind, so
+// that every combination is seen whatever the seed, and leave the other
+// fields to the draw. Later runs draw them too.
+task automatic ecc_enc_rand();
+  sm_tb_cfg_pkg::sm_run_cfg   rc;
+  sm_tb_cfg_pkg::sm_fault_map fm;
+  int                         runs;
+  int                         breaks[8] = '{0, 1, 0, 2, 0, 3, 0, 1};
+  bit [31:0]                  sweeps;
+
+  if (!$value$plusargs("RUNS=%d", runs)) runs = 8;
+  sweeps = march_sweeps;
+  if ($value$plusargs("MARCH_SWEEPS=%d", sweeps) && sweeps[2:0] == 0) sweeps = 7;
+  rc = new();
+  fm = new();
+  rc.sweep_mask = sweeps[2:0];
+  rc.port_draw  = 1'b1;
+  rc.c_source.constraint_mode(0);
+  rc.c_log.constraint_mode(0);
+  rc.c_stop.constraint_mode(0);
+  rc.c_order.constraint_mode(0);
+  rc.c_enc.constraint_mode(0);
+  rc.c_enc_short.constraint_mode(0);
+  fm.check_classes = 1'b1;
+
+  for (int run = 0; run < runs; run++) begin
+    march_cfg_t    c;
+    march_cfg_t    prime;
+    march_model_t  m;
+    march_result_t r;
+    march_opts_t   o;
+    bit [31:0]     verdicts[2 + 3 * S];
+    int            tries;
+    int            kind;
+    bit            drawn;
+    string         what;
+
+    o           = march_default_opts();
+    o.max_issue = EM_RAND_ISSUE;
+    rc.allowed  = em_rand_allowed();
+    if (run < 8) begin
+      rc.force_enc   = 1;
+      rc.force_raw   = run % 2;
+      rc.force_break = breaks[run];
+    end else begin
+      rc.force_enc   = -1;
+      rc.force_raw   = -1;
+      rc.force_break = -1;
+    end
+    tries = 0;
+    drawn = 1'b0;
+    while (!drawn && tries < 200) begin
+      tries++;
+      if (rc.randomize() == 0) begin
+        tb_error("run set-up constraints cannot be met");
+        break;
+      end
+      drawn = em_rand_shrink(rc.ref_cfg, longint'(o.max_issue));
+    end
+    if (!drawn) begin
+      tb_error($sformatf("random run %0d: no draw within the issue budget in %0d tries", run,
+                         tries));
+      continue;
+    end
+    c    = rc.ref_cfg;
+    what = $sformatf("random run %0d", run);
+
+    // repair, contents and faults
+    kind = (run < 8) ? (run / 2) % 4 : $urandom_range(3, 0);
+    rand_load_repair(c, kind);
+    m = new();
+    for (int s = 0; s < S; s++) cov_model_repair(m, s, rp_block.slot[s]);
+    march_load(m, 1'b1);
+    fm.slots   = c.enable_mask();
+    fm.addr_lo = c.addr_lo;
+    fm.addr_hi = c.addr_hi;
+    if (fm.randomize() == 0) begin
+      tb_error("fault-map constraints cannot be met");
+      continue;
+    end
+    foreach (fm.faults[i]) march_fault(m, fm.faults[i]);
+    prime = em_prime_cfg(c);
+    em_log_cap(c, prime, fm.faults);
+    tb_note($sformatf("%s, draw %0d, repair kind %0d, %0d faults: %s", what, tries, kind,
+                      fm.faults.size(), c.describe()));
+
+    // verdicts kept by the refused START and by the run
+    em_rand_verdicts(prime, m, run);
+    em_read_verdicts(verdicts);
+    if (rc.refused_draw()) begin
+      rand_refused_start(rc, c, run);
+      em_check_verdicts(verdicts, {what, ", refused START"});
+    end
+    em_repair_mode(c, c.raw);
+    march_execute(c, m, o, r);
+    em_check_verdicts(verdicts, what);
+    $display("%s: %s %s port mode %0d, window %0d words, %0d sessions, %0d operations, %0d records, SLOT_FAIL %04h ECC_ENC_FAIL %04h",
+             what, c.enc_path ? "encoder path" : "raw path", c.parallel ? "parallel" : "sequential",
+             c.port_mode, c.addr_hi - c.addr_lo + 1, m.sessions.size(), m.total_ops,
+             m.recs.size(), r.slot_fail, r.enc_fail);
+  end
+  reg_write(SM_REG_REPAIR_MODE, 32'h0);
+endtask
+
+// ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_ecc_march_test(input string name, output bit found);
@@ -975,7 +1280,7 @@ task automatic run_ecc_march_test(input string name, output bit found);
     "ecc_enc_time":      ecc_enc_time();
     "ecc_enc_plain_repair": ecc_enc_plain_repair();
     "ecc_enc_four_slot": ecc_enc_four_slot();
-    "ecc_enc_rand":      march_ucode_rand(1'b1, 1'b0, 1'b1);
+    "ecc_enc_rand":      ecc_enc_rand();
     default:             found = 1'b0;
   endcase
 endtask
