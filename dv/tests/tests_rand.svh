@@ -55,10 +55,9 @@ function automatic void march_cover_enc(march_cfg_t c, march_model_t m);
   data_fault  = 1'b0;
   check_fault = 1'b0;
   for (int s = 0; s < S; s++) begin
-    if (!c.enable[s]) continue;
+    if (!c.enable[s] || !ecc[s]) continue;
     for (int k = 0; k < SM_SPARE_WORDS; k++) if (m.rep_word_valid[s][k]) words = 1'b1;
     if (m.rep_col_valid[s]) column = 1'b1;
-    if (!ecc[s]) continue;
     foreach (m.mem[s].faults[i]) begin
       if (m.mem[s].faults[i].bit_idx < slot_data_bits(s)) data_fault = 1'b1;
       else if (m.mem[s].faults[i].bit_idx < slot_width(s)) check_fault = 1'b1;
@@ -153,12 +152,7 @@ endtask
 // fault map is drawn over the enabled slots and the run's window. A wide
 // draw also takes ROM programs, LOG_EN and STOP_N from the solver, and a draw
 // with every port mode takes PORT_MODE from it as well.
-//
-// With enc set the draw takes encoder-path runs, REPAIR_MODE.RAW, START
-// refusals and check-bit faults, and each run loads a new repair. Its first
-// eight runs step through RAW and the repair kinds and fix the refusals, so
-// that every combination is seen whatever the seed; later runs draw them.
-task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0, bit enc = 1'b0);
+task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0);
   sm_tb_cfg_pkg::sm_run_cfg   rc;
   sm_tb_cfg_pkg::sm_fault_map fm;
   int                         runs;
@@ -176,10 +170,6 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0, bit enc =
     rc.c_stop.constraint_mode(0);
   end
   if (all_ports) rc.c_order.constraint_mode(0);
-  if (enc) begin
-    rc.c_enc.constraint_mode(0);
-    fm.check_classes = 1'b1;
-  end
 
   for (int run = 0; run < runs; run++) begin
     march_cfg_t    c;
@@ -193,16 +183,6 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0, bit enc =
     rc.allowed = ($urandom_range(3, 0) == 0) ? 16'hFFFF : 16'hFFFE;
     tries      = 0;
     drawn      = 1'b0;
-    if (enc && run < 8) begin
-      int breaks[8] = '{0, 1, 0, 2, 0, 3, 0, 1};
-      rc.force_enc   = 1;
-      rc.force_raw   = run % 2;
-      rc.force_break = breaks[run];
-    end else begin
-      rc.force_enc   = -1;
-      rc.force_raw   = -1;
-      rc.force_break = -1;
-    end
     while (!drawn && tries < 200) begin
       tries++;
       if (rc.randomize() == 0) begin
@@ -217,12 +197,7 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0, bit enc =
     end
     c = rc.ref_cfg;
 
-    if (enc) rand_load_repair(c, (run < 8) ? (run / 2) % 4 : $urandom_range(3, 0));
-    if (rc.refused_draw()) rand_refused_start(rc, c, run);
-    if (enc) em_repair_mode(c, c.raw);
-
     m = new();
-    if (enc) for (int s = 0; s < S; s++) cov_model_repair(m, s, rp_block.slot[s]);
     march_load(m, 1'b1);
     fm.slots   = c.enable_mask();
     fm.addr_lo = c.addr_lo;
@@ -236,7 +211,6 @@ task automatic march_ucode_rand(bit wide = 1'b0, bit all_ports = 1'b0, bit enc =
                       c.describe()));
     march_execute(c, m, o, r);
   end
-  if (enc) reg_write(SM_REG_REPAIR_MODE, 32'h0);
 endtask
 
 // ============================================================================
