@@ -65,6 +65,13 @@ def rtl_files(rtl_dir):
 # ----------------------------------------------------------------------------
 # Job files
 # ----------------------------------------------------------------------------
+def combinational(job):
+    # A harness without a clock has no latch, and abc's bounded search
+    # refuses such a network, so its bounded runs go to smtbmc instead.
+    with open(os.path.join(HERE, job["harness"])) as handle:
+        return "posedge" not in handle.read()
+
+
 def write_sby(job, folder, rtl_dir):
     sources = rtl_files(rtl_dir)
     harness = os.path.join(HERE, job["harness"])
@@ -72,7 +79,7 @@ def write_sby(job, folder, rtl_dir):
     names = " ".join(os.path.basename(path) for path in sources + [harness])
     if job["engine"] == "bmc":
         options = f"mode bmc\ndepth {job['depth']}\n"
-        engine = "abc bmc3"
+        engine = "smtbmc yices" if combinational(job) else "abc bmc3"
     elif job["engine"] == "cover":
         options = f"mode cover\ndepth {job['depth']}\n"
         engine = "smtbmc yices"
