@@ -182,6 +182,8 @@ module fv_ecc #(
   // A valid spare column lies below the codeword width. The fuse load refuses
   // a record at the width or above, and the analyzer never picks the spare
   // column itself, whose candidate costs one more than leaving it free.
+  // COLUMN=0 leaves the column repair off the late source, which keeps the
+  // proof of the wide codes short.
   always @* begin
     if (col_valid) assume (col_bit < WIDTH);
     if (!COLUMN && !early_sel) assume (!col_valid);
