@@ -880,8 +880,18 @@ the engine RTL (173 s and 151 s, every cover reached) and ``p2b`` (130 s).
 The mission-write jobs of the ECC collars took 118 s (slot 2), 77 s (slot 0),
 64 s (slot 6) and 62 s (slot 7).
 
-``make formal-faults`` found all 13 planted faults of ``dv/formal/faults.tsv``
-on the final RTL, each on its named property, in about 10 minutes and 1,108 s
+Three jobs were added afterwards, ``p5_w72``, ``p5_w64`` and ``p5_w40``, which
+prove the SECDED encoder and decoder of each ECC width against the column
+table of interface section 17.1 for every data word and every codeword
+(``dv/formal/README.rst``, section 3). A later ``make formal`` passed all 25
+jobs in 249 s at a load of about 20 to 40, the new ones unbounded by
+``abc pdr`` in 12 s, 21 s and 40 s. Its ``make formal-faults`` found all 15
+planted faults, the two new ones (F14, a flipped column bit of the 40-bit
+encoder, and F15, a 72-bit decoder correcting on a wrong syndrome) on their
+named properties within 10 s each.
+
+The earlier ``make formal-faults`` found all 13 planted faults of
+``dv/formal/faults.tsv`` on the final RTL, each on its named property, in about 10 minutes and 1,108 s
 of search time in all. F12 and F13 name lines of ``rtl/sm_collar_ecc.v`` by
 number, and both still hold their text. F12 was found in 82 s and F13 in
 150 s.
