@@ -238,7 +238,6 @@ module tb;
   bit [15:0]   ecc_uncorr_model;
   bit [15:0]   ecc_partial_model;
   bit          ecc_int_model;
-  longint      ecc_event_cycle = -100;
   int          ecc_core_quiet;
   int unsigned ecc_flag_errors;
   int unsigned ecc_w1c_same_cycle;   // W1C writes that met an event of their bit
@@ -249,6 +248,18 @@ module tb;
   bit [15:0]   ecc_unsure[4];        // ECC_CORR, ECC_UNCORR, ECC_PARTIAL, INT_STATUS.ECC
   bit [15:0]   ecc_recent[4][2];     // events one and two cycles back
   int unsigned ecc_unsure_reads;
+  longint      ecc_slot_event_cycle[S];
+
+  // TAP write of one of the four registers, from its post until a capture
+  // shows it done
+  bit          ecc_scan_open;
+  bit          ecc_scan_ambiguous;   // posted while an earlier access was open
+  int          ecc_scan_index;
+  bit [15:0]   ecc_scan_ones;
+  bit [15:0]   ecc_scan_touched;     // events from two edges before the post
+  int unsigned ecc_scan_clears;      // resolved with the status OK
+  int unsigned ecc_scan_unresolved;  // left unsure until the next read
+  int unsigned ecc_busy_compares;    // checks made while some owners had traffic on
 
   function automatic bit [15:0] ecc_w1c(int index, bit [15:0] model, bit [15:0] ones,
                                         bit [15:0] now);
@@ -427,12 +438,16 @@ module tb;
       ecc_uncorr_model  |= uncorr_now;
       ecc_partial_model |= partial_now;
       ecc_int_model      = 1'b1;
-      ecc_event_cycle    = longint'(cycle);
+      for (int s = 0; s < S; s++)
+        if (corr_now[s] || uncorr_now[s] || partial_now[s])
+          ecc_slot_event_cycle[s] = longint'(cycle);
       ecc_unsure[0]     &= ~corr_now;
       ecc_unsure[1]     &= ~uncorr_now;
       ecc_unsure[2]     &= ~partial_now;
       ecc_unsure[3]      = '0;
     end
+    ecc_scan_edge(corr_now, uncorr_now, partial_now);
+
     // Shift element by element, because Verilator assigns a pattern that
     // reads its own target one element at a time
     for (int i = 0; i < 4; i++) ecc_recent[i][1] = ecc_recent[i][0];
@@ -451,8 +466,166 @@ module tb;
       ecc_partial_model = '0;
       ecc_int_model     = 1'b0;
       ecc_unsure        = '{default: '0};
+      ecc_scan_open     = 1'b0;
     end
   end
+
+  initial foreach (ecc_slot_event_cycle[s]) ecc_slot_event_cycle[s] = -100;
+
+  // ==========================================================================
+  // ECC slots: TAP writes of the sticky registers, decoded from the pins
+  // ==========================================================================
+  // A TAP write lands at an edge between its post and the capture that shows
+  // it done, which the pins do not give. Its bits are unsure in that time.
+  // Once a capture shows it done with status OK, a bit without an event
+  // from two edges before the post is known clear and any other stays
+  // unsure until the next read. Short scans leave GO at a captured bit.
+  typedef enum int {
+    SCAN_TLR, SCAN_RTI, SCAN_SEL_DR, SCAN_CAP_DR, SCAN_SH_DR, SCAN_EX1_DR, SCAN_PAU_DR,
+    SCAN_EX2_DR, SCAN_UPD_DR, SCAN_SEL_IR, SCAN_CAP_IR, SCAN_SH_IR, SCAN_EX1_IR, SCAN_PAU_IR,
+    SCAN_EX2_IR, SCAN_UPD_IR
+  } scan_state_e;
+
+  scan_state_e ecc_scan_state = SCAN_TLR;
+  bit [3:0]    ecc_scan_ir    = 4'h1;
+  bit [3:0]    ecc_scan_ir_shift;
+  bit [45:0]   ecc_scan_dr_shift;
+  bit [3:0]    ecc_scan_captured;    // DONE in bit 0, the status in bits 3:2
+  int          ecc_scan_length;
+
+  // handed from the tck side to the clk side
+  bit          ecc_scan_post_flag;
+  bit          ecc_scan_post_write;
+  bit [11:0]   ecc_scan_post_addr;
+  bit [31:0]   ecc_scan_post_wdata;
+  bit          ecc_scan_capture_flag;
+  int          ecc_scan_capture_length;
+  bit [3:0]    ecc_scan_capture_bits;
+  bit          ecc_scan_lost_flag;
+
+  function automatic scan_state_e scan_next(scan_state_e state, bit tms_bit);
+    case (state)
+      SCAN_TLR:    return tms_bit ? SCAN_TLR : SCAN_RTI;
+      SCAN_RTI:    return tms_bit ? SCAN_SEL_DR : SCAN_RTI;
+      SCAN_SEL_DR: return tms_bit ? SCAN_SEL_IR : SCAN_CAP_DR;
+      SCAN_CAP_DR: return tms_bit ? SCAN_EX1_DR : SCAN_SH_DR;
+      SCAN_SH_DR:  return tms_bit ? SCAN_EX1_DR : SCAN_SH_DR;
+      SCAN_EX1_DR: return tms_bit ? SCAN_UPD_DR : SCAN_PAU_DR;
+      SCAN_PAU_DR: return tms_bit ? SCAN_EX2_DR : SCAN_PAU_DR;
+      SCAN_EX2_DR: return tms_bit ? SCAN_UPD_DR : SCAN_SH_DR;
+      SCAN_UPD_DR: return tms_bit ? SCAN_SEL_DR : SCAN_RTI;
+      SCAN_SEL_IR: return tms_bit ? SCAN_TLR : SCAN_CAP_IR;
+      SCAN_CAP_IR: return tms_bit ? SCAN_EX1_IR : SCAN_SH_IR;
+      SCAN_SH_IR:  return tms_bit ? SCAN_EX1_IR : SCAN_SH_IR;
+      SCAN_EX1_IR: return tms_bit ? SCAN_UPD_IR : SCAN_PAU_IR;
+      SCAN_PAU_IR: return tms_bit ? SCAN_EX2_IR : SCAN_PAU_IR;
+      SCAN_EX2_IR: return tms_bit ? SCAN_UPD_IR : SCAN_SH_IR;
+      default:     return tms_bit ? SCAN_SEL_DR : SCAN_RTI;
+    endcase
+  endfunction
+
+  always @(posedge tck or negedge trst_n or negedge por_n) begin
+    if (trst_n !== 1'b1 || por_n !== 1'b1) begin
+      ecc_scan_state = SCAN_TLR;
+      ecc_scan_ir    = 4'h1;
+    end else begin
+      case (ecc_scan_state)
+        SCAN_TLR: ecc_scan_ir = 4'h1;
+        SCAN_CAP_DR: begin
+          ecc_scan_length   = 0;
+          ecc_scan_captured = '0;
+        end
+        SCAN_SH_DR: begin
+          if (ecc_scan_length < 4) ecc_scan_captured[ecc_scan_length] = (tdo === 1'b1);
+          ecc_scan_length++;
+          ecc_scan_dr_shift = {jtag_bus.tdi === 1'b1, ecc_scan_dr_shift[45:1]};
+        end
+        SCAN_SH_IR: ecc_scan_ir_shift = {jtag_bus.tdi === 1'b1, ecc_scan_ir_shift[3:1]};
+        SCAN_UPD_IR: ecc_scan_ir = ecc_scan_ir_shift;
+        default: ;
+      endcase
+
+      // ACCESS scan about to enter Update-DR: its capture, then its post
+      if ((ecc_scan_state == SCAN_EX1_DR || ecc_scan_state == SCAN_EX2_DR) &&
+          jtag_bus.tms === 1'b1 && ecc_scan_ir == sm_tb_jtag_pkg::IR_ACCESS) begin
+        ecc_scan_capture_flag   = 1'b1;
+        ecc_scan_capture_length = ecc_scan_length;
+        ecc_scan_capture_bits   = ecc_scan_captured;
+        if (ecc_scan_length >= sm_tb_jtag_pkg::ACCESS_W) begin
+          if (ecc_scan_dr_shift[0]) begin
+            ecc_scan_post_flag  = 1'b1;
+            ecc_scan_post_write = ecc_scan_dr_shift[1];
+            ecc_scan_post_addr  = ecc_scan_dr_shift[13:2];
+            ecc_scan_post_wdata = ecc_scan_dr_shift[45:14];
+          end
+        end else if (!(ecc_scan_length == 1 || (ecc_scan_length >= 4 && ecc_scan_length <= 13)))
+          ecc_scan_lost_flag = 1'b1;
+      end
+      ecc_scan_state = scan_next(ecc_scan_state, jtag_bus.tms === 1'b1);
+    end
+  end
+
+  function automatic int ecc_reg_index(bit [11:0] addr);
+    case (addr)
+      SM_REG_ECC_CORR:    return 0;
+      SM_REG_ECC_UNCORR:  return 1;
+      SM_REG_ECC_PARTIAL: return 2;
+      SM_REG_INT_STATUS:  return 3;
+      default:            return -1;
+    endcase
+  endfunction
+
+  // Clock side, with the events of the edge and the two before them
+  function automatic void ecc_scan_edge(bit [15:0] corr_now, bit [15:0] uncorr_now,
+                                        bit [15:0] partial_now);
+    bit [15:0] events[4];
+    events[0] = corr_now;
+    events[1] = uncorr_now;
+    events[2] = partial_now;
+    events[3] = 16'((corr_now | uncorr_now | partial_now) != '0);
+    if (ecc_scan_open) ecc_scan_touched |= events[ecc_scan_index];
+
+    // capture first, as it shows the state before the post of its scan
+    if (ecc_scan_capture_flag) begin
+      ecc_scan_capture_flag = 1'b0;
+      if (ecc_scan_open && ecc_scan_capture_length >= 4 && ecc_scan_capture_bits[0]) begin
+        if (!ecc_scan_ambiguous && ecc_scan_capture_bits[3:2] == 2'd0) begin
+          bit [15:0] cleared;
+          cleared = ecc_scan_ones & ~ecc_scan_touched;
+          case (ecc_scan_index)
+            0: ecc_corr_model &= ~cleared;
+            1: ecc_uncorr_model &= ~cleared;
+            2: ecc_partial_model &= ~cleared;
+            default: if (cleared[0]) ecc_int_model = 1'b0;
+          endcase
+          ecc_unsure[ecc_scan_index] &= ~cleared;
+          ecc_scan_clears++;
+        end else ecc_scan_unresolved++;
+        ecc_scan_open = 1'b0;
+      end
+    end
+
+    if (ecc_scan_post_flag) begin
+      int index;
+      ecc_scan_post_flag = 1'b0;
+      index              = ecc_reg_index(ecc_scan_post_addr);
+      if (ecc_scan_open) ecc_scan_unresolved++;
+      if (ecc_scan_post_write && index >= 0) begin
+        ecc_scan_ambiguous = ecc_scan_open;
+        ecc_scan_open      = 1'b1;
+        ecc_scan_index     = index;
+        ecc_scan_ones      = (index == 3) ? 16'(ecc_scan_post_wdata[SM_INT_ECC])
+                                          : ecc_scan_post_wdata[15:0];
+        ecc_scan_touched   = events[index] | ecc_recent[index][0] | ecc_recent[index][1];
+      end else if (ecc_scan_open) ecc_scan_ambiguous = 1'b1;
+    end
+
+    if (ecc_scan_lost_flag) begin
+      ecc_scan_lost_flag = 1'b0;
+      ecc_unsure         = '{16'hFFFF, 16'hFFFF, 16'hFFFF, 16'h0001};
+    end
+    if (ecc_scan_open) ecc_unsure[ecc_scan_index] |= ecc_scan_ones;
+  endfunction
 
   // ==========================================================================
   // Power manager, second port idle until a second instance joins
@@ -733,20 +906,29 @@ module tb;
 
   // ECC_CORR, ECC_UNCORR, ECC_PARTIAL and INT_STATUS.ECC against the model,
   // once the last event is three cycles old (four by the bench's count,
-  // which may step in the edge that records the event). The ports must be
-  // quiet.
+  // which may step in the edge that records the event). The ports of the
+  // slots compared must be quiet. The bits of an ECC slot whose owner has
+  // traffic on, and INT_STATUS.ECC with any of them, are left out.
   task automatic check_ecc_status(string what);
-    bit [31:0] data;
-    for (int s = 0; s < S; s++)
-      if (owner[s].traffic_en) begin
-        tb_note($sformatf("%s: sticky ECC bits not compared, owner %0d has traffic on", what, s));
-        return;
-      end
-    while (longint'(cycle) - ecc_event_cycle < 4) @(posedge clk);
-    ecc_status_reg(what, "ECC_CORR", SM_REG_ECC_CORR, 0, 16'hFFFF, ecc_corr_model);
-    ecc_status_reg(what, "ECC_UNCORR", SM_REG_ECC_UNCORR, 1, 16'hFFFF, ecc_uncorr_model);
-    ecc_status_reg(what, "ECC_PARTIAL", SM_REG_ECC_PARTIAL, 2, 16'hFFFF, ecc_partial_model);
-    begin
+    bit [15:0] busy;
+    bit        waiting;
+    busy = '0;
+    for (int s = 0; s < S; s++) if (owner[s].traffic_en && slot_ecc(s)) busy[s] = 1'b1;
+    if (busy != '0) begin
+      tb_note($sformatf("%s: sticky ECC bits of slots 0x%04h and INT_STATUS.ECC not compared, their owners have traffic on",
+                        what, busy));
+      ecc_busy_compares++;
+    end
+    do begin
+      waiting = 1'b0;
+      for (int s = 0; s < S; s++)
+        if (!busy[s] && longint'(cycle) - ecc_slot_event_cycle[s] < 4) waiting = 1'b1;
+      if (waiting) @(posedge clk);
+    end while (waiting);
+    ecc_status_reg(what, "ECC_CORR", SM_REG_ECC_CORR, 0, ~busy, ecc_corr_model);
+    ecc_status_reg(what, "ECC_UNCORR", SM_REG_ECC_UNCORR, 1, ~busy, ecc_uncorr_model);
+    ecc_status_reg(what, "ECC_PARTIAL", SM_REG_ECC_PARTIAL, 2, ~busy, ecc_partial_model);
+    if (busy == '0) begin
       bit [15:0] int_model = 16'(ecc_int_model);
       ecc_status_reg(what, "INT_STATUS.ECC", SM_REG_INT_STATUS, 3, 16'h0001, int_model,
                      SM_INT_ECC);
@@ -754,20 +936,24 @@ module tb;
     end
   endtask
 
-  // One register against the model. An unsure bit takes the value read.
+  // One register against the model on the bits of mask. An unsure bit
+  // takes the value read.
   task automatic ecc_status_reg(string what, string name, bit [11:0] addr, int index,
                                 bit [15:0] mask, ref bit [15:0] model, input int shift = 0);
     bit [31:0] data;
     bit [15:0] seen;
+    bit [15:0] taken;
     reg_read(addr, data);
     seen = 16'(data >> shift) & mask;
     if (shift == 0 && data[31:16] != '0)
       tb_error($sformatf("%s: %s 0x%08h has bits above 15", what, name, data));
     if (((seen ^ model) & ~ecc_unsure[index] & mask) != '0)
-      tb_error($sformatf("%s: %s 0x%04h, expected 0x%04h", what, name, seen, model));
-    if (ecc_unsure[index] != '0) ecc_unsure_reads++;
-    model             = (model & ~ecc_unsure[index]) | (seen & ecc_unsure[index]);
-    ecc_unsure[index] = '0;
+      tb_error($sformatf("%s: %s 0x%04h, expected 0x%04h (bits compared 0x%04h)", what, name,
+                         seen, model & mask, mask & ~ecc_unsure[index]));
+    taken = ecc_unsure[index] & mask;
+    if (taken != '0) ecc_unsure_reads++;
+    model             = (model & ~taken) | (seen & taken);
+    ecc_unsure[index] = ecc_unsure[index] & ~mask;
   endtask
 
 `include "tb_cov.svh"
