@@ -20,6 +20,7 @@
 `include "tests_ecc_mission.svh"
 `include "tests_ecc_march.svh"
 `include "tests_ecc_infield.svh"
+`include "tests_ecc_tap.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -39,4 +40,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ecc_mission_test(name, found);
   if (!found) run_ecc_march_test(name, found);
   if (!found) run_ecc_infield_test(name, found);
+  if (!found) run_ecc_tap_test(name, found);
 endtask
