@@ -159,9 +159,9 @@ endtask
 // INT_EN.ECC set, irq falls right after the edge at which a W1C of
 // INT_STATUS.ECC lands, because irq is the OR of the enabled sources. The
 // landing is counted in clk edges from the falling edge after the scan's
-// last shift, and it is measured before and after each trial, since the
-// clk and tck phases drift apart. A trial whose two measures differ is
-// bracketed by them. A W1C of ECC_CORR is taken to land at the edge that a
+// last shift. It is measured before and after each trial, because it can
+// move by an edge from one access to the next, and a trial whose two
+// measures differ is bracketed by them. A W1C of ECC_CORR is taken to land at the edge that a
 // W1C of INT_STATUS lands at, as both are register writes of one access.
 localparam int TAP_CLEAR_WATCH = 160;
 
@@ -321,9 +321,9 @@ task automatic tap_clear_same_cycle(int s);
   for (int offset = -5; offset <= 2; offset++)
     for (int target = 0; target < 2; target++) tap_clear_trial(s, target, offset, landing);
 
-  // again at the landing edge where drift left it unplaced
+  // again at the landing edge, until one trial falls on a landing both measures agree on
   for (int target = 0; target < 2; target++)
-    for (int round = 0; round < 4 && tap_clear_exact[target] == 0; round++)
+    for (int round = 0; round < 8 && tap_clear_exact[target] == 0; round++)
       tap_clear_trial(s, target, 0, landing);
   tb_note($sformatf("events at the landing edge: %0d INT_STATUS and %0d ECC_CORR trials, one or two edges before it: %0d and %0d, landings off the measure: %0d, irq low with the event at the landing edge: %0d",
                     tap_clear_exact[0], tap_clear_exact[1], tap_clear_open[0],
