@@ -478,8 +478,8 @@ module tb;
   // A TAP write lands at an edge between its post and the capture that shows
   // it done, which the pins do not give. Its bits are unsure in that time.
   // Once a capture shows it done with status OK, a bit without an event
-  // from two edges before the post is known clear and any other stays
-  // unsure until the next read. Short scans leave GO at a captured bit.
+  // between two edges before the post and that capture is known clear, and
+  // any other stays unsure until the next read. Short scans leave GO at a captured bit.
   typedef enum int {
     SCAN_TLR, SCAN_RTI, SCAN_SEL_DR, SCAN_CAP_DR, SCAN_SH_DR, SCAN_EX1_DR, SCAN_PAU_DR,
     SCAN_EX2_DR, SCAN_UPD_DR, SCAN_SEL_IR, SCAN_CAP_IR, SCAN_SH_IR, SCAN_EX1_IR, SCAN_PAU_IR,
