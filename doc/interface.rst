@@ -1575,7 +1575,10 @@ INT_STATUS.ECC (bit 8) is set in every cycle with an event of ECC_CORR,
 ECC_UNCORR or ECC_PARTIAL, whether or not the sticky bit was already set. An
 event is seen by every register read that starts three or more cycles after
 the cycle of the read valid or of the refused write. A clearing write that
-lands within two cycles after an event may leave that event's bit set.
+lands within two cycles after an event may leave that event's bit set. A
+clearing write of INT_STATUS.ECC that lands on the edge at which the read
+valid of a flagged read ends clears INT_STATUS.ECC, and with it ``irq``, for
+one cycle before the event sets them again.
 Backdoor and test accesses never set these bits.
 
 ECC_GEOM[n] reports the code of slot n: [6:0] ``k``, [11:8] ``c`` and [16] the
