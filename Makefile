@@ -8,7 +8,7 @@ BUILD        := build
 JOBS         ?= $(shell nproc)
 # Wall-clock limit per test run, a guard only: the benches end a run by their
 # own cycle watchdogs. CI runs the regression beside the coverage build.
-TEST_TIMEOUT ?= 1200
+TEST_TIMEOUT ?= 2400
 RTL_SOURCES  := $(sort $(wildcard rtl/*.v rtl/include/*.vh))
 FORMAT_FLAGS := rtl/lint/verible.flags
 
@@ -144,7 +144,7 @@ VLT_OPTS          ?=
 VLT_JOBS          ?= 4
 VLT_BUILD_JOBS    ?= 2
 VLT_BUILD_TIMEOUT ?= 3600
-VLT_TIMEOUT       ?= 1800
+VLT_TIMEOUT       ?= 3600
 VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
 VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
 VLT_BENCHES       ?=
