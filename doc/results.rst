@@ -21,59 +21,60 @@ section 5 of the README lists the known issues.
 ``tools/README.rst`` names the tool behind each target and its version. The
 figures were read from the make targets in the following table.
 
-============== ==============================================================
-Target         What it does
-============== ==============================================================
-lint           Verilator ``-Wall`` and slang on ``rtl/sm_top.f``, waivers
-               with reasons in ``rtl/lint/waivers.vlt``, and ``lint-format``
-lint-format    names every RTL file that the formatter (Verible, settings in
-               ``rtl/lint/verible.flags``) would change
-format         rewrites every RTL file with the formatter
-format-equiv   compares the netlist of the RTL in the work tree with that of
-               ``FORMAT_BASE`` (default ``HEAD``), in the delivered build and
-               with ``SM_CONFIG_REDUCED``, and fails if they differ
-test           every unit and top-level test in the lists, closing with the
-               line ``N passed, N failed``
-elab           synthesis reads the whole design and refuses latches,
-               combinational loops, and undriven or multiply driven nets
-synth          synthesizes the full-size design to IHP SG13G2 and times it at
-               the slow corner, failing on negative slack
-synth-reduced  synthesizes the four-slot build in the same way
-pnr            synthesizes, lays out and times every row of
-               ``syn/pnr/units.mk`` (each unit, and the block whole) at the
-               slow and fast corners and proves each routed netlist equal to
-               its RTL (not in CI, section 8)
-gl-sim         runs top-level tests on the synthesized full-size and
-               four-slot netlists from X (not in CI, section 9)
-test-verilator builds every testbench once in Verilator and runs every
-               listed test in it (CI runs it with coverage, by ``coverage``)
-tb-verilator   builds every testbench in Verilator
-fault-detect   runs the fault-detection campaign and prints its figure
-bira-maps      runs the analyzer acceptance on 100,000 random fault maps and
-               prints the figures
-coverage       runs every test in Verilator with coverage and prints the line
-               and branch coverage of the RTL and the cover points of the test
-               plan (``dv/README.rst``, section 10)
-mutants        runs every row of the mutation table
-               ``dv/mutants/mutants.tsv``
-mutants-ci     runs the rows listed in ``dv/mutants/ci.list``, each of which
-               must be killed by its test
-mutants-equiv  proves the rows of ``dv/mutants/equivalent.list`` equivalent
-               to the design
+=============== ==============================================================
+Target          What it does
+=============== ==============================================================
+lint            Verilator ``-Wall`` and slang on ``rtl/sm_top.f``, waivers
+                with reasons in ``rtl/lint/waivers.vlt``, and ``lint-format``
+lint-format     names every RTL file that the formatter (Verible, settings in
+                ``rtl/lint/verible.flags``) would change
+format          rewrites every RTL file with the formatter
+format-equiv    compares the netlist of the RTL in the work tree with that of
+                ``FORMAT_BASE`` (default ``HEAD``), in the delivered build and
+                with ``SM_CONFIG_REDUCED``, and fails if they differ
+test            every unit and top-level test in the lists, closing with the
+                line ``N passed, N failed``
+elab            synthesis reads the whole design and refuses latches,
+                combinational loops, and undriven or multiply driven nets
+synth           synthesizes the full-size design to IHP SG13G2 and times it at
+                the slow corner, failing on negative slack
+synth-reduced   synthesizes the four-slot build in the same way
+pnr             synthesizes, lays out and times every row of
+                ``syn/pnr/units.mk`` (each unit, and the block whole) at the
+                slow and fast corners and proves each routed netlist equal to
+                its RTL (not in CI, section 8)
+gl-sim          runs top-level tests on the synthesized full-size and
+                four-slot netlists from X (not in CI, section 9)
+test-verilator  builds every testbench once in Verilator and runs every
+                listed test in it (CI runs it with coverage, by ``coverage``)
+tb-verilator    builds every testbench in Verilator
+fault-detect    runs the fault-detection campaign and prints its figure
+bira-maps       runs the analyzer acceptance on 100,000 random fault maps and
+                prints the figures
+coverage        runs every test in Verilator with coverage and prints the line
+                and branch coverage of the RTL and the cover points of the test
+                plan (``dv/README.rst``, section 10)
+mutants         runs every row of the mutation table
+                ``dv/mutants/mutants.tsv``
+mutants-ci      runs the rows listed in ``dv/mutants/ci.list``, each of which
+                must be killed by its test
+mutants-equiv   proves the rows of ``dv/mutants/equivalent.list`` equivalent
+                to the design
 mutants-planted runs each deliberate codec bug of ``dv/mutants/planted.tsv``,
-               planted in a copy of the RTL, against its named test (not in
-               CI)
-formal         proves with SymbiYosys that no test write reaches a memory in
-               mission mode, that the in-field engine restores every word,
-               that the granted power stays within the budget and with the
-               session while a word is in flight, and that no in-field fail
-               record is lost
-               (``dv/formal/README.rst``)
-formal-faults  shows that each formal property fails on its deliberate
-               test bug, planted in a copy of the RTL
-formal-slow    proves the restore bound of the in-field engine alone, which
-               ``formal`` also proves
-============== ==============================================================
+                planted in a copy of the RTL, against its named test (not in
+                CI)
+formal          proves with SymbiYosys that no test write reaches a memory in
+                mission mode, that the in-field engine restores every word,
+                that the granted power stays within the budget and with the
+                session while a word is in flight, and that no in-field fail
+                record is lost
+                (``dv/formal/README.rst``)
+formal-faults   shows that each formal property fails on its deliberate
+                test bug, planted in a copy of the RTL
+formal-slow     proves the restore bound of the in-field engine alone, which
+                ``formal`` also proves, and the codec with a column repair at
+                72 and 64 bits (not in CI)
+=============== ==============================================================
 
 2. Test time
 ============
@@ -592,30 +593,29 @@ The runs of the test command on this RTL are listed in the following table.
 =================================== ==========================================
 Figure                              Make target
 =================================== ==========================================
-283 passed, 0 failed                ``make test``
-line 100.0 %, branch 99.9 % of 41   ``make coverage`` (280 passing Verilator
-RTL files, 228 of 228 cover         runs; two tests fail in Verilator only,
-points                              README section 5)
-``bash .ci/run`` on a clean clone   4,657 s on 8 cores, beside layout and
-                                    gate-level runs; it failed only on the
-                                    two Verilator failures, listed since
-22 of 22 formal jobs as expected,   ``make formal``, on the final RTL
+307 passed, 0 failed                ``make test``
+line 100.0 %, branch 99.9 % of 41   ``make coverage`` (307 passing Verilator
+RTL files, 248 of 248 cover         runs)
+points
+64 of 64 rows of the CI list        ``make mutants-ci``
+killed
+25 of 25 formal jobs as expected,   ``make formal``
 among them the mission-write
 property on collars of slots 0, 2,
-6 and 7 and the restore property on
-the in-field engine's RTL, proved
-unbounded by 8-induction
-13 of 13 planted faults found       ``make formal-faults``, on the final RTL
+6 and 7, the restore property on
+the in-field engine's RTL and the
+SECDED codec of each ECC width,
+all proved unbounded
+``bash .ci/run`` on a clean clone   passed in 5,366 s on 8 cores, beside a
+                                    run of ``make formal-slow``
+15 of 15 planted faults found       ``make formal-faults``
+3 of 3 jobs proved, the codec with  ``make formal-slow``
+a column repair at 72 and 64 bits
+among them
 68 rows: 64 killed, 3 proved        ``make mutants``, ``make mutants-equiv``
 equivalent, 1 waived                (section 13.6)
-64 rows in the CI list, each        ``make mutants`` (section 13.6); the CI
-killed when last run                list as a whole (``make mutants-ci``)
-                                    was not run on the final RTL
-2 of 2 deliberate codec bugs        ``make mutants-planted``, on the final
-killed (a stuck encoder check bit   RTL
-by ``collar_seed1``, a port-B
-correction stuck on by
-``ecc_backdoor_decode``)
+4 of 4 deliberate codec bugs        ``make mutants-planted``
+killed (section 13.6)
 =================================== ==========================================
 
 The final RTL is the RTL with ECC slots after the last changes of the ECC
@@ -624,10 +624,15 @@ lookup of the odd syndromes, the expected background of ECC slots expanded
 once in the collar's test path, the raw codeword placement written once, and
 the slot sets of the access manager and ECC registers taken from one
 constant function, which the access manager then holds in local constants.
-The formal harnesses do not contain the access manager, so the formal runs
-made before that last step hold for the final RTL. The test and coverage
-figures above were measured before these changes and were not run again on
-it. Every figure of section 13.2 was measured again on the final RTL.
+Every figure of the table above and of section 13.2 was measured on it. The
+regression and coverage figures come from one run of ``bash .ci/run`` on a
+clean clone, in which ``make test`` and ``make coverage`` ran every test of
+the lists, the new ECC tests ``ecc_tap_clear``, ``ecc_enc_fail_reg`` and
+``dual_ecc_faults`` among them. In the Verilator run of that CI run the
+longest tests were ``ecc_enc_time`` seed 2 (1,497 s) and
+``march_fault_detect`` (1,316 s), and the coverage build and runs took
+5,082 s. The one branch not taken is that of ``rtl/sm_seq.v`` named in
+``dv/README.rst`` section 10.
 
 13.2 Test time, fault detection, repair and two instances
 ---------------------------------------------------------
