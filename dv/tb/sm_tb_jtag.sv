@@ -59,6 +59,99 @@ package sm_tb_jtag_pkg;
     bit [45:0] raw;
   } access_capture_t;
 
+  // ==========================================================================
+  // ACCESS scans decoded from the pins
+  // ==========================================================================
+  typedef enum int {
+    TAP_TLR, TAP_RTI, TAP_SEL_DR, TAP_CAP_DR, TAP_SH_DR, TAP_EX1_DR, TAP_PAU_DR,
+    TAP_EX2_DR, TAP_UPD_DR, TAP_SEL_IR, TAP_CAP_IR, TAP_SH_IR, TAP_EX1_IR, TAP_PAU_IR,
+    TAP_EX2_IR, TAP_UPD_IR
+  } tap_state_e;
+
+  // An ACCESS scan that reached Update-DR. Bits not shifted out stay in the
+  // register, so GO of a short scan is a captured bit: 0 for the lengths
+  // that leave WRITE or a zero field there, unknown for the others (lost).
+  typedef struct {
+    int        length;
+    bit [45:0] captured;  // tdo from the first shifted bit on
+    bit        post;
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] wdata;
+    bit        lost;
+  } access_scan_t;
+
+  // Follows the TAP state from tms, one call of step per rising tck edge
+  class sm_tap_watch;
+    tap_state_e state = TAP_TLR;
+    bit [3:0]   ir    = IR_IDCODE;
+    bit [3:0]   ir_shift;
+    bit [45:0]  dr_shift;
+    bit [45:0]  dr_seen;
+    int         dr_len;
+
+    function void reset();
+      state = TAP_TLR;
+      ir    = IR_IDCODE;
+    endfunction
+
+    static function tap_state_e next(tap_state_e st, bit tms);
+      case (st)
+        TAP_TLR:    return tms ? TAP_TLR : TAP_RTI;
+        TAP_RTI:    return tms ? TAP_SEL_DR : TAP_RTI;
+        TAP_SEL_DR: return tms ? TAP_SEL_IR : TAP_CAP_DR;
+        TAP_CAP_DR: return tms ? TAP_EX1_DR : TAP_SH_DR;
+        TAP_SH_DR:  return tms ? TAP_EX1_DR : TAP_SH_DR;
+        TAP_EX1_DR: return tms ? TAP_UPD_DR : TAP_PAU_DR;
+        TAP_PAU_DR: return tms ? TAP_EX2_DR : TAP_PAU_DR;
+        TAP_EX2_DR: return tms ? TAP_UPD_DR : TAP_SH_DR;
+        TAP_UPD_DR: return tms ? TAP_SEL_DR : TAP_RTI;
+        TAP_SEL_IR: return tms ? TAP_TLR : TAP_CAP_IR;
+        TAP_CAP_IR: return tms ? TAP_EX1_IR : TAP_SH_IR;
+        TAP_SH_IR:  return tms ? TAP_EX1_IR : TAP_SH_IR;
+        TAP_EX1_IR: return tms ? TAP_UPD_IR : TAP_PAU_IR;
+        TAP_PAU_IR: return tms ? TAP_EX2_IR : TAP_PAU_IR;
+        TAP_EX2_IR: return tms ? TAP_UPD_IR : TAP_SH_IR;
+        default:    return tms ? TAP_SEL_DR : TAP_RTI;
+      endcase
+    endfunction
+
+    // Returns 1 with scan set when an ACCESS scan enters Update-DR
+    function bit step(bit tms, bit tdi, bit tdo, output access_scan_t scan);
+      bit done;
+      done = 1'b0;
+      scan = '{default: '0};
+      case (state)
+        TAP_TLR: ir = IR_IDCODE;
+        TAP_CAP_DR: begin
+          dr_len  = 0;
+          dr_seen = '0;
+        end
+        TAP_SH_DR: begin
+          if (dr_len < ACCESS_W) dr_seen[dr_len] = tdo;
+          dr_len++;
+          dr_shift = {tdi, dr_shift[45:1]};
+        end
+        TAP_SH_IR:  ir_shift = {tdi, ir_shift[3:1]};
+        TAP_UPD_IR: ir = ir_shift;
+        default: ;
+      endcase
+
+      if ((state == TAP_EX1_DR || state == TAP_EX2_DR) && tms && ir == IR_ACCESS) begin
+        done          = 1'b1;
+        scan.length   = dr_len;
+        scan.captured = dr_seen;
+        scan.post     = dr_len >= ACCESS_W && dr_shift[0];
+        scan.write    = dr_shift[1];
+        scan.addr     = dr_shift[13:2];
+        scan.wdata    = dr_shift[45:14];
+        scan.lost     = dr_len < ACCESS_W && !(dr_len == 1 || (dr_len >= 4 && dr_len <= 13));
+      end
+      state = next(state, tms);
+      return done;
+    endfunction
+  endclass
+
   class sm_jtag_driver;
     virtual sm_jtag_if vif;
 

@@ -255,9 +255,6 @@ module sm_tb_ecc_sticky
   localparam int     REGS    = 4;
   localparam longint SEEN    = 3;      // edges after which a read sees an event
 
-  localparam bit [3:0] IR_ACCESS = 4'h8;
-  localparam int       ACCESS_W  = 46;
-
   // ==========================================================================
   // Model state
   // ==========================================================================
@@ -612,85 +609,30 @@ module sm_tb_ecc_sticky
   // The monitor follows the TAP state from tms and decodes every ACCESS
   // scan. A capture shows DONE in bit 0, the status in bits 3:2 and the read
   // data in bits 45:14 of the last finished access.
-  typedef enum int {
-    TLR, RTI, SEL_DR, CAP_DR, SH_DR, EX1_DR, PAU_DR, EX2_DR, UPD_DR,
-    SEL_IR, CAP_IR, SH_IR, EX1_IR, PAU_IR, EX2_IR, UPD_IR
-  } tap_state_e;
-
-  tap_state_e tap_state = TLR;
-  bit [3:0]   ir = 4'h1;
-  bit [3:0]   ir_shift;
-  bit [45:0]  dr_shift;
-  bit [45:0]  dr_seen;
-  int         dr_len;
-
-  function automatic tap_state_e tap_next(tap_state_e st, bit t);
-    case (st)
-      TLR:     return t ? TLR : RTI;
-      RTI:     return t ? SEL_DR : RTI;
-      SEL_DR:  return t ? SEL_IR : CAP_DR;
-      CAP_DR:  return t ? EX1_DR : SH_DR;
-      SH_DR:   return t ? EX1_DR : SH_DR;
-      EX1_DR:  return t ? UPD_DR : PAU_DR;
-      PAU_DR:  return t ? EX2_DR : PAU_DR;
-      EX2_DR:  return t ? UPD_DR : SH_DR;
-      UPD_DR:  return t ? SEL_DR : RTI;
-      SEL_IR:  return t ? TLR : CAP_IR;
-      CAP_IR:  return t ? EX1_IR : SH_IR;
-      SH_IR:   return t ? EX1_IR : SH_IR;
-      EX1_IR:  return t ? UPD_IR : PAU_IR;
-      PAU_IR:  return t ? EX2_IR : PAU_IR;
-      EX2_IR:  return t ? UPD_IR : SH_IR;
-      default: return t ? SEL_DR : RTI;
-    endcase
-  endfunction
+  sm_tb_jtag_pkg::sm_tap_watch tap_watch = new();
 
   // trst_n and por_n both reset the TAP
   always @(posedge tck or negedge trst_n or negedge por_n) begin
-    if (trst_n !== 1'b1 || por_n !== 1'b1) begin
-      tap_state = TLR;
-      ir        = 4'h1;
-    end else begin
-      case (tap_state)
-        TLR: ir = 4'h1;
-        CAP_DR: begin
-          dr_len  = 0;
-          dr_seen = '0;
-        end
-        SH_DR: begin
-          if (dr_len < ACCESS_W) dr_seen[dr_len] = (tdo === 1'b1);
-          dr_len++;
-          dr_shift = {tdi === 1'b1, dr_shift[45:1]};
-        end
-        SH_IR: ir_shift = {tdi === 1'b1, ir_shift[3:1]};
-        UPD_IR: ir = ir_shift;
-        default: ;
-      endcase
-
-      // a scan of ACCESS that reaches Update-DR: its capture, then its post
-      if (tap_state == EX1_DR || tap_state == EX2_DR)
-        if (tms === 1'b1 && ir == IR_ACCESS) tap_update();
-      tap_state = tap_next(tap_state, tms === 1'b1);
-    end
+    sm_tb_jtag_pkg::access_scan_t scan;
+    if (trst_n !== 1'b1 || por_n !== 1'b1) tap_watch.reset();
+    else if (tap_watch.step(tms === 1'b1, tdi === 1'b1, tdo === 1'b1, scan)) tap_update(scan);
   end
 
-  // Bits not shifted out stay in the register, so GO of a short scan is a
-  // captured bit: 0 for the lengths that leave WRITE or a zero field there.
-  function automatic void tap_update();
+  // An ACCESS scan that reached Update-DR: its capture, then its post
+  function automatic void tap_update(sm_tb_jtag_pkg::access_scan_t scan);
     tap_capture_flag = 1'b1;
-    tap_capture_len  = dr_len;
-    tap_capture_bits = dr_seen;
-    if (dr_len >= ACCESS_W) begin
-      if (dr_shift[0]) begin
-        tap_post_flag  = 1'b1;
-        tap_post_write = dr_shift[1];
-        tap_post_addr  = dr_shift[13:2];
-        tap_post_wdata = dr_shift[45:14];
-      end
-    end else if (!(dr_len == 1 || (dr_len >= 4 && dr_len <= 13))) begin
+    tap_capture_len  = scan.length;
+    tap_capture_bits = scan.captured;
+    if (scan.post) begin
+      tap_post_flag  = 1'b1;
+      tap_post_write = scan.write;
+      tap_post_addr  = scan.addr;
+      tap_post_wdata = scan.wdata;
+    end
+    if (scan.lost) begin
       tap_unknown_scans++;
       tb_note($sformatf("%m: ACCESS scan of %0d bits, whose GO is not seen; sticky bits open",
-                        dr_len));
+                        scan.length));
       for (int r = 0; r < REGS; r++) unsure[r] = reg_mask(r);
       int_en_known = 1'b0;
     end
@@ -739,7 +681,7 @@ module sm_tb_ecc_sticky
     if (bits[0] && tap_acc.valid && tap_acc.done_at < 0) tap_acc.done_at = edge_count;
     if (len >= 4 && bits[0] && tap_acc.valid && tap_acc.done_at >= 0)
       tap_resolve(bits[3:2] == 2'd0, 1'b0);
-    if (len >= ACCESS_W && bits[0] && tap_read_waiting) begin
+    if (len >= sm_tb_jtag_pkg::ACCESS_W && bits[0] && tap_read_waiting) begin
       tap_read_waiting = 1'b0;
       if (bits[3:2] == 2'd0) tap_read_check(reg_bits(reg_index(tap_read_done.addr), bits[45:14]));
     end

@@ -480,18 +480,7 @@ module tb;
   // Once a capture shows it done with status OK, a bit without an event
   // between two edges before the post and that capture is known clear, and
   // any other stays unsure until the next read. Short scans leave GO at a captured bit.
-  typedef enum int {
-    SCAN_TLR, SCAN_RTI, SCAN_SEL_DR, SCAN_CAP_DR, SCAN_SH_DR, SCAN_EX1_DR, SCAN_PAU_DR,
-    SCAN_EX2_DR, SCAN_UPD_DR, SCAN_SEL_IR, SCAN_CAP_IR, SCAN_SH_IR, SCAN_EX1_IR, SCAN_PAU_IR,
-    SCAN_EX2_IR, SCAN_UPD_IR
-  } scan_state_e;
-
-  scan_state_e ecc_scan_state = SCAN_TLR;
-  bit [3:0]    ecc_scan_ir    = 4'h1;
-  bit [3:0]    ecc_scan_ir_shift;
-  bit [45:0]   ecc_scan_dr_shift;
-  bit [3:0]    ecc_scan_captured;    // DONE in bit 0, the status in bits 3:2
-  int          ecc_scan_length;
+  sm_tb_jtag_pkg::sm_tap_watch ecc_tap_watch = new();
 
   // handed from the tck side to the clk side
   bit          ecc_scan_post_flag;
@@ -503,65 +492,22 @@ module tb;
   bit [3:0]    ecc_scan_capture_bits;
   bit          ecc_scan_lost_flag;
 
-  function automatic scan_state_e scan_next(scan_state_e state, bit tms_bit);
-    case (state)
-      SCAN_TLR:    return tms_bit ? SCAN_TLR : SCAN_RTI;
-      SCAN_RTI:    return tms_bit ? SCAN_SEL_DR : SCAN_RTI;
-      SCAN_SEL_DR: return tms_bit ? SCAN_SEL_IR : SCAN_CAP_DR;
-      SCAN_CAP_DR: return tms_bit ? SCAN_EX1_DR : SCAN_SH_DR;
-      SCAN_SH_DR:  return tms_bit ? SCAN_EX1_DR : SCAN_SH_DR;
-      SCAN_EX1_DR: return tms_bit ? SCAN_UPD_DR : SCAN_PAU_DR;
-      SCAN_PAU_DR: return tms_bit ? SCAN_EX2_DR : SCAN_PAU_DR;
-      SCAN_EX2_DR: return tms_bit ? SCAN_UPD_DR : SCAN_SH_DR;
-      SCAN_UPD_DR: return tms_bit ? SCAN_SEL_DR : SCAN_RTI;
-      SCAN_SEL_IR: return tms_bit ? SCAN_TLR : SCAN_CAP_IR;
-      SCAN_CAP_IR: return tms_bit ? SCAN_EX1_IR : SCAN_SH_IR;
-      SCAN_SH_IR:  return tms_bit ? SCAN_EX1_IR : SCAN_SH_IR;
-      SCAN_EX1_IR: return tms_bit ? SCAN_UPD_IR : SCAN_PAU_IR;
-      SCAN_PAU_IR: return tms_bit ? SCAN_EX2_IR : SCAN_PAU_IR;
-      SCAN_EX2_IR: return tms_bit ? SCAN_UPD_IR : SCAN_SH_IR;
-      default:     return tms_bit ? SCAN_SEL_DR : SCAN_RTI;
-    endcase
-  endfunction
-
+  // ACCESS scan about to enter Update-DR: its capture, then its post
   always @(posedge tck or negedge trst_n or negedge por_n) begin
-    if (trst_n !== 1'b1 || por_n !== 1'b1) begin
-      ecc_scan_state = SCAN_TLR;
-      ecc_scan_ir    = 4'h1;
-    end else begin
-      case (ecc_scan_state)
-        SCAN_TLR: ecc_scan_ir = 4'h1;
-        SCAN_CAP_DR: begin
-          ecc_scan_length   = 0;
-          ecc_scan_captured = '0;
-        end
-        SCAN_SH_DR: begin
-          if (ecc_scan_length < 4) ecc_scan_captured[ecc_scan_length] = (tdo === 1'b1);
-          ecc_scan_length++;
-          ecc_scan_dr_shift = {jtag_bus.tdi === 1'b1, ecc_scan_dr_shift[45:1]};
-        end
-        SCAN_SH_IR: ecc_scan_ir_shift = {jtag_bus.tdi === 1'b1, ecc_scan_ir_shift[3:1]};
-        SCAN_UPD_IR: ecc_scan_ir = ecc_scan_ir_shift;
-        default: ;
-      endcase
-
-      // ACCESS scan about to enter Update-DR: its capture, then its post
-      if ((ecc_scan_state == SCAN_EX1_DR || ecc_scan_state == SCAN_EX2_DR) &&
-          jtag_bus.tms === 1'b1 && ecc_scan_ir == sm_tb_jtag_pkg::IR_ACCESS) begin
-        ecc_scan_capture_flag   = 1'b1;
-        ecc_scan_capture_length = ecc_scan_length;
-        ecc_scan_capture_bits   = ecc_scan_captured;
-        if (ecc_scan_length >= sm_tb_jtag_pkg::ACCESS_W) begin
-          if (ecc_scan_dr_shift[0]) begin
-            ecc_scan_post_flag  = 1'b1;
-            ecc_scan_post_write = ecc_scan_dr_shift[1];
-            ecc_scan_post_addr  = ecc_scan_dr_shift[13:2];
-            ecc_scan_post_wdata = ecc_scan_dr_shift[45:14];
-          end
-        end else if (!(ecc_scan_length == 1 || (ecc_scan_length >= 4 && ecc_scan_length <= 13)))
-          ecc_scan_lost_flag = 1'b1;
+    sm_tb_jtag_pkg::access_scan_t scan;
+    if (trst_n !== 1'b1 || por_n !== 1'b1) ecc_tap_watch.reset();
+    else if (ecc_tap_watch.step(jtag_bus.tms === 1'b1, jtag_bus.tdi === 1'b1, tdo === 1'b1,
+                                scan)) begin
+      ecc_scan_capture_flag   = 1'b1;
+      ecc_scan_capture_length = scan.length;
+      ecc_scan_capture_bits   = scan.captured[3:0];
+      if (scan.post) begin
+        ecc_scan_post_flag  = 1'b1;
+        ecc_scan_post_write = scan.write;
+        ecc_scan_post_addr  = scan.addr;
+        ecc_scan_post_wdata = scan.wdata;
       end
-      ecc_scan_state = scan_next(ecc_scan_state, jtag_bus.tms === 1'b1);
+      if (scan.lost) ecc_scan_lost_flag = 1'b1;
     end
   end
 
