@@ -446,9 +446,9 @@ module tb;
   // Tests
   // ==========================================================================
 
-  // March C- on both nodes, every pair of sessions heavier than the pool
-  task automatic test_dual_march_shared();
-    run_cfg_t cfg[NODES];
+  // March C- on slots 9, 12 and 14 of both nodes over a pool of 9, every
+  // pair of sessions heavier than the pool
+  task automatic start_shared_march(output run_cfg_t cfg[NODES]);
     setup_pool(9, 1, 4);
 
     cfg[A]            = cfg_default();
@@ -467,6 +467,12 @@ module tb;
       start_run(A);
       start_run(B);
     join
+  endtask
+
+  // March C- on both nodes, every pair of sessions heavier than the pool
+  task automatic test_dual_march_shared();
+    run_cfg_t cfg[NODES];
+    start_shared_march(cfg);
     fork
       wait_done(A, 60000);
       wait_done(B, 60000);
@@ -1533,23 +1539,7 @@ module tb;
     flags_before = node_ecc_flags(clean);
 
     // March C- on both nodes as in dual_march_shared
-    setup_pool(9, 1, 4);
-    cfg[A]            = cfg_default();
-    cfg[A].parallel   = 1'b1;
-    cfg[A].budget     = 6;
-    cfg[A].weight[9]  = 3;
-    cfg[A].weight[12] = 3;
-    cfg[A].weight[14] = 5;
-    cfg[B]            = cfg_default();
-    cfg[B].budget     = 8;
-    cfg[B].weight[9]  = 5;
-    cfg[B].weight[12] = 5;
-    cfg[B].weight[14] = 6;
-    configure_both(cfg[A], cfg[B]);
-    fork
-      start_run(A);
-      start_run(B);
-    join
+    start_shared_march(cfg);
     ecc_overlap_cycles   = 0;
     ecc_clean_irq_cycles = 0;
     ecc_phase_on         = 1'b1;
