@@ -334,6 +334,38 @@ The decoder adds an XOR tree and an 8-bit compare to the path from
 ``mem_rdata`` to ``func_rdata``. The encoder adds an XOR tree and one
 multiplexer to the path from ``func_wdata`` to ``mem_wdata``.
 
+5.6 ROM collar
+--------------
+
+``sm_rom_collar`` sits in front of each ROM macro. It has the modes of a RAM
+collar and no write path. Its functional port drives the macro through a
+combinational path in mission mode and in transparent mode, and its test
+pipeline has the stages of section 5.3, so a test read issued on the bus in
+cycle t has its data captured in cycle t+5 like any RAM read. The
+signature register ``S`` takes the captured word at the end of cycle t+6
+(``SM_CMP_LAT``), so ``S`` holds it from cycle t+7. The next value of ``S``
+is the XOR network of interface section 18.3 applied to all ``D_r`` bits at
+once. The network is a constant matrix built at elaboration by a constant
+function that runs the bit-serial step on unit vectors, so the RTL holds no
+table.
+
+A direct read of the in-field engine (``SM_DOP_SREAD``) taken in cycle t is at
+the macro pins in cycle t+1 and returns on ``dir_rdata`` in cycle t+4
+(``SM_DIR_LAT``), and its word enters ``S`` at the end of that cycle. A
+backdoor read (``SM_DOP_READ``) returns in the same way and never enters
+``S``. The functional port is not ready in any cycle in which the macro input
+register holds a test or direct read.
+
+A compare is requested by the one-cycle ``sig_cmp``, which compares ``S`` with
+``sig_expected`` as they are in that cycle and gives ``sig_done`` with
+``sig_fail`` and the compared value ``sig_result`` in the next cycle. The
+engines raise ``sig_cmp`` only after the last read of a stream has entered
+``S``: the sequencer at least ``SM_CMP_LAT + 1`` cycles after the last read
+left its output register, the in-field engine at least one cycle after the
+last read's ``dir_rvalid``. ``sig_init`` sets ``S`` to 0xFFFFFFFF at the
+start of a session or pass. A stream cut short by ABORT or a core reset gets
+no ``sig_cmp``, and the core reset sets ``S`` to 0xFFFFFFFF.
+
 6. Failure capture
 ==================
 
@@ -664,6 +696,56 @@ Unit              Port                         Dir    Meaning
 ``sm_access``     ``dir_op``, ``dir_port``     out    direct operation and the port of a decoded read
 ``sm_access``     ``dir_corr``, ``dir_uncorr`` in     flags of a decoded read, per slot
 ================= ============================ ====== =============================================
+
+10.6 ROM collar
+---------------
+
+The ports of ``sm_rom_collar`` (parameter ``ROM``, the row of the ROM table)
+are listed below. The collar takes the broadcast bus and the direct port of
+a RAM collar with the fields a read needs, and the top forms ``sel``,
+``test_mode``, ``transparent``, ``sig_init`` and ``sig_cmp`` of each ROM from
+the scheduler's and the in-field engine's candidate index.
+
+======================== ===== ===========================================================
+Port                     Dir   Meaning
+======================== ===== ===========================================================
+``clk``                  in    core clock
+``por_n``                in    power-on reset, on the functional read-valid stages only
+``rst_n``                in    core reset
+``core_block``           in    macro block of the core reset, ports not ready
+``sel``                  in    the ROM is a member of the running ROM session
+``test_mode``            in    the owner has acknowledged a destructive quiesce
+``transparent``          in    the owner has acknowledged a transparent quiesce
+``bus_valid``            in    broadcast operation valid
+``bus_op`` [2]           in    operation, reads of ``SM_BOP_READNC`` only in a ROM session
+``bus_addr`` [14]        in    word address, qualified by ``bus_addr < N_r``
+``func_req``             in    functional read request
+``func_addr`` [14]       in    functional read address
+``func_ready``           out   functional port can take a request
+``func_rvalid``          out   functional read valid, ``L_r`` cycles after the take
+``func_rdata`` [72]      out   functional read data, zeros from bit ``D_r`` up
+``mem_en``               out   macro read enable
+``mem_addr`` [14]        out   macro address
+``mem_rdata`` [72]       in    macro read data
+``dir_req``              in    direct read request (backdoor or in-field engine)
+``dir_op`` [3]           in    ``SM_DOP_READ`` or ``SM_DOP_SREAD``
+``dir_addr`` [14]        in    direct read address
+``dir_ready``            out   the direct port can take a request
+``dir_rvalid``           out   direct read data valid, ``SM_DIR_LAT`` cycles after the take
+``dir_rdata`` [72]       out   direct read data, zeros from bit ``D_r`` up
+``sig_init``             in    one-cycle pulse, ``S`` to 0xFFFFFFFF
+``sig_cmp``              in    one-cycle pulse, compare ``S`` with ``sig_expected``
+``sig_expected`` [32]    in    ROM_EXP of this ROM
+``sig_done``             out   one-cycle pulse, the cycle after ``sig_cmp``
+``sig_fail``             out   with ``sig_done``, ``S`` differed from ``sig_expected``
+``sig_result`` [32]      out   with ``sig_done``, the compared value of ``S``
+======================== ===== ===========================================================
+
+A bus read enters the test pipeline only while ``sel`` and ``test_mode`` are
+both high, and a direct read only while ``test_mode`` (backdoor) or
+``transparent`` (in-field engine) is high, so no test read reaches the macro
+in mission mode. ``dir_ready`` is high in test mode and in transparent mode
+whenever the macro input register is free for the next cycle.
 
 11. TAP and its crossing
 ========================

@@ -16,7 +16,7 @@ The geometry of each slot is fixed at build time in ``rtl/include/sm_config.vh``
 and can be read back from the GEOM registers. Widths and register offsets are
 defined in ``rtl/include/sm_defs.vh`` and ``sw/sm_regs.h``.
 
-Sections 13 to 17 specify the repair and fuse interface, the redundancy
+Sections 13 to 18 specify the repair and fuse interface, the redundancy
 analyzer, the transparent in-field engine, the TAP and the slots protected by
 a SECDED code. A unit that the README
 lists as not built keeps its outputs at the idle values of section 3 and its
@@ -1658,3 +1658,313 @@ cases besides those of section 9:
 
 Raw backdoor reads and writes reach the whole codeword on port A as in
 section 9.
+
+18. ROM slots
+=============
+
+Besides its RAM slots the block tests up to four read-only memories (ROM
+slots). A ROM cannot be written, so it is tested by reading every word and
+compressing the read data into a 32-bit signature, which is compared with an
+expected value that software computes from the ROM image. The pattern
+engine, the scheduler and the in-field engine serve the ROM slots, and a ROM
+slot has a collar of its own (``sm_rom_collar``) in front of its macro. A ROM
+slot has no repair, spare words, spare column, ECC, analyzer, fail FIFO record
+or FAIL_CNT. The RAM slots, their ports and their registers are as specified
+in the sections above, and this section gives every rule that ROM slots add
+or change.
+
+18.1 Slot table
+---------------
+
+The ROM slots are listed in a second table of ``rtl/include/sm_config.vh``.
+Each row gives the word count ``N_r`` (1 to 16,384), the data width ``D_r``
+(8 to 72) and the read latency ``L_r`` (1 or 2) of ROM ``r``. ROM slots are
+numbered r = 0 to 3 in the registers and at the ports. The tables are listed
+below.
+
+======= ===== ========== ======= ============
+Table   ROM   Words      Width   Read latency
+======= ===== ========== ======= ============
+default 0     16,384     72      2
+default 1     1,000      24      1
+default 2     256        8       2
+4-slot  0     300        40      1
+======= ===== ========== ======= ============
+
+Inside the block the scheduler works on one candidate list of the RAM slots
+followed by the ROM slots, so ROM r is candidate ``16 + r`` (``4 + r`` in the
+four-slot build, whose RAM slots are 0 to 3).
+
+18.2 Ports
+----------
+
+Every ROM slot has a read-only functional port, a macro port and a quiesce
+handshake. The signals are packed buses of ``R`` slots (the table's ROM
+count, 3 in the default build), ROM r at bits ``[r*W +: W]`` of a bus of
+stride ``W``. The strides are 14 for addresses and 72 for data.
+
+================== ===== ======= ==================================================
+Port               Dir   Width   Description
+================== ===== ======= ==================================================
+rom_req            in    R       functional read request
+rom_addr           in    Rx14    functional read address
+rom_ready          out   R       the port can take a request
+rom_rvalid         out   R       functional read data valid
+rom_rdata          out   Rx72    functional read data, bits ``D_r`` and up 0
+rom_mem_en         out   R       macro read enable
+rom_mem_addr       out   Rx14    macro address
+rom_mem_rdata      in    Rx72    macro read data, bits ``D_r`` and up ignored
+rom_quiesce_req    out   R       quiesce request to the ROM's mission owner
+rom_quiesce_mode   out   R       0 destructive, 1 transparent
+rom_quiesce_ack    in    R       quiesce acknowledgement from the owner
+================== ===== ======= ==================================================
+
+A request is taken in a cycle where ``rom_req`` and ``rom_ready`` are both
+high, and the macro sees it in the same cycle (enable 1 and the address).
+``rom_rvalid`` is high exactly ``L_r`` cycles after the take, with the word in
+``rom_rdata``. ``rom_ready`` depends only on state, and it is 1 when all of
+the following hold:
+
+* neither por_n nor the core reset is applied, and the macro block of section
+  2.2 is not in force;
+* the ROM is not in test mode;
+* in transparent mode, the in-field engine does not take the port in this
+  cycle (section 18.8).
+
+The fuse load does not hold a ROM port, because no repair applies to it. A
+read that has been taken always completes unless por_n intervenes, as on a
+RAM slot (section 8.1). The macro contract is that of section 8.2 without the
+write: a read taken at a clock edge shows its data in the next cycle for read
+latency 1, or one cycle later for read latency 2. In mission mode the macro is
+driven only by the functional port, and no test read ever reaches a ROM macro
+in mission mode.
+
+The quiesce handshake follows section 7.2 exactly. March sessions and the
+backdoor test mode raise a destructive request (the ROM is then in test mode
+and ``rom_ready`` is low), in-field passes a transparent one.
+
+18.3 Signature
+--------------
+
+A ROM collar holds a 32-bit signature register ``S``, a CRC with the
+polynomial 0x04C11DB7 (the IEEE 802.3 CRC-32), shifted MSB first, with no
+reflection of input or output and no final inversion. ``S`` is set to
+0xFFFFFFFF when a ROM session or an in-field ROM pass starts. Each word ``d``
+read by the test enters ``S`` bit by bit, from bit 0 up to bit ``D_r-1``, by
+the step below.
+
+.. code-block:: text
+
+   for i = 0 to D_r-1:
+       f = S[31] xor d[i]
+       S = (S << 1) mod 2^32
+       if f: S = S xor 0x04C11DB7
+
+Only the test's own reads enter ``S``: the reads of the signature program
+(section 18.4) in a March session and the reads of an in-field ROM pass.
+Functional reads and backdoor reads never do. A read stream is compared
+complete, once its last word has entered ``S``, and a stream cut short is
+never compared (section 18.6).
+
+As an example, a ROM of three 8-bit words 0xA5, 0x3C and 0x0F is read in the
+order 0, 1, 2, 2, 1, 0. The register then takes the values listed below, and
+the expected signature of this ROM is 0xAE4FB2A7.
+
+====== ====== ============
+Read   Word   ``S`` after
+====== ====== ============
+start         0xFFFFFFFF
+1      0xA5   0xA8E282D1
+2      0x3C   0xD49B9C42
+3      0x0F   0x10BB823C
+4      0x0F   0x7E2B1A79
+5      0x3C   0x161E3219
+6      0xA5   0xAE4FB2A7
+====== ====== ============
+
+Every read stream of this block is shorter than 2^32 - 1 bits, so a fault
+that changes one or two bits of the stream always changes the signature.
+
+18.4 Signature program
+----------------------
+
+A ROM session runs the signature program, the third program of the algorithm
+ROM: an up sweep and a down sweep of read-without-compare operations over
+every word, in fast-column (linear) address order, with one background pass
+and one port pass on port A. Its sweep length ``N`` is the largest word count
+among the session's ROMs, and a ROM whose word count is below ``N`` takes only
+the steps below its count, so each ROM reads the stream ``0, 1, ..., N_r-1,
+N_r-1, ..., 0``. ADDR_LO and ADDR_HI, BGSEL, PORT_MODE, ENC_PATH, ALGO, PROG,
+the microcode, PAUSE and REPAIR_MODE do not apply to ROM sessions, so one
+expected signature per ROM serves both engines.
+
+A ROM session takes at most ``2*N + 8*2 + 32`` cycles of SESS_CYC, the bound
+of section 6.7 with two operations per word, one background pass and two
+elements. Its signature compare, made after the last read has entered ``S``,
+is within this count.
+
+18.5 Run and sessions
+---------------------
+
+One START tests every enabled RAM slot with the programmed algorithm and
+every enabled ROM slot with the signature program, in the same loop pass. The
+rules of section 5.2 change as follows. START is refused when no RAM slot and
+no ROM slot has ENABLE set. The rules on BGSEL, the address window, ALGO, the
+microcode and ENC_PATH apply only when some RAM slot has ENABLE set, so a run
+of ROM slots only is accepted whatever those registers hold. An accepted START
+also clears ROM_DONE, ROM_FAIL, ROM_UNSCHED and ROM_QTIMED.
+
+Sessions are formed as in section 7.1 on the candidate list of section 18.1.
+A ROM whose WEIGHT exceeds BUDGET is set in ROM_UNSCHED and skipped. The
+first member of a session decides its kind, and a session holds RAM slots
+only or ROM slots only. In parallel mode a candidate of the other kind never
+joins. A ROM joins a ROM session under the rules of a RAM slot, with its own
+WEIGHT and GROUP in the one group space of section 7.1. The fold rule of a
+fast-row element does not apply to ROM sessions. Quiesce, its timeout, power
+tokens, HOLD_LIMIT, WAIT_LIMIT, SESS_CYC, SESS_COUNT, RUN_CYC and WAIT_CYC
+work for ROM sessions as for RAM sessions. A ROM dropped on a quiesce timeout
+is set in ROM_QTIMED and raises the QTIMEOUT interrupt.
+
+A ROM session never holds issue for the fail FIFO and never stops on the
+Nth fail, because ROM fails make no record and are not counted.
+
+18.6 Verdict
+------------
+
+At the end of each pass of a ROM the signature is compared with ROM_EXP[r].
+The compare is made after the last read of the stream has entered ``S``, and
+the session ends only after it, so ROM_FAIL, ROM_SIG and ROM_DONE are final,
+and STATUS.PASS reflects them, before STATUS.DONE rises and ``run_done``
+follows. A mismatch sets ROM_FAIL[r]. With the ROM slots STATUS.PASS is set
+with DONE when the run was not aborted and SLOT_FAIL, UNSCHED, QTIMED,
+ROM_FAIL, ROM_UNSCHED and ROM_QTIMED are all zero.
+
+ROM_SIG[r] takes the signature of each compared pass, except that once
+ROM_FAIL[r] is set in a run it keeps the first failing signature of that run.
+With LOOPS above one each pass starts again from 0xFFFFFFFF.
+
+ROM_DONE[r] is set when a ROM session completes, under the rule of SLOT_DONE:
+a ROM session whose reads have all been issued before an ABORT takes effect
+is completed, compared and counted, and a ROM session cut short by ABORT or a
+core reset compares nothing and sets neither ROM_DONE nor ROM_FAIL. A ROM
+fail makes no fail FIFO record, does not count toward STOP_N and never
+reaches an analyzer.
+
+18.7 Registers
+--------------
+
+The RAM registers keep their layout. The ROM window is listed below. Bit r
+of a mask belongs to ROM r, and the bits of absent ROMs read 0.
+
+====== ============== ====== =========== ===========================================
+Offset Name           Access Reset       Fields
+====== ============== ====== =========== ===========================================
+0x500  ROM_DONE       RO     0           [3:0] ROM session completed in this run
+0x504  ROM_FAIL       RO     0           [3:0] signature mismatch in this run
+0x508  ROM_UNSCHED    RO     0           [3:0] ROM heavier than BUDGET
+0x50C  ROM_QTIMED     RO     0           [3:0] ROM dropped on quiesce timeout
+0x510  ROM_TE_SLOTS   RW, T  0           [3:0] ROMs of the in-field list
+0x514  ROM_TE_FAIL    RO     0           [3:0] in-field signature mismatch
+0x518  ROM_TE_QTIMED  RO     0           [3:0] in-field quiesce timeout
+0x520  ROM_GEOM[r]    RO     config      [14:0] words [21:15] width
+                                         [24:23] read latency
+0x530  ROM_CFG[r]     RW, LT 0x101       [3:0] WEIGHT [7:4] GROUP [8] ENABLE
+0x540  ROM_EXP[r]     RW, L  0           expected signature
+0x550  ROM_SIG[r]     RO     0           measured signature
+====== ============== ====== =========== ===========================================
+
+Registers with ``[r]`` repeat for r = 0 to 3 at a stride of 4 bytes. The
+registers of an absent ROM read 0 and refuse writes with PSLVERR. A core reset
+returns every ROM register to its reset value. The ID register is unchanged.
+
+Two fields are added to existing registers, as listed below. Each reads 0
+and is ignored where no ROM slot is built.
+
+================ ======= ==================================================
+Register         Bits    Field
+================ ======= ==================================================
+TESTMODE         [4]     ROM: SLOT[1:0] selects ROM r instead of a RAM slot
+BD_ADDR          [20]    ROM: SLOT[17:16] selects ROM r instead of a RAM slot
+TE_STATUS        [12]    ROM: the SLOT field names a ROM
+TE_FAIL_ADDR     [26]    ROM: the first mismatch was a ROM's signature
+================ ======= ==================================================
+
+18.8 In-field ROM passes
+------------------------
+
+The in-field run tests the RAM slots of TE_SLOTS in increasing order and then
+the ROM slots of ROM_TE_SLOTS in increasing order, each in its own
+transparent session (sections 7.2, 7.3 and 15.2). The rules of section 15.1
+change as follows. TE START is refused when TE_SLOTS and ROM_TE_SLOTS are
+both 0, or when either names a memory whose ENABLE is clear or whose WEIGHT
+exceeds BUDGET. An accepted TE START also clears ROM_TE_FAIL and
+ROM_TE_QTIMED. ROM_TE_SLOTS is locked like TE_SLOTS while TE_STATUS.BUSY is
+set.
+
+In a ROM pass the engine reads words 0 to ``N_r-1`` and then ``N_r-1`` down to
+0 through the collar's direct port, one read per take, with no write, record
+or restore. TE_CTRL.PORT does not apply. Each read is taken in the first cycle
+in which the share of section 15.3 allows a take and the direct port is
+ready, so a pass takes about ``2*N_r*W/N`` cycles at a share of N in W. A
+functional request on the ROM port in the cycle of the engine's take is not
+taken and waits, so a mission read waits at most one cycle, and the engine
+takes at most N reads in any W consecutive cycles.
+
+Each ROM read counts as a word in flight for the word-idle level of section
+15.2.2 from the cycle of its take until its data has entered ``S``. A pass
+ends once its last read has been taken, the word-idle level is high and the
+signature has been compared, and only then are its quiesce request and tokens
+released. So no test read reaches a ROM macro after its quiesce request has
+fallen.
+
+A mismatch sets ROM_TE_FAIL[r] and TE_STATUS.FAIL, raises the TE_FAIL
+interrupt and ``infield_alarm``, and, if it is the run's first mismatch, sets
+TE_FAIL_ADDR with [24:21] the ROM index r, [26] ROM and [31] valid, every
+other field 0. ROM_SIG[r] takes the pass's signature. These all happen before
+the run's DONE rises. No fail record is made. ``infield_alarm`` is the OR of
+the TE_FAIL, ROM_TE_FAIL and LOAD_ERR bits, and ROM_TE_FAIL is cleared by the
+next accepted TE START.
+
+A ROM whose owner does not acknowledge within QTIMEOUT is set in
+ROM_TE_QTIMED and skipped. TE_STATUS.SLOT with TE_STATUS.ROM names the memory
+of the current or last session request, a ROM included. ABORT during a ROM
+pass lets the reads already taken return, compares nothing and sets no fail
+bit, then ends the session and the run with DONE and ABORTED. A core reset
+ends the pass with nothing compared, and the next pass starts its signature
+from 0xFFFFFFFF.
+
+18.9 Backdoor and test mode
+---------------------------
+
+TESTMODE.ROM with SLOT[1:0] raises the destructive quiesce of section 7.4 for
+ROM r, and STATUS.TESTMODE_ACTIVE is set once its owner acknowledges. A
+timeout sets ROM_QTIMED. A backdoor command with BD_ADDR.ROM set reads word
+BD_ADDR.ADDR of ROM ``BD_ADDR[17:16]`` and places bits 0 to ``D_r-1`` in
+BD_DATA, with zeros above, under the rules of section 9 (that ROM must be in
+test mode). A backdoor command on a ROM is refused with PSLVERR, and no access
+is made, when WRITE, DECODE or PORT is set, or when the ROM is not built. A
+backdoor read does not change ``S``.
+
+18.10 Resets and requests that meet
+-----------------------------------
+
+A ROM collar holds no repair and no word in flight. por_n and the core reset
+act on a ROM slot as on a RAM slot (sections 2.2 and 11): a core reset ends a
+ROM session or pass with nothing compared, drops the quiesce request and
+releases the tokens, and the functional port follows section 8.1. The outcome
+wherever two requests meet on a ROM slot is listed below.
+
+========================================== =========================================
+Meeting                                    Outcome
+========================================== =========================================
+Functional request in test mode            not taken (``rom_ready`` low)
+Functional request on the cycle of an      not taken, waits one cycle
+in-field take
+Backdoor write, decoded read or PORT on a  refused with PSLVERR
+ROM
+ABORT during a ROM session or pass         reads issued return, nothing compared,
+                                           no fail bit, DONE with ABORTED
+Core reset during a ROM session or pass    ended with nothing compared, no DONE
+ROM_EXP write while BUSY                   refused with PSLVERR
+ROM_TE_SLOTS write while TE_STATUS.BUSY    refused with PSLVERR
+========================================== =========================================

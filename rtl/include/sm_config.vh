@@ -14,15 +14,18 @@
 
 `ifndef SM_CONFIG_SIZE
 localparam SM_CFG_ROW_W = 44;
+localparam SM_CFG_ROM_ROW_W = 24;
 `endif
 
 // ----------------------------------------------------------------------------
 // Slot table
 // ----------------------------------------------------------------------------
+// A ROM row holds words, data width and read latency.
 `ifdef SM_CONFIG_REDUCED
 `include "sm_config_reduced.vh"
 `elsif SM_CONFIG_SIZE
 localparam SM_CFG_SLOTS = 16;
+localparam SM_CFG_ROMS = 3;
 `else
 function [SM_CFG_ROW_W-1:0] sm_cfg_row;
   input integer slot;
@@ -46,6 +49,19 @@ function [SM_CFG_ROW_W-1:0] sm_cfg_row;
       14: sm_cfg_row = {1'b0, 15'd128,   7'd18, 1'b1, 2'd1, 3'd1, 14'h0000, 1'b0};
       15: sm_cfg_row = {1'b0, 15'd2000,  7'd64, 1'b0, 2'd1, 3'd4, 14'h0000, 1'b1};
       default: sm_cfg_row = {1'b0, 15'd1, 7'd8, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
+    endcase
+  end
+endfunction
+
+function [SM_CFG_ROM_ROW_W-1:0] sm_cfg_rom_row;
+  input integer rom;
+  begin
+    case (rom)
+      //                       words      width   lat
+      0:  sm_cfg_rom_row = {15'd16384, 7'd72, 2'd2};
+      1:  sm_cfg_rom_row = {15'd1000,  7'd24, 2'd1};
+      2:  sm_cfg_rom_row = {15'd256,   7'd8,  2'd2};
+      default: sm_cfg_rom_row = {15'd1, 7'd8, 2'd1};
     endcase
   end
 endfunction
@@ -124,6 +140,33 @@ function integer sm_cfg_mirror;
   begin
     row           = sm_cfg_row(slot);
     sm_cfg_mirror = {31'd0, row[0]};
+  end
+endfunction
+
+function integer sm_cfg_rom_words;
+  input integer rom;
+  reg [SM_CFG_ROM_ROW_W-1:0] row;
+  begin
+    row              = sm_cfg_rom_row(rom);
+    sm_cfg_rom_words = {17'd0, row[23:9]};
+  end
+endfunction
+
+function integer sm_cfg_rom_width;
+  input integer rom;
+  reg [SM_CFG_ROM_ROW_W-1:0] row;
+  begin
+    row              = sm_cfg_rom_row(rom);
+    sm_cfg_rom_width = {25'd0, row[8:2]};
+  end
+endfunction
+
+function integer sm_cfg_rom_rd_lat;
+  input integer rom;
+  reg [SM_CFG_ROM_ROW_W-1:0] row;
+  begin
+    row               = sm_cfg_rom_row(rom);
+    sm_cfg_rom_rd_lat = {30'd0, row[1:0]};
   end
 endfunction
 `endif

@@ -3,10 +3,12 @@
 // ============================================================================
 // Included by sm_config.vh when SM_CONFIG_REDUCED is defined. The four rows
 // take single-port and two-port macros at both read latencies, word counts
-// that are not a power of two, the full 72-bit width and one ECC slot.
+// that are not a power of two, the full 72-bit width and one ECC slot. The
+// one ROM row has a word count that is not a power of two.
 
 `ifdef SM_CONFIG_SIZE
 localparam SM_CFG_SLOTS = 4;
+localparam SM_CFG_ROMS = 1;
 `else
 function [SM_CFG_ROW_W-1:0] sm_cfg_row;
   input integer slot;
@@ -18,6 +20,17 @@ function [SM_CFG_ROW_W-1:0] sm_cfg_row;
       2:  sm_cfg_row = {1'b0, 15'd512,   7'd8,  1'b0, 2'd2, 3'd0, 14'h0000, 1'b1};
       3:  sm_cfg_row = {1'b0, 15'd100,   7'd24, 1'b1, 2'd1, 3'd0, 14'h0000, 1'b0};
       default: sm_cfg_row = {1'b0, 15'd1, 7'd8, 1'b0, 2'd1, 3'd0, 14'h0000, 1'b0};
+    endcase
+  end
+endfunction
+
+function [SM_CFG_ROM_ROW_W-1:0] sm_cfg_rom_row;
+  input integer rom;
+  begin
+    case (rom)
+      //                       words      width   lat
+      0:  sm_cfg_rom_row = {15'd300,   7'd40, 2'd1};
+      default: sm_cfg_rom_row = {15'd1, 7'd8, 2'd1};
     endcase
   end
 endfunction

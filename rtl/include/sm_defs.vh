@@ -21,6 +21,18 @@ localparam SM_BE_W          = 9;    // byte enables of a 72-bit word
 localparam SM_FOLD_W        = 3;    // log2 of the column fold, 0 .. 4
 
 // ----------------------------------------------------------------------------
+// ROM slots
+// ----------------------------------------------------------------------------
+localparam SM_ROMS          = SM_CFG_ROMS;
+localparam SM_ROM_MAX       = 4;
+localparam SM_ROM_W         = 2;    // ROM index in the registers
+localparam SM_CANDS         = SM_SLOTS + SM_ROMS;
+localparam SM_CAND_W        = 5;    // RAM slots, then ROM slots
+localparam SM_SIG_W         = 32;
+localparam [31:0] SM_CRC_POLY = 32'h04C1_1DB7;
+localparam [31:0] SM_SIG_INIT = 32'hFFFF_FFFF;
+
+// ----------------------------------------------------------------------------
 // March microcode element (one 32-bit word)
 // ----------------------------------------------------------------------------
 localparam SM_ELEMS         = 16;
@@ -113,6 +125,7 @@ localparam [2:0] SM_DOP_CPL     = 3'd3;  // transparent write of the complement
 localparam [2:0] SM_DOP_CHECK   = 3'd4;  // transparent read of the complement
 localparam [2:0] SM_DOP_RESTORE = 3'd5;  // transparent write of the saved value
 localparam [2:0] SM_DOP_DREAD   = 3'd6;  // backdoor read through a port's decoder
+localparam [2:0] SM_DOP_SREAD   = 3'd7;  // in-field ROM read into the signature
 
 // ----------------------------------------------------------------------------
 // Fail FIFO record (two words in the read window)
@@ -324,6 +337,23 @@ localparam [11:0] SM_REG_ECC_UNCORR    = 12'h284;
 localparam [11:0] SM_REG_ECC_PARTIAL   = 12'h288;
 localparam [11:0] SM_REG_ECC_ENC_FAIL  = 12'h28C;
 localparam [11:0] SM_REG_ECC_GEOM      = 12'h2C0;   // 16 words, read-only
+
+// ROM window
+localparam [11:0] SM_REG_ROM_DONE      = 12'h500;
+localparam [11:0] SM_REG_ROM_FAIL      = 12'h504;
+localparam [11:0] SM_REG_ROM_UNSCHED   = 12'h508;
+localparam [11:0] SM_REG_ROM_QTIMED    = 12'h50C;
+localparam [11:0] SM_REG_ROM_TE_SLOTS  = 12'h510;
+localparam [11:0] SM_REG_ROM_TE_FAIL   = 12'h514;
+localparam [11:0] SM_REG_ROM_TE_QTIMED = 12'h518;
+localparam [11:0] SM_REG_ROM_GEOM      = 12'h520;   // 4 words, read-only
+localparam [11:0] SM_REG_ROM_CFG       = 12'h530;   // 4 words
+localparam [11:0] SM_REG_ROM_EXP       = 12'h540;   // 4 words
+localparam [11:0] SM_REG_ROM_SIG       = 12'h550;   // 4 words, read-only
+localparam        SM_TESTMODE_ROM      = 4;
+localparam        SM_BD_ADDR_ROM       = 20;
+localparam        SM_TST_ROM           = 12;
+localparam        SM_TFA_ROM           = 26;
 
 // register windows of the units outside the register file
 localparam [11:0] SM_WIN_REPAIR_LO   = 12'h200;   // 0x200 .. 0x23F
