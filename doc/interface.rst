@@ -1747,11 +1747,11 @@ and ``rom_ready`` is low), in-field passes a transparent one.
 --------------
 
 A ROM collar holds a 32-bit signature register ``S``, a CRC with the
-polynomial 0x04C11DB7 (the IEEE 802.3 CRC-32), shifted MSB first, with no
-reflection of input or output and no final inversion. ``S`` is set to
-0xFFFFFFFF when a ROM session or an in-field ROM pass starts. Each word ``d``
-read by the test enters ``S`` bit by bit, from bit 0 up to bit ``D_r-1``, by
-the step below.
+polynomial 0x04C11DB7 (the IEEE 802.3 CRC-32) in a left-shifting register.
+``S`` is set to 0xFFFFFFFF when a ROM session or an in-field ROM pass starts.
+Each word ``d`` read by the test enters ``S`` bit by bit, from bit 0 up to bit
+``D_r-1``, by the step below, and the signature is ``S`` itself, with no
+output reflection and no final inversion. The step below defines it.
 
 .. code-block:: text
 
@@ -1782,8 +1782,12 @@ start         0xFFFFFFFF
 6      0xA5   0xAE4FB2A7
 ====== ====== ============
 
-Every read stream of this block is shorter than 2^32 - 1 bits, so a fault
-that changes one or two bits of the stream always changes the signature.
+Note that each word enters from bit 0 upward, which the usual CRC catalogues
+call a reflected input. For a width that is a multiple of 8, ``S`` is the bit
+reversal of the CRC-32 of zlib before its final inversion, taken over the
+word's bytes in ascending order. Every read stream of this block is shorter
+than 2^32 - 1 bits, so a fault that changes one or two bits of the stream
+always changes the signature.
 
 18.4 Signature program
 ----------------------
@@ -1812,7 +1816,7 @@ rules of section 5.2 change as follows. START is refused when no RAM slot and
 no ROM slot has ENABLE set. The rules on BGSEL, the address window, ALGO, the
 microcode and ENC_PATH apply only when some RAM slot has ENABLE set, so a run
 of ROM slots only is accepted whatever those registers hold. An accepted START
-also clears ROM_DONE, ROM_FAIL, ROM_UNSCHED and ROM_QTIMED.
+also clears ROM_DONE, ROM_FAIL, ROM_UNSCHED, ROM_QTIMED and ROM_SIG.
 
 Sessions are formed as in section 7.1 on the candidate list of section 18.1.
 A ROM whose WEIGHT exceeds BUDGET is set in ROM_UNSCHED and skipped. The
@@ -1825,8 +1829,16 @@ tokens, HOLD_LIMIT, WAIT_LIMIT, SESS_CYC, SESS_COUNT, RUN_CYC and WAIT_CYC
 work for ROM sessions as for RAM sessions. A ROM dropped on a quiesce timeout
 is set in ROM_QTIMED and raises the QTIMEOUT interrupt.
 
-A ROM session never holds issue for the fail FIFO and never stops on the
-Nth fail, because ROM fails make no record and are not counted.
+ROM fails make no record and are not counted toward STOP_N, so a ROM session
+never stops on a fail of its own. The holds of sections 6.5 and 7.3 work in a
+ROM session as in a RAM session: a stop left by an earlier RAM session holds
+the next session, of either kind, until RESUME, and the hold for records
+still queued from a RAM session and the HOLD_LIMIT release hold a ROM session
+too. ``S`` and the read position are kept across a hold, so the signature
+equals that of a run without the hold. SESS_CYC counts the hold, as for a
+RAM session, and the bound of section 18.4 holds for a session without
+holds. The round-robin pointer is set to 0 at START only, as section 7.1
+states, so a later loop pass can begin with a ROM session.
 
 18.6 Verdict
 ------------
@@ -1839,14 +1851,18 @@ follows. A mismatch sets ROM_FAIL[r]. With the ROM slots STATUS.PASS is set
 with DONE when the run was not aborted and SLOT_FAIL, UNSCHED, QTIMED,
 ROM_FAIL, ROM_UNSCHED and ROM_QTIMED are all zero.
 
-ROM_SIG[r] takes the signature of each compared pass, except that once
+ROM_SIG[r] takes the signature of each compared key-on pass, except that once
 ROM_FAIL[r] is set in a run it keeps the first failing signature of that run.
-With LOOPS above one each pass starts again from 0xFFFFFFFF.
+An accepted START clears it. With LOOPS above one each pass starts again from
+0xFFFFFFFF. In-field passes write ROM_TE_SIG[r] instead (section 18.8).
 
-ROM_DONE[r] is set when a ROM session completes, under the rule of SLOT_DONE:
-a ROM session whose reads have all been issued before an ABORT takes effect
-is completed, compared and counted, and a ROM session cut short by ABORT or a
-core reset compares nothing and sets neither ROM_DONE nor ROM_FAIL. A ROM
+ROM_DONE[r] is set when a ROM session completes. Only a complete read stream
+is compared. A ROM session whose reads have all been issued when an ABORT
+takes effect (up to the cycle after the write, as in section 5.2) is
+complete: its stream is compared, ROM_SIG[r], ROM_FAIL[r] and ROM_DONE[r]
+are updated and the session is counted in SESS_COUNT, all before DONE rises.
+A ROM session with a read not yet issued at that point, or one ended by a
+core reset, compares nothing and sets neither ROM_DONE nor ROM_FAIL. A ROM
 fail makes no fail FIFO record, does not count toward STOP_N and never
 reaches an analyzer.
 
@@ -1868,14 +1884,19 @@ Offset Name           Access Reset       Fields
 0x518  ROM_TE_QTIMED  RO     0           [3:0] in-field quiesce timeout
 0x520  ROM_GEOM[r]    RO     config      [14:0] words [21:15] width
                                          [24:23] read latency
-0x530  ROM_CFG[r]     RW, LT 0x101       [3:0] WEIGHT [7:4] GROUP [8] ENABLE
-0x540  ROM_EXP[r]     RW, L  0           expected signature
-0x550  ROM_SIG[r]     RO     0           measured signature
+0x530  ROM_CFG[r]     RW, LT 0x001       [3:0] WEIGHT [7:4] GROUP [8] ENABLE
+0x540  ROM_EXP[r]     RW, LT 0           expected signature
+0x550  ROM_SIG[r]     RO     0           signature of the last key-on pass
+0x560  ROM_TE_SIG[r]  RO     0           signature of the last in-field pass
 ====== ============== ====== =========== ===========================================
 
 Registers with ``[r]`` repeat for r = 0 to 3 at a stride of 4 bytes. The
-registers of an absent ROM read 0 and refuse writes with PSLVERR. A core reset
-returns every ROM register to its reset value. The ID register is unchanged.
+registers of an absent ROM read 0 and refuse writes with PSLVERR, and mask
+bits of absent ROMs read 0 and ignore writes. ROM_CFG resets with ENABLE
+clear, so a run tests a ROM only after software has enabled it, normally
+after writing its ROM_EXP, and software written for the RAM slots alone runs
+as before. A core reset returns every ROM register to its reset value. The
+ID register is unchanged. An accepted TE START clears ROM_TE_SIG.
 
 Two fields are added to existing registers, as listed below. Each reads 0
 and is ignored where no ROM slot is built.
@@ -1883,8 +1904,8 @@ and is ignored where no ROM slot is built.
 ================ ======= ==================================================
 Register         Bits    Field
 ================ ======= ==================================================
-TESTMODE         [4]     ROM: SLOT[1:0] selects ROM r instead of a RAM slot
-BD_ADDR          [20]    ROM: SLOT[17:16] selects ROM r instead of a RAM slot
+TESTMODE         [4]     ROM: SLOT[1:0] selects ROM r, SLOT[3:2] ignored
+BD_ADDR          [20]    ROM: SLOT[17:16] selects ROM r, [19:18] ignored
 TE_STATUS        [12]    ROM: the SLOT field names a ROM
 TE_FAIL_ADDR     [26]    ROM: the first mismatch was a ROM's signature
 ================ ======= ==================================================
@@ -1903,12 +1924,21 @@ set.
 
 In a ROM pass the engine reads words 0 to ``N_r-1`` and then ``N_r-1`` down to
 0 through the collar's direct port, one read per take, with no write, record
-or restore. TE_CTRL.PORT does not apply. Each read is taken in the first cycle
-in which the share of section 15.3 allows a take and the direct port is
-ready, so a pass takes about ``2*N_r*W/N`` cycles at a share of N in W. A
-functional request on the ROM port in the cycle of the engine's take is not
-taken and waits, so a mission read waits at most one cycle, and the engine
-takes at most N reads in any W consecutive cycles.
+or restore. TE_CTRL.PORT does not apply, although a TE START with PORT 3 is
+still refused. The first read is taken no earlier than the cycle after the
+grant is first seen. Each read is taken in the first cycle in which the share
+of section 15.3 allows a take and the direct port is ready. Because a take is
+never allowed in the cycle after a take, the peak is one read every 2 cycles,
+and a pass takes about ``2*N_r*max(W/N, 2)`` cycles at a share of N in W. A
+read taken in cycle t is at the macro pins in cycle t+1, and ``rom_ready`` is
+low in that macro cycle and in no other cycle of a transparent pass, so a
+mission read waits at most one cycle and never meets an in-field read at the
+macro. The engine takes at most N reads in any W consecutive cycles.
+
+A hold of the session (section 7.3) stops the takes after the reads already
+taken have returned, and the pass goes on at the next address after the new
+grant, with ``S`` kept, so its signature equals that of a pass without the
+hold.
 
 Each ROM read counts as a word in flight for the word-idle level of section
 15.2.2 from the cycle of its take until its data has entered ``S``. A pass
@@ -1920,25 +1950,30 @@ fallen.
 A mismatch sets ROM_TE_FAIL[r] and TE_STATUS.FAIL, raises the TE_FAIL
 interrupt and ``infield_alarm``, and, if it is the run's first mismatch, sets
 TE_FAIL_ADDR with [24:21] the ROM index r, [26] ROM and [31] valid, every
-other field 0. ROM_SIG[r] takes the pass's signature. These all happen before
-the run's DONE rises. No fail record is made. ``infield_alarm`` is the OR of
-the TE_FAIL, ROM_TE_FAIL and LOAD_ERR bits, and ROM_TE_FAIL is cleared by the
-next accepted TE START.
+other field 0. ROM_TE_SIG[r] takes the pass's signature. These all happen
+before the run's DONE rises. No fail record is made. With ROM slots
+``infield_alarm`` is the OR of the TE_FAIL, ROM_TE_FAIL and LOAD_ERR bits,
+which replaces the rule of section 12, and ROM_TE_FAIL is cleared by the next
+accepted TE START.
 
 A ROM whose owner does not acknowledge within QTIMEOUT is set in
 ROM_TE_QTIMED and skipped. TE_STATUS.SLOT with TE_STATUS.ROM names the memory
-of the current or last session request, a ROM included. ABORT during a ROM
-pass lets the reads already taken return, compares nothing and sets no fail
-bit, then ends the session and the run with DONE and ABORTED. A core reset
-ends the pass with nothing compared, and the next pass starts its signature
-from 0xFFFFFFFF.
+of the current or last session request, a ROM included. An ABORT accepted
+during a ROM pass stops the takes (a read may still be taken in the cycle in
+which the ABORT is accepted) and lets the reads already taken return. A pass
+whose every read has then been taken is complete and is compared as above.
+Any other pass compares nothing and sets no fail bit. The session and the run
+then end with DONE and ABORTED. A core reset ends the pass with nothing
+compared, and the next pass starts its signature from 0xFFFFFFFF.
 
 18.9 Backdoor and test mode
 ---------------------------
 
 TESTMODE.ROM with SLOT[1:0] raises the destructive quiesce of section 7.4 for
 ROM r, and STATUS.TESTMODE_ACTIVE is set once its owner acknowledges. A
-timeout sets ROM_QTIMED. A backdoor command with BD_ADDR.ROM set reads word
+timeout sets ROM_QTIMED and raises the QTIMEOUT interrupt, as for a RAM slot.
+A TESTMODE write that sets EN and ROM with an absent ROM is refused with
+PSLVERR. A backdoor command with BD_ADDR.ROM set reads word
 BD_ADDR.ADDR of ROM ``BD_ADDR[17:16]`` and places bits 0 to ``D_r-1`` in
 BD_DATA, with zeros above, under the rules of section 9 (that ROM must be in
 test mode). A backdoor command on a ROM is refused with PSLVERR, and no access
@@ -1951,20 +1986,31 @@ backdoor read does not change ``S``.
 A ROM collar holds no repair and no word in flight. por_n and the core reset
 act on a ROM slot as on a RAM slot (sections 2.2 and 11): a core reset ends a
 ROM session or pass with nothing compared, drops the quiesce request and
-releases the tokens, and the functional port follows section 8.1. The outcome
+releases the tokens, and the functional port follows section 8.1, so its
+read-valid stages are the only state of the collar on por_n. ``rom_ready``
+rises after por_n and after the core reset in the same cycle as
+``func_ready`` of a RAM slot that has no fuse load to wait for. The outcome
 wherever two requests meet on a ROM slot is listed below.
 
 ========================================== =========================================
 Meeting                                    Outcome
 ========================================== =========================================
 Functional request in test mode            not taken (``rom_ready`` low)
-Functional request on the cycle of an      not taken, waits one cycle
-in-field take
+Functional request in the macro cycle of   not taken, waits one cycle
+an in-field read
 Backdoor write, decoded read or PORT on a  refused with PSLVERR
 ROM
-ABORT during a ROM session or pass         reads issued return, nothing compared,
-                                           no fail bit, DONE with ABORTED
+ABORT before the last read of a ROM        reads issued return, nothing compared,
+session or pass is issued                  no fail bit, DONE with ABORTED
+ABORT after the last read is issued        stream compared, DONE with ABORTED
 Core reset during a ROM session or pass    ended with nothing compared, no DONE
-ROM_EXP write while BUSY                   refused with PSLVERR
+ROM_EXP or ROM_CFG write while BUSY or     refused with PSLVERR
+TE_STATUS.BUSY
 ROM_TE_SLOTS write while TE_STATUS.BUSY    refused with PSLVERR
+ROM_TE_SLOTS write while BUSY              accepted
+FIFO_CLR during a ROM session              no effect on the ROM verdicts
+Backdoor ROM read while BUSY or            refused with PSLVERR (section 9)
+TE_STATUS.BUSY
+TESTMODE.EN meeting START or TE START      refused with PSLVERR (sections 5.2
+                                           and 15.1)
 ========================================== =========================================

@@ -350,6 +350,7 @@ localparam [11:0] SM_REG_ROM_GEOM      = 12'h520;   // 4 words, read-only
 localparam [11:0] SM_REG_ROM_CFG       = 12'h530;   // 4 words
 localparam [11:0] SM_REG_ROM_EXP       = 12'h540;   // 4 words
 localparam [11:0] SM_REG_ROM_SIG       = 12'h550;   // 4 words, read-only
+localparam [11:0] SM_REG_ROM_TE_SIG    = 12'h560;   // 4 words, read-only
 localparam        SM_TESTMODE_ROM      = 4;
 localparam        SM_BD_ADDR_ROM       = 20;
 localparam        SM_TST_ROM           = 12;
