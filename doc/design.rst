@@ -745,9 +745,10 @@ A bus read enters the test pipeline only while ``sel`` and ``test_mode`` are
 both high, and a direct read only while ``test_mode`` (backdoor) or
 ``transparent`` (in-field engine) is high, so no test read reaches the macro
 in mission mode. ``dir_ready`` is high in test mode and in transparent mode
-except in the cycle after a direct take, in which the macro input register
-holds that read. The in-field engine never takes in two cycles in a row, so
-this costs it nothing.
+except in the cycle after a direct take and in the cycle after a qualified
+bus read, in each of which the macro input register is loaded for the next
+cycle. The in-field engine never takes in two cycles in a row, so this costs
+it nothing.
 
 11. TAP and its crossing
 ========================
