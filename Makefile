@@ -6,9 +6,6 @@ RTL_FLIST    := rtl/sm_top.f
 LINT_WAIVERS := rtl/lint/waivers.vlt
 BUILD        := build
 JOBS         ?= $(shell nproc)
-# Wall-clock limit per test run, a guard only: the benches end a run by their
-# own cycle watchdogs. CI runs the regression beside the coverage build.
-TEST_TIMEOUT ?= 2400
 RTL_SOURCES  := $(sort $(wildcard rtl/*.v rtl/include/*.vh))
 FORMAT_FLAGS := rtl/lint/verible.flags
 
@@ -17,8 +14,30 @@ include syn/sg13g2.mk
 include syn/pnr/units.mk
 
 PYTHON       ?= python3
+
+# ----------------------------------------------------------------------------
+# Job slots and wall-clock limits
+# ----------------------------------------------------------------------------
+# The regressions, mutant runs and proofs take their job slots from make's
+# jobserver, so that make -jN runs N jobs in all across its targets. Their
+# recipes start with + for that. A target run without -j runs JOBS jobs.
+# Builds and runs start longest first by the expected seconds of RUN_COSTS,
+# which dv/costs.py writes from the results of make test and make coverage.
+RUN_COSTS         ?= dv/run_costs.tsv
+
+# The limits are guards only, because every bench ends a stuck run by its
+# own cycle watchdog. No job shares a core, so a run takes about its CPU
+# time on 2 cores as on 8, and each limit is about three times the longest
+# CPU time of its kind in RUN_COSTS. A mutant run may reach its test's
+# watchdog, which is set several times above the passing run.
+TEST_TIMEOUT      ?= 2400
+VLT_TIMEOUT       ?= 3600
+VLT_BUILD_TIMEOUT ?= 3600
+MUTANT_TIMEOUT    ?= 900
+
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
-                --jobs $(JOBS) --timeout $(TEST_TIMEOUT)
+                --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --costs $(RUN_COSTS) \
+                --cost-column simulator
 
 .PHONY: all tools-check lint lint-verilator lint-slang elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv mutants-planted formal formal-faults formal-slow clean
 
@@ -127,13 +146,15 @@ gl-sim: synth synth-reduced
 # Regression
 # ----------------------------------------------------------------------------
 # Each bench's build cache is removed once its last test has run, so that
-# the regression leaves only its logs. KEEP_CACHES=1 keeps them for reruns.
+# the regression leaves only its logs. KEEP_CACHES=1 keeps them for reruns,
+# and TEST_BENCHES names benches to run alone.
 KEEP_CACHES  ?=
+TEST_BENCHES ?=
 
 test:
 	@rm -rf $(BUILD)/test/*/*.log
-	$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv \
-	  $(if $(KEEP_CACHES),,--drop-caches)
+	+$(REGRESS) --build $(BUILD)/test --results $(BUILD)/test/results.tsv \
+	  $(if $(KEEP_CACHES),,--drop-caches) $(foreach bench,$(TEST_BENCHES),--bench $(bench))
 
 # ----------------------------------------------------------------------------
 # Regression in Verilator
@@ -143,8 +164,6 @@ test:
 VLT_OPTS          ?=
 VLT_JOBS          ?= 4
 VLT_BUILD_JOBS    ?= 2
-VLT_BUILD_TIMEOUT ?= 3600
-VLT_TIMEOUT       ?= 3600
 VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
 VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
 VLT_BENCHES       ?=
@@ -153,21 +172,22 @@ VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
                      $(PYTHON) dv/regress.py --compile 'dv/verilator.sh compile' \
                      --run 'dv/verilator.sh run' --jobs $(JOBS) --timeout $(VLT_TIMEOUT) \
                      --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) \
-                     --known $(VLT_KNOWN) --build $(VLT_DIR) \
+                     --known $(VLT_KNOWN) --build $(VLT_DIR) --slots-var VLT_JOBS \
+                     --costs $(RUN_COSTS) --cost-column verilator \
                      $(foreach bench,$(VLT_BENCHES),--bench $(bench))
 
 test-verilator:
 	@rm -rf $(VLT_DIR)/*/*.log $(VLT_DIR)/*/cache/coverage
-	$(VLT_REGRESS) --results $(VLT_DIR)/results.tsv
+	+$(VLT_REGRESS) --results $(VLT_DIR)/results.tsv
 
 tb-verilator:
-	$(VLT_REGRESS) --build-only
+	+$(VLT_REGRESS) --build-only
 
 tb-verilator-top:
-	$(VLT_REGRESS) --build-only --bench top
+	+$(VLT_REGRESS) --build-only --bench top
 
 tb-verilator-dual:
-	$(VLT_REGRESS) --build-only --bench dual
+	+$(VLT_REGRESS) --build-only --bench dual
 
 # ----------------------------------------------------------------------------
 # Line, branch and cover point coverage
@@ -199,7 +219,7 @@ coverage:
 # Fault detection figure
 # ----------------------------------------------------------------------------
 fault-detect:
-	$(REGRESS) --build $(BUILD)/fault-detect --select top/march_fault_detect
+	+$(REGRESS) --build $(BUILD)/fault-detect --select top/march_fault_detect
 	@grep -h '^fault detection:' $(BUILD)/fault-detect/top/march_fault_detect.*.log \
 	  || { echo "fault-detect: the run printed no figure" >&2; exit 1; }
 
@@ -224,19 +244,19 @@ bira-maps:
 # ----------------------------------------------------------------------------
 # Mutation runs
 # ----------------------------------------------------------------------------
+# A mutant counts as killed by its test's checks or cycle watchdog, and a run
+# that reaches MUTANT_TIMEOUT is an error.
 MUTANTS        ?=
-# Wall-clock limit per mutant run, a guard only: a mutant counts as killed by
-# its test's checks or cycle watchdog, and a run that reaches this limit is an
-# error. CI runs the mutants beside the coverage build, so the limit is wide.
-MUTANT_TIMEOUT ?= 900
+MUTANT_LIST    ?= dv/mutants/ci.list
 MUTATE         := $(PYTHON) dv/mutants/run.py --table dv/mutants/mutants.tsv \
-                  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)"
+                  --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)" \
+                  --costs $(RUN_COSTS)
 
 mutants:
-	$(MUTATE) --build $(BUILD)/mutants $(foreach id,$(MUTANTS),--only $(id))
+	+$(MUTATE) --build $(BUILD)/mutants $(foreach id,$(MUTANTS),--only $(id))
 
 mutants-ci:
-	$(MUTATE) --build $(BUILD)/mutants-ci --list dv/mutants/ci.list
+	+$(MUTATE) --build $(BUILD)/mutants-ci --list $(MUTANT_LIST)
 
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv.py --build $(BUILD)/mutants-equiv
@@ -244,23 +264,27 @@ mutants-equiv:
 # The deliberate test bugs of the ECC codec, each against the test named for
 # it. Not in CI.
 mutants-planted:
-	$(PYTHON) dv/mutants/run.py --table dv/mutants/planted.tsv --jobs $(JOBS) \
-	  --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)" --build $(BUILD)/mutants-planted
+	+$(PYTHON) dv/mutants/run.py --table dv/mutants/planted.tsv --jobs $(JOBS) \
+	  --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)" --costs $(RUN_COSTS) \
+	  --build $(BUILD)/mutants-planted
 
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
+# At most FORMAL_JOBS proofs at once, within make's job slots, because the
+# proofs have wall-clock limits. PROOFS names jobs to run alone.
 FORMAL_JOBS ?= 2
-FORMAL      := $(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS)
+PROOFS      ?=
+FORMAL      := $(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS) $(foreach job,$(PROOFS),--only $(job))
 
 formal:
-	$(FORMAL) --build $(BUILD)/formal
+	+$(FORMAL) --build $(BUILD)/formal
 
 formal-faults:
-	$(FORMAL) --build $(BUILD)/formal --faults
+	+$(FORMAL) --build $(BUILD)/formal --faults
 
 formal-slow:
-	$(FORMAL) --build $(BUILD)/formal --slow
+	+$(FORMAL) --build $(BUILD)/formal --slow
 
 clean:
 	rm -rf $(BUILD)

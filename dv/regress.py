@@ -3,8 +3,9 @@
 # regress.py : build and run every self-checking testbench
 # ============================================================================
 import argparse
-import concurrent.futures
+import heapq
 import os
+import queue
 import re
 import shlex
 import shutil
@@ -13,6 +14,9 @@ import subprocess
 import sys
 import threading
 import time
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import jobs  # noqa: E402
 
 # A run passes when the simulator exits 0, no line reports a failure, and one
 # line reports this run's own pass: "TEST <name> PASSED" or "PASS <name>" for
@@ -25,6 +29,7 @@ FAIL_LINES = [re.compile(r"^\s*TEST\s+.*FAILED\b"),
 
 TOP_BENCH = "top"
 TAIL_LINES = 15
+BUILDS_FILE = "builds.tsv"
 
 
 class Bench:
@@ -37,6 +42,7 @@ class Bench:
         self.error = None
         self.built = False
         self.seconds = 0.0
+        self.cpu = 0.0
 
 
 class Run:
@@ -48,6 +54,7 @@ class Run:
         self.status = None
         self.detail = ""
         self.seconds = 0.0
+        self.cpu = 0.0
         self.log = None
 
     @property
@@ -138,29 +145,66 @@ def find_benches(root):
 # ----------------------------------------------------------------------------
 # Simulator calls
 # ----------------------------------------------------------------------------
-def call(command, root, log, timeout):
+RUNNING = set()
+RUNNING_LOCK = threading.Lock()
+
+
+def call(command, root, log, timeout, env=None):
+    """Exit code (None on a time-out), wall and CPU seconds of one command."""
     start = time.monotonic()
+    expired = threading.Event()
     with open(log, "w") as out:
         process = subprocess.Popen(command, cwd=root, stdout=out,
                                    stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL,
-                                   start_new_session=True)
+                                   start_new_session=True,
+                                   env=env or jobs.child_env())
+        with RUNNING_LOCK:
+            RUNNING.add(process.pid)
+
+        def stop():
+            expired.set()
+            kill_group(process.pid)
+
+        timer = threading.Timer(timeout, stop)
+        timer.daemon = True
+        timer.start()
+
+        # wait4 gives the CPU time of the command and of every process it
+        # waited for, which the load of the machine changes far less than
+        # the wall-clock time
         try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code, time.monotonic() - start
+            _, status, usage = os.wait4(process.pid, 0)
+        finally:
+            timer.cancel()
+            with RUNNING_LOCK:
+                RUNNING.discard(process.pid)
+        process.returncode = os.waitstatus_to_exitcode(status)
+    code = None if expired.is_set() else process.returncode
+    return code, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
 
-def build(bench, args):
+def kill_group(pid):
+    try:
+        os.killpg(pid, signal.SIGKILL)
+    except OSError:
+        pass
+
+
+def stop_running():
+    with RUNNING_LOCK:
+        for pid in RUNNING:
+            kill_group(pid)
+
+
+def build(bench, args, slots):
     folder = os.path.join(args.build, bench.name)
     log = os.path.join(folder, "build.log")
     command = shlex.split(args.compile) + [bench.flist, "tb", cache_dir(bench, args)]
+    env = jobs.child_env(**({args.slots_var: slots} if args.slots_var else {}))
     try:
         os.makedirs(folder, exist_ok=True)
-        code, bench.seconds = call(command, args.root, log, args.build_timeout)
+        code, bench.seconds, bench.cpu = call(command, args.root, log, args.build_timeout, env)
     except OSError as error:
         bench.error = f"build could not start: {error}"
         return bench
@@ -225,7 +269,7 @@ def simulate(run, args):
     # A full disk or a lost log is a failed run, never a crash of the
     # regression that would hide the results of the other runs
     try:
-        code, run.seconds = call(command, args.root, run.log, args.timeout)
+        code, run.seconds, run.cpu = call(command, args.root, run.log, args.timeout)
         run.status, run.detail = judge(run, code, run.log)
     except OSError as error:
         run.status, run.detail = "fail", f"could not run: {error}"
@@ -259,11 +303,122 @@ class CacheRelease:
                 self.notes.append(note)
 
 
-def simulate_and_release(run, args, release):
-    try:
-        return simulate(run, args)
-    finally:
-        release.done(run)
+# ----------------------------------------------------------------------------
+# Scheduling
+# ----------------------------------------------------------------------------
+class Scheduler:
+    """Builds and runs, longest expected first, within the job slots."""
+
+    def __init__(self, args, slots, costs, known, release):
+        self.args = args
+        self.slots = slots
+        self.costs = costs
+        self.known = known
+        self.release = release
+        self.done = queue.Queue()
+        self.builds = []
+        self.runs = []
+        self.count = 0
+        self.flying = 0
+        self.building = 0
+
+    def push(self, heap, priority, item):
+        self.count += 1
+        heapq.heappush(heap, (-priority, self.count, item))
+
+    def add_build(self, bench):
+        # A build counts with its longest run, and the top-level bench goes
+        # first among equals because it is the longest build
+        longest = 0.0
+        if not self.args.build_only:
+            longest = max((self.costs.run(bench.name, r.name, r.seed) for r in bench.tests),
+                          default=0.0)
+        priority = self.costs.build(bench.name) + longest
+        self.push(self.builds, priority + (0.5 if bench.name == TOP_BENCH else 0.0), bench)
+
+    def best(self):
+        choices = []
+        if self.builds and self.building < self.args.build_jobs:
+            choices.append((self.builds[0], self.builds))
+        if self.runs:
+            choices.append((self.runs[0], self.runs))
+        if not choices:
+            return None
+        return min(choices, key=lambda choice: choice[0][:2])[1]
+
+    def start(self, heap, held):
+        _, _, item = heapq.heappop(heap)
+        self.flying += 1
+        if heap is self.builds:
+            self.building += 1
+
+        def body():
+            try:
+                if heap is self.builds:
+                    build(item, self.args, len(held))
+                else:
+                    simulate(item, self.args)
+            except Exception as error:
+                # A job that crashes fails, so its result is never lost
+                if heap is self.builds:
+                    item.error = f"build crashed: {error}"
+                else:
+                    item.status, item.detail = "fail", f"regression error: {error}"
+            finally:
+                self.slots.release(held)
+                self.done.put((heap is self.builds, item))
+
+        threading.Thread(target=body, daemon=True).start()
+
+    def finish(self, was_build, item):
+        self.flying -= 1
+        if not was_build:
+            self.release.done(item)
+            report(item, self.known)
+        else:
+            self.building -= 1
+            state = "built" if item.built else "FAILED"
+            print(f"BUILD  {item.name:44s} {item.seconds:7.1f} s  {state}")
+            if item.built and not self.args.build_only:
+                for run in item.tests:
+                    self.push(self.runs, self.costs.run(item.name, run.name, run.seed), run)
+            elif not item.built:
+                for run in item.tests:
+                    run.status = "build"
+                    run.detail = item.error
+                    report(run, {})
+                self.release.drop(item)
+        sys.stdout.flush()
+
+    def drain(self):
+        while True:
+            try:
+                self.finish(*self.done.get_nowait())
+            except queue.Empty:
+                return
+
+    def run(self, benches):
+        for bench in benches:
+            self.add_build(bench)
+        while self.builds or self.runs or self.flying:
+            self.drain()
+            if self.best() is None:
+                self.finish(*self.done.get())
+                continue
+
+            # The choice is made once a slot is held, because a build that
+            # ended meanwhile may have made a longer run ready
+            held = self.slots.acquire(1)
+            self.drain()
+            heap = self.best()
+            if heap is None:
+                self.slots.release(held)
+                continue
+            if heap is self.builds:
+                wanted = min(self.args.build_slots, self.slots.capacity)
+                if wanted > 1:
+                    held += self.slots.acquire(wanted - 1)
+            self.start(heap, held)
 
 
 # ----------------------------------------------------------------------------
@@ -310,9 +465,15 @@ def main():
     parser.add_argument("--run", required=True, help="command that runs one test")
     parser.add_argument("--root", default=".", help="repository or copy to test")
     parser.add_argument("--build", default="build/test")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1,
+                        help="jobs at once, within the slots of make's jobserver when it has one")
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds per run")
     parser.add_argument("--build-jobs", type=int, help="benches built at once, --jobs when absent")
+    parser.add_argument("--slots-var",
+                        help="environment variable with the compile jobs of one build; a build "
+                             "takes that many slots and gets the number it holds in it")
+    parser.add_argument("--costs", help="table of expected seconds per run")
+    parser.add_argument("--cost-column", default="simulator", help="column of --costs to use")
     parser.add_argument("--build-timeout", type=float, help="seconds per build, --timeout when absent")
     parser.add_argument("--known", action="append", default=["dv/tests/known_issues.list"],
                         help="further known-issues list, read beside the default one")
@@ -331,6 +492,13 @@ def main():
         args.build_jobs = args.jobs
     if args.build_timeout is None:
         args.build_timeout = args.timeout
+    args.build_slots = 1
+    if args.slots_var:
+        try:
+            args.build_slots = max(1, int(os.environ.get(args.slots_var, "1")))
+        except ValueError:
+            parser.error(f"{args.slots_var} is not a number")
+    jobs.exit_on_signals()
 
     known = {}
     for path in args.known:
@@ -358,24 +526,17 @@ def main():
         if missing:
             return close(args, 0, [f"select  {ident}" for ident in missing])
 
-    # Build every bench once, the largest first, then run the tests from its
-    # cache
-    order = sorted((b for b in benches if not b.error),
-                   key=lambda b: (b.name != TOP_BENCH, b.name))
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.build_jobs) as pool:
-        for bench in pool.map(lambda b: build(b, args), order):
-            state = "built" if bench.built else "FAILED"
-            print(f"BUILD  {bench.name:44s} {bench.seconds:7.1f} s  {state}", flush=True)
+    # Build every bench once and run its tests from its cache, the longest
+    # expected first, in the slots that make grants or in --jobs of its own
+    slots = jobs.Slots(args.jobs)
+    try:
+        costs = jobs.Costs(args.costs, args.cost_column)
+    except (OSError, ValueError) as error:
+        print(f"FAIL   {args.costs}: {error}")
+        return close(args, 0, [f"costs   {args.costs}"])
+    print(f"NOTE   jobs in {slots.source}" + (f"; {costs.note}" if costs.note else ""))
 
-    if args.build_only:
-        failed = [b for b in benches if b.error]
-        for bench in failed:
-            print(f"FAIL   {bench.name}: {bench.error}")
-        print(f"{len(benches) - len(failed)} benches built, {len(failed)} failed")
-        return 1 if failed else 0
-
-    runs = [r for b in benches if not b.error for r in b.tests]
-    release = CacheRelease(args, runs)
+    release = CacheRelease(args, [r for b in benches if not b.error for r in b.tests])
     for bench in benches:
         if bench.error:
             for run in bench.tests:
@@ -383,10 +544,18 @@ def main():
                 run.detail = bench.error
                 report(run, {})
             release.drop(bench)
+    try:
+        Scheduler(args, slots, costs, known, release).run([b for b in benches if not b.error])
+    finally:
+        stop_running()
+        slots.close()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for run in pool.map(lambda r: simulate_and_release(r, args, release), runs):
-            report(run, known)
+    if args.build_only:
+        failed = [b for b in benches if b.error]
+        for bench in failed:
+            print(f"FAIL   {bench.name}: {bench.error}")
+        print(f"{len(benches) - len(failed)} benches built, {len(failed)} failed")
+        return 1 if failed else 0
     for note in release.notes:
         print(note)
 
@@ -405,7 +574,13 @@ def main():
             os.makedirs(os.path.dirname(os.path.abspath(args.results)), exist_ok=True)
             with open(args.results, "w") as out:
                 for run in every:
-                    out.write(f"{run.ident}\t{run.seed}\t{run.status}\t{run.detail}\n")
+                    out.write(f"{run.ident}\t{run.seed}\t{run.status}\t{run.detail}\t"
+                              f"{run.seconds:.1f}\t{run.cpu:.1f}\n")
+            builds = os.path.join(os.path.dirname(os.path.abspath(args.results)), BUILDS_FILE)
+            with open(builds, "w") as out:
+                for bench in benches:
+                    state = "built" if bench.built else "failed"
+                    out.write(f"{bench.name}\t{state}\t{bench.seconds:.1f}\t{bench.cpu:.1f}\n")
         except OSError as error:
             print(f"FAIL   {args.results}: {error}")
             unwritten.append(f"results {args.results}")

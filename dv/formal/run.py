@@ -14,6 +14,9 @@ import time
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 
+sys.path.insert(0, os.path.dirname(HERE))
+import jobs as job_slots  # noqa: E402
+
 JOB_COLUMNS = ["job", "top", "harness", "params", "engine", "depth", "timeout"]
 FAULT_COLUMNS = ["id", "job", "file", "line", "old", "new", "property"]
 FAULT_DEPTH = 60
@@ -107,11 +110,19 @@ def write_sby(job, folder, rtl_dir):
     return path
 
 
+def run_slotted(slots, job, folder, rtl_dir):
+    held = slots.acquire(1)
+    try:
+        return run_job(job, folder, rtl_dir)
+    finally:
+        slots.release(held)
+
+
 def run_job(job, folder, rtl_dir):
     sby = write_sby(job, folder, rtl_dir)
     work = os.path.join(folder, job["job"])
     start = time.time()
-    env = dict(os.environ, TMPDIR="/tmp")
+    env = job_slots.child_env(TMPDIR="/tmp")
     try:
         result = subprocess.run(["sby", "-f", "-d", work, sby], cwd=folder, env=env,
                                 stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -211,9 +222,17 @@ def main():
     if not tasks:
         raise SystemExit("formal: nothing selected")
 
+    # The proofs with the widest limits start first
+    tasks.sort(key=lambda task: -int(task[1]["timeout"]))
+
+    # Each proof holds one of make's job slots, at most --jobs at once
+    job_slots.exit_on_signals()
+    slots = job_slots.Slots(args.jobs)
+    print(f"formal: jobs in {slots.source}", flush=True)
     bad = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [(task, pool.submit(run_job, task[1], task[2], task[3])) for task in tasks]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots.capacity) as pool:
+        futures = [(task, pool.submit(run_slotted, slots, task[1], task[2], task[3]))
+                   for task in tasks]
         for (fault, job, _, _), future in futures:
             status, seconds, failed = future.result()
             if fault is None and job["job"] in known:

@@ -10,6 +10,9 @@ import shutil
 import subprocess
 import sys
 
+sys.path.insert(0, os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+import jobs  # noqa: E402
+
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "seed"]
 MAX_WAIVED = 2
 
@@ -115,10 +118,13 @@ def plant(row, folder):
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-def regress(args, root, build, tests):
+def regress(args, root, build, tests, jobs_at_once=1):
+    # With more than one job the regression takes its further slots from
+    # make itself, and with one it runs in the slot held for it here
     results = os.path.join(build, "results.tsv")
     command = shlex.split(args.regress) + ["--root", root, "--build", build,
-                                           "--results", results, "--jobs", "1",
+                                           "--results", results,
+                                           "--jobs", str(jobs_at_once),
                                            "--timeout", str(args.timeout),
                                            "--drop-caches"]
     for test in tests:
@@ -126,7 +132,8 @@ def regress(args, root, build, tests):
     os.makedirs(build, exist_ok=True)
     with open(os.path.join(build, "regress.log"), "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
-                       stdin=subprocess.DEVNULL)
+                       stdin=subprocess.DEVNULL,
+                       env=jobs.child_env(keep_jobserver=jobs_at_once > 1))
     statuses = {}
     if os.path.exists(results):
         with open(results) as handle:
@@ -136,13 +143,16 @@ def regress(args, root, build, tests):
     return statuses
 
 
-def mutant(group, args, source):
+def mutant(group, args, source, slots):
     row = group[0]
     folder = os.path.join(args.build, row["id"])
+    held = slots.acquire(1)
     try:
         status, detail = plant_and_run(group, args, source, folder)
     except OSError as error:
         status, detail = "error", f"copy or run failed: {error}"
+    finally:
+        slots.release(held)
 
     # The verdict is read before the products go, and a removal that fails
     # only adds to the detail
@@ -184,7 +194,9 @@ def main():
     parser.add_argument("--timeout", type=float, default=600.0)
     parser.add_argument("--only", action="append", default=[], help="mutant id")
     parser.add_argument("--list", help="file of mutant ids to run, one a line")
+    parser.add_argument("--costs", help="table of expected seconds per run, longest mutants first")
     args = parser.parse_args()
+    jobs.exit_on_signals()
     if args.list:
         with open(args.list) as handle:
             args.only += [line.split()[0] for line in handle
@@ -209,7 +221,7 @@ def main():
     tests = sorted({r["test"] for r in rows})
     clean_build = os.path.join(args.build, "clean")
     try:
-        clean = regress(args, source, clean_build, tests)
+        clean = regress(args, source, clean_build, tests, args.jobs)
     except OSError as error:
         print(f"ERROR  clean run failed: {error}")
         clean = {}
@@ -224,9 +236,24 @@ def main():
     for r in rows:
         groups.setdefault(r["id"], []).append(r)
     runnable = [g for g in groups.values() if g[0]["test"] not in broken]
+
+    # The longest mutants start first: each builds its test's bench and runs
+    # every seed of the test
+    try:
+        costs = jobs.Costs(args.costs, "simulator")
+    except (OSError, ValueError) as error:
+        raise SystemExit(f"{args.costs}: {error}")
+
+    def cost(group):
+        bench, test = group[0]["test"].split("/", 1)
+        return costs.build(bench) + costs.test(bench, test)
+
+    runnable.sort(key=cost, reverse=True)
+    slots = jobs.Slots(args.jobs)
+    print(f"NOTE   mutants in {slots.source}" + (f"; {costs.note}" if costs.note else ""))
     outcomes = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, detail in pool.map(lambda g: mutant(g, args, source), runnable):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=slots.capacity) as pool:
+        for row, status, detail in pool.map(lambda g: mutant(g, args, source, slots), runnable):
             if status == "survived" and row["id"] in equivalent:
                 status, detail = "equivalent", "proof in dv/mutants/equiv"
             elif status == "survived" and row["id"] in waived:
