@@ -271,9 +271,10 @@ mutants-planted:
 # ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
-# At most FORMAL_JOBS proofs at once, within make's job slots, because the
-# proofs have wall-clock limits. PROOFS names jobs to run alone.
-FORMAL_JOBS ?= 2
+# The proofs have wall-clock limits, so each must have a core of its own.
+# Within make's job slots no job shares a core, and FORMAL_JOBS caps the
+# proofs at once in a call without -j. PROOFS names jobs to run alone.
+FORMAL_JOBS ?= $(JOBS)
 PROOFS      ?=
 FORMAL      := $(PYTHON) dv/formal/run.py --jobs $(FORMAL_JOBS) $(foreach job,$(PROOFS),--only $(job))
 

@@ -5,6 +5,7 @@
 import atexit
 import os
 import re
+import select
 import signal
 import threading
 
@@ -50,6 +51,9 @@ class Slots:
                 print(f"NOTE   make's jobserver {auth.group(1)} could not be opened ({error}); "
                       f"running {self.limit} jobs at most", flush=True)
         if self.fd is not None:
+            self.wake_read, self.wake_write = os.pipe()
+            os.set_blocking(self.wake_read, False)
+            os.set_blocking(self.wake_write, False)
             self.spare = 0
             total = MAKE_JOBS.search(flags)
             if total:
@@ -69,16 +73,27 @@ class Slots:
         return held
 
     def _one(self):
-        with self.cond:
-            while True:
+        while True:
+            with self.cond:
                 if self.in_use < self.limit:
                     slot = self._take()
                     if slot is not None:
                         self.in_use += 1
                         return slot
+                if self.fd is None:
+                    self.cond.wait()
+                    continue
+                watched = [self.wake_read] + ([self.fd] if self.in_use < self.limit else [])
 
-                # make answers no waiting reader, so the jobserver is polled
-                self.cond.wait(timeout=None if self.fd is None else 0.1)
+            # Every process that waits for a token wakes when one is written
+            # back, its own included, so that none of them keeps the tokens
+            # to itself. The wake pipe reports a slot of this process.
+            ready, _, _ = select.select(watched, [], [], 1.0)
+            if self.wake_read in ready:
+                try:
+                    os.read(self.wake_read, 64)
+                except BlockingIOError:
+                    pass
 
     def _take(self):
         if self.implicit_free:
@@ -102,16 +117,23 @@ class Slots:
 
     def release(self, held):
         with self.cond:
+            wake = self.in_use >= self.limit
             for slot in held:
                 self.in_use -= 1
                 if slot == IMPLICIT:
                     self.implicit_free = True
+                    wake = True
                 elif slot == LOCAL:
                     self.spare += 1
                 elif slot in self.tokens:
                     self.tokens.remove(slot)
                     os.write(self.fd, slot)
             self.cond.notify_all()
+            if self.fd is not None and wake:
+                try:
+                    os.write(self.wake_write, b".")
+                except BlockingIOError:
+                    pass
 
     def close(self):
         # Every token goes back to make, also on an error or a signal. A job
