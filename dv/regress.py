@@ -382,7 +382,7 @@ class Scheduler:
             if item.built and not self.args.build_only:
                 for run in item.tests:
                     self.push(self.runs, self.costs.run(item.name, run.name, run.seed), run)
-            elif not item.built:
+            elif not item.built and not self.args.build_only:
                 for run in item.tests:
                     run.status = "build"
                     run.detail = item.error
@@ -400,8 +400,10 @@ class Scheduler:
     def run(self, benches):
         for bench in benches:
             self.add_build(bench)
-        while self.builds or self.runs or self.flying:
+        while True:
             self.drain()
+            if not (self.builds or self.runs or self.flying):
+                return
             if self.best() is None:
                 self.finish(*self.done.get())
                 continue
@@ -538,7 +540,7 @@ def main():
 
     release = CacheRelease(args, [r for b in benches if not b.error for r in b.tests])
     for bench in benches:
-        if bench.error:
+        if bench.error and not args.build_only:
             for run in bench.tests:
                 run.status = "build"
                 run.detail = bench.error
