@@ -25,14 +25,18 @@ PYTHON       ?= python3
 # which dv/costs.py writes from the results of make test and make coverage.
 RUN_COSTS         ?= dv/run_costs.tsv
 
-# The limits are guards only, because every bench ends a stuck run by its
-# own cycle watchdog. No job shares a core, so a run takes about its CPU
-# time on 2 cores as on 8, and each limit is about three times the longest
-# CPU time of its kind in RUN_COSTS. A mutant run may reach its test's
-# watchdog, which is set several times above the passing run.
-TEST_TIMEOUT      ?= 2400
-VLT_TIMEOUT       ?= 3600
-VLT_BUILD_TIMEOUT ?= 3600
+# The wall-clock limits are guards only, because every bench ends a stuck
+# run by its own cycle watchdog. No job shares a core, so a run takes about
+# its CPU time on 2 cores as on 8, and each limit is at least two and a half
+# times the longest of its kind: ecc_enc_time seed 2 (256 s in make test,
+# 936 s of CPU time with the Verilator options of make coverage) and the
+# coverage build of the top-level bench (512 s of CPU time, 334 s with 2
+# C++ jobs). A mutant runs a test of at most about 80 s (collar_seed1 in
+# make test), and its limit leaves room for the test's watchdog, which a
+# mutant may reach.
+TEST_TIMEOUT      ?= 900
+VLT_TIMEOUT       ?= 2400
+VLT_BUILD_TIMEOUT ?= 1200
 MUTANT_TIMEOUT    ?= 900
 
 REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_RUN)' \
