@@ -7,6 +7,7 @@ import os
 import re
 import select
 import signal
+import stat
 import threading
 
 AUTH = re.compile(r"(?:^|\s)--jobserver-auth=(\S+)")
@@ -156,11 +157,24 @@ def open_jobserver(auth):
     # nothing for make.
     if auth.startswith("fifo:"):
         return os.open(auth[5:], os.O_RDWR | os.O_NONBLOCK)
-    read_fd, write_fd = auth.split(",", 1)
-    path = f"/proc/self/fd/{int(read_fd)}"
-    if int(read_fd) < 0 or int(write_fd) < 0:
-        raise OSError("jobserver disabled for this recipe")
-    return os.open(path, os.O_RDWR | os.O_NONBLOCK)
+    read_fd = int(auth.split(",", 1)[0])
+    if read_fd < 0 or not stat.S_ISFIFO(os.fstat(read_fd).st_mode):
+        raise OSError("no jobserver pipe was passed to this recipe")
+    return os.open(f"/proc/self/fd/{read_fd}", os.O_RDWR | os.O_NONBLOCK)
+
+
+def jobserver_fds():
+    """Descriptors that a child needs to reach the jobserver of an older make."""
+    auth = AUTH.search(os.environ.get("MAKEFLAGS", ""))
+    if not auth or auth.group(1).startswith("fifo:"):
+        return ()
+    try:
+        fds = tuple(int(fd) for fd in auth.group(1).split(",", 1))
+        for fd in fds:
+            os.fstat(fd)
+    except (OSError, ValueError):
+        return ()
+    return fds
 
 
 def child_env(keep_jobserver=False, **values):

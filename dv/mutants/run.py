@@ -133,7 +133,8 @@ def regress(args, root, build, tests, jobs_at_once=1):
     with open(os.path.join(build, "regress.log"), "w") as log:
         subprocess.run(command, stdout=log, stderr=subprocess.STDOUT,
                        stdin=subprocess.DEVNULL,
-                       env=jobs.child_env(keep_jobserver=jobs_at_once > 1))
+                       env=jobs.child_env(keep_jobserver=jobs_at_once > 1),
+                       pass_fds=jobs.jobserver_fds() if jobs_at_once > 1 else ())
     statuses = {}
     if os.path.exists(results):
         with open(results) as handle:
