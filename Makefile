@@ -198,10 +198,38 @@ coverage:
 # ----------------------------------------------------------------------------
 # Fault detection figure
 # ----------------------------------------------------------------------------
+# The campaign runs as the parts of the top-level list, one job each. The
+# figure is summed over the logs, and every part from 1 to the count it
+# names must have printed its own figure.
+FD_LOGS      := $(BUILD)/fault-detect/top/march_fault_detect.*.log
+
 fault-detect:
+	@rm -f $(FD_LOGS)
 	$(REGRESS) --build $(BUILD)/fault-detect --select top/march_fault_detect
-	@grep -h '^fault detection:' $(BUILD)/fault-detect/top/march_fault_detect.*.log \
-	  || { echo "fault-detect: the run printed no figure" >&2; exit 1; }
+	@awk ' \
+	  FNR == 1 { logs++ } \
+	  /^fault class / { name = $$3; for (i = 4; i <= NF - 4; i++) name = name " " $$i; \
+	    if (!(name in tot)) order[++classes] = name; det[name] += $$(NF - 2); tot[name] += $$NF } \
+	  /^fault missed: / { print } \
+	  /^fault detection part: / { seen[$$4]++; if (parts == "") parts = $$6; \
+	    else if (parts != $$6) bad = 1; if (figure[FILENAME]++ == 0) labelled++ } \
+	  /^fault detection: / { found += $$3; total += $$5; if (printed[FILENAME]++ == 0) figures++ } \
+	  /^fault model agreement: / { agree += $$(NF - 2) } \
+	  END { \
+	    for (n = 1; n <= parts; n++) if (seen[n] != 1) bad = 1; \
+	    for (f in figure) if (figure[f] != 1 || printed[f] != 1) bad = 1; \
+	    if (logs == 0 || parts == "" || labelled != logs || figures != logs || \
+	        logs != parts || bad) { \
+	      print "fault-detect: a part printed no figure, or the parts do not add up" > "/dev/stderr"; \
+	      exit 1 } \
+	    for (n = 1; n <= classes; n++) \
+	      printf "fault class %-38s detected %3d of %3d\n", order[n], det[order[n]], tot[order[n]]; \
+	    printf "fault detection: %d of %d (%.2f%%) in %d parts\n", found, total, \
+	      total ? 100 * found / total : 0, parts; \
+	    printf "fault model agreement: design and model agree on %d of %d\n", agree, total; \
+	    if (total < 600 || agree != total || found * 100 < total * 99) { \
+	      print "fault-detect: the campaign misses its bound" > "/dev/stderr"; exit 1 } }' \
+	  $(FD_LOGS)
 
 # ----------------------------------------------------------------------------
 # Redundancy analyzer against the exhaustive search

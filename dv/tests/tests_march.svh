@@ -652,6 +652,22 @@ task automatic march_rom_full();
   end
 endtask
 
+// A test spread over several list lines takes +PARTS=<p> +PART=<n> and
+// runs only the runs whose index modulo p is n-1
+function automatic bit march_parts(output int parts, output int part);
+  if (!$value$plusargs("PARTS=%d", parts)) parts = 1;
+  if (!$value$plusargs("PART=%d", part)) part = 1;
+  if (parts < 1 || part < 1 || part > parts) begin
+    tb_error($sformatf("PART %0d of PARTS %0d selects no part", part, parts));
+    return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic bit march_in_part(int index, int parts, int part);
+  return index % parts == part - 1;
+endfunction
+
 // Session cycles against 10*N*B + 8*E + 32
 task automatic march_time_run(string label, bit [15:0] slots, bit [31:0] prog[$], bit [4:0] bgsel);
   march_cfg_t    c;
@@ -853,6 +869,23 @@ task automatic march_check_run(bit [31:0] prog[$], int win, int pause, int ecc_s
   end
 endtask
 
+// Faults that run idx of the campaign places, by class. The release runs
+// come first, then the check-bit runs, then the retention runs.
+function automatic void march_detect_plan(int idx, int runs, int check_runs, int ecc_slots[$],
+                                          ref int plan[sm_ref_pkg::FC_ALL_CLASSES]);
+  int logged_classes;
+  logged_classes = sm_ref_pkg::FC_CHK_DRF - sm_ref_pkg::FC_CHK_SAF;
+  if (idx < runs) begin
+    for (int s = 0; s < S; s++) plan[(idx * S + s) % sm_ref_pkg::FC_CLASSES]++;
+  end else if (idx < runs + check_runs) begin
+    foreach (ecc_slots[i])
+      plan[sm_ref_pkg::FC_CHK_SAF + (idx - runs + i) % logged_classes] +=
+          sm_ref_pkg::slot_check_bits(ecc_slots[i]);
+  end else begin
+    plan[sm_ref_pkg::FC_CHK_DRF] += ecc_slots.size();
+  end
+endfunction
+
 // March C- plus retention pauses. The first RUNS runs place one fault of a
 // release class in each slot. The CHECK_RUNS runs after them place a fault
 // on every check bit of every ECC slot, of one check-bit class per slot, so
@@ -860,10 +893,16 @@ endtask
 // bit of every ECC slot once. The retention runs then place one fault
 // in each ECC slot, on check bit n of run n, as many runs as the widest code
 // has check bits.
+//
+// +PARTS and +PART spread the campaign over several runs. Every part must
+// inject exactly its share of the campaign's faults and reach 99 % detection
+// by itself, so the parts together meet the bound of the whole campaign.
 task automatic march_fault_detect();
   int        runs;
   int        check_runs;
   int        retention_runs;
+  int        parts;
+  int        part;
   int        win;
   int        check_win;
   int        pause;
@@ -872,6 +911,9 @@ task automatic march_fault_detect();
   int        agree;
   int        tot_class[sm_ref_pkg::FC_ALL_CLASSES];
   int        det_class[sm_ref_pkg::FC_ALL_CLASSES];
+  int        plan_class[sm_ref_pkg::FC_ALL_CLASSES];
+  int        part_class[sm_ref_pkg::FC_ALL_CLASSES];
+  int        plan_total;
   int        ecc_slots[$];
   int        logged_classes;
   int        check_cells;
@@ -881,6 +923,7 @@ task automatic march_fault_detect();
   logged_classes = sm_ref_pkg::FC_CHK_DRF - sm_ref_pkg::FC_CHK_SAF;
   if (!$value$plusargs("RUNS=%d", runs)) runs = 40;
   if (!$value$plusargs("CHECK_RUNS=%d", check_runs)) check_runs = 2 * logged_classes;
+  if (!march_parts(parts, part)) return;
   win            = 8;
   check_win      = 24;
   pause          = 200;
@@ -890,8 +933,10 @@ task automatic march_fault_detect();
   check_cells    = 0;
   retention_runs = 0;
   foreach (tot_class[n]) begin
-    tot_class[n] = 0;
-    det_class[n] = 0;
+    tot_class[n]  = 0;
+    det_class[n]  = 0;
+    plan_class[n] = 0;
+    part_class[n] = 0;
   end
   for (int s = 0; s < S; s++)
     if (sm_cfg_ecc(s) != 0) begin
@@ -901,11 +946,23 @@ task automatic march_fault_detect();
         retention_runs = sm_ref_pkg::slot_check_bits(s);
     end
   void'($value$plusargs("RETENTION_RUNS=%d", retention_runs));
+  if (ecc_slots.size() == 0) begin
+    check_runs     = 0;
+    retention_runs = 0;
+  end
   sm_ref_pkg::rom_program(SM_ALGO_MARCHC, prog);
   prog.push_back(uc("pause"));
   prog.push_back(uc("up col r0 w1"));
   prog.push_back(uc("pause"));
   prog.push_back(uc("up col r1"));
+
+  // faults of the whole campaign and of this part
+  for (int idx = 0; idx < runs + check_runs + retention_runs; idx++) begin
+    march_detect_plan(idx, runs, check_runs, ecc_slots, plan_class);
+    if (march_in_part(idx, parts, part)) march_detect_plan(idx, runs, check_runs, ecc_slots, part_class);
+  end
+  plan_total = 0;
+  foreach (plan_class[n]) plan_total += plan_class[n];
 
   // a read of each polarity right after a pause, so either lost value is found
   begin
@@ -920,20 +977,23 @@ task automatic march_fault_detect();
 
   for (int run = 0; run < runs; run++) begin
     int cls[S];
+    if (!march_in_part(run, parts, part)) continue;
     for (int s = 0; s < S; s++) cls[s] = (run * S + s) % sm_ref_pkg::FC_CLASSES;
     march_detect_run(prog, win, pause, cls, tot_class, det_class, misses, total, found, agree);
   end
 
   // a victim word and an aggressor word for each check bit fit the window
-  for (int run = 0; run < check_runs && ecc_slots.size() > 0; run++) begin
+  for (int run = 0; run < check_runs; run++) begin
     int classes[$];
+    if (!march_in_part(runs + run, parts, part)) continue;
     foreach (ecc_slots[i])
       classes.push_back(sm_ref_pkg::FC_CHK_SAF + (run + i) % logged_classes);
     march_check_run(prog, check_win, pause, ecc_slots, classes, -1, tot_class, det_class,
                     misses, total, found, agree);
   end
-  for (int run = 0; run < retention_runs && ecc_slots.size() > 0; run++) begin
+  for (int run = 0; run < retention_runs; run++) begin
     int classes[$];
+    if (!march_in_part(runs + check_runs + run, parts, part)) continue;
     foreach (ecc_slots[i]) classes.push_back(sm_ref_pkg::FC_CHK_DRF);
     march_check_run(prog, win, pause, ecc_slots, classes, run, tot_class, det_class, misses,
                     total, found, agree);
@@ -943,20 +1003,31 @@ task automatic march_fault_detect();
     $display("fault class %s detected %3d of %3d", march_pad(sm_ref_pkg::fault_class_name(n), 38),
              det_class[n], tot_class[n]);
   foreach (misses[n]) $display("fault missed: %s", misses[n]);
+  $display("fault detection part: %0d of %0d", part, parts);
   $display("fault detection: %0d of %0d (%0.2f%%)", found, total,
            total == 0 ? 0.0 : 100.0 * found / total);
   $display("fault model agreement: design and model agree on %0d of %0d", agree, total);
-  if (total < 600) tb_error($sformatf("only %0d faults injected, at least 600 needed", total));
-  if (agree != total)
-    tb_error($sformatf("design and model disagree on %0d faults", total - agree));
+
+  // the campaign as planned
+  if (plan_total < 600)
+    tb_error($sformatf("only %0d faults planned, at least 600 needed", plan_total));
   if (check_runs >= logged_classes && ecc_slots.size() > 0)
     for (int n = sm_ref_pkg::FC_CHK_SAF; n < sm_ref_pkg::FC_CHK_DRF; n++)
-      if (tot_class[n] < check_cells)
-        tb_error($sformatf("%0d %s faults injected, %0d check bits to cover", tot_class[n],
+      if (plan_class[n] < check_cells)
+        tb_error($sformatf("%0d %s faults planned, %0d check bits to cover", plan_class[n],
                            sm_ref_pkg::fault_class_name(n), check_cells));
-  if (ecc_slots.size() > 0 && tot_class[sm_ref_pkg::FC_CHK_DRF] < retention_runs * ecc_slots.size())
-    tb_error($sformatf("%0d check-bit retention faults injected, expected %0d",
-                       tot_class[sm_ref_pkg::FC_CHK_DRF], retention_runs * ecc_slots.size()));
+  if (plan_class[sm_ref_pkg::FC_CHK_DRF] != retention_runs * ecc_slots.size())
+    tb_error($sformatf("%0d check-bit retention faults planned, expected %0d",
+                       plan_class[sm_ref_pkg::FC_CHK_DRF], retention_runs * ecc_slots.size()));
+
+  // this part as run
+  for (int n = 0; n < sm_ref_pkg::FC_ALL_CLASSES; n++)
+    if (tot_class[n] != part_class[n])
+      tb_error($sformatf("%0d %s faults injected, %0d planned for this part", tot_class[n],
+                         sm_ref_pkg::fault_class_name(n), part_class[n]));
+  if (total == 0) tb_error("no fault injected");
+  if (agree != total)
+    tb_error($sformatf("design and model disagree on %0d faults", total - agree));
   if (found * 100 < total * 99) tb_error("fault detection below 99%");
 endtask
 
