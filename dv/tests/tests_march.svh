@@ -696,9 +696,13 @@ task automatic march_time_run(string label, bit [15:0] slots, bit [31:0] prog[$]
            longint'(r.sess_cyc) - s.issue_cycles, (r.sess_cyc <= s.bound) ? "ok" : "OVER");
 endtask
 
+// Twenty sessions, which +PARTS and +PART can spread over several runs
 task automatic march_test_time();
   bit [31:0] mixed[$];
   bit [31:0] rom[$];
+  int        parts;
+  int        part;
+  if (!march_parts(parts, part)) return;
   mixed.push_back(uc("up col w0 A"));
   mixed.push_back(uc("up row r0 w1 A"));
   mixed.push_back(uc("up cpl r1 w0 B"));
@@ -712,12 +716,14 @@ task automatic march_test_time();
     bgsel = 5'h01;
     if (slot_words(s) <= 2048) bgsel = 5'h03;
     if (slot_words(s) <= 128) bgsel = 5'h11;
-    march_time_run($sformatf("slot%0d", s), 16'h1 << s, mixed, bgsel);
+    if (march_in_part(s, parts, part))
+      march_time_run($sformatf("slot%0d", s), 16'h1 << s, mixed, bgsel);
   end
-  march_time_run("slots 1,3,11,13", 16'h280A, mixed, 5'h01);
-  march_time_run("slots 5,9,12", 16'h1220, mixed, 5'h13);
-  march_time_run("ROM slot1", 16'h0002, rom, 5'h03);
-  march_time_run("ROM slot10", 16'h0400, rom, 5'h0C);
+  if (march_in_part(S, parts, part)) march_time_run("slots 1,3,11,13", 16'h280A, mixed, 5'h01);
+  if (march_in_part(S + 1, parts, part)) march_time_run("slots 5,9,12", 16'h1220, mixed, 5'h13);
+  if (march_in_part(S + 2, parts, part)) march_time_run("ROM slot1", 16'h0002, rom, 5'h03);
+  if (march_in_part(S + 3, parts, part)) march_time_run("ROM slot10", 16'h0400, rom, 5'h0C);
+  $display("test time part: %0d of %0d", part, parts);
 endtask
 
 // One raw run of the campaign with a fault of class cls[s] in each slot
