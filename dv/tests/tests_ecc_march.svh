@@ -753,11 +753,15 @@ task automatic em_time_run(string label, bit [15:0] slots, int lo, int hi);
            longint'(r.sess_cyc) - s.issue_cycles, (r.sess_cyc <= bound) ? "ok" : "OVER");
 endtask
 
-// Whole arrays, except the 16,384-word slot 0. Its walking run takes about
-// 12 million cycles, far past the run time-out, and encoder faults do not
-// depend on the address, so it keeps a window of 256 words. A 4,096-word
-// run takes most of a time-out alone, so +ENC_TIME_SLOTS=<hex> selects the
+// Encoder faults do not depend on the address and the bound holds for any
+// window, so only slots of up to ENC_TIME_WORDS words run whole. The
+// 16,384-word slot 0 keeps a window of 256 words from word 1,000, and a
+// larger slot runs its top ENC_TIME_WORDS words, so that the sweeps still
+// turn at the last word. A whole walking run takes about 12 million cycles
+// on slot 0 and 2.7 million on slot 2. +ENC_TIME_SLOTS=<hex> selects the
 // slots of one run, and the joint session goes with slot 0.
+localparam int ENC_TIME_WORDS = 512;
+
 task automatic ecc_enc_time();
   bit [15:0] selected;
   if (!$value$plusargs("ENC_TIME_SLOTS=%h", selected)) selected = march_ecc_slots();
@@ -765,6 +769,9 @@ task automatic ecc_enc_time();
     if (sm_cfg_ecc(n) == 0 || !selected[n]) continue;
     if (slot_words(n) > 4096)
       em_time_run($sformatf("slot%0d window", n), 16'h1 << n, 1000, 1255);
+    else if (slot_words(n) > ENC_TIME_WORDS)
+      em_time_run($sformatf("slot%0d top window", n), 16'h1 << n,
+                  slot_words(n) - ENC_TIME_WORDS, slot_words(n) - 1);
     else
       em_time_run($sformatf("slot%0d", n), 16'h1 << n, 0, slot_words(n) - 1);
   end
