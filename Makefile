@@ -222,10 +222,15 @@ coverage:
 # ----------------------------------------------------------------------------
 # Fault detection figure
 # ----------------------------------------------------------------------------
+# The campaign runs as the parts of the top-level list, one job each.
+# dv/fault_detect.py sums the figure over the logs, and fails unless every
+# part from 1 to the count they name printed its own figure once.
+FD_LOGS      := $(BUILD)/fault-detect/top/march_fault_detect.*.log
+
 fault-detect:
+	@rm -f $(FD_LOGS)
 	+$(REGRESS) --build $(BUILD)/fault-detect --select top/march_fault_detect
-	@grep -h '^fault detection:' $(BUILD)/fault-detect/top/march_fault_detect.*.log \
-	  || { echo "fault-detect: the run printed no figure" >&2; exit 1; }
+	$(PYTHON) dv/fault_detect.py $(FD_LOGS)
 
 # ----------------------------------------------------------------------------
 # Redundancy analyzer against the exhaustive search
