@@ -364,7 +364,10 @@ engines raise ``sig_cmp`` only after the last read of a stream has entered
 left its output register, the in-field engine at least one cycle after the
 last read's ``dir_rvalid``. ``sig_init`` sets ``S`` to 0xFFFFFFFF at the
 start of a session or pass. A stream cut short by ABORT or a core reset gets
-no ``sig_cmp``, and the core reset sets ``S`` to 0xFFFFFFFF.
+no ``sig_cmp``, and the core reset sets ``S`` to 0xFFFFFFFF. The engines never
+raise ``sig_init`` while a read of the stream is in flight, and where the two
+meet all the same ``sig_init`` wins and the read is dropped. A ``sig_cmp`` in
+the cycle in which a read enters ``S`` compares ``S`` without that read.
 
 6. Failure capture
 ==================
