@@ -41,4 +41,6 @@ rtl/sm_bira.v
 rtl/sm_repair_entry.v
 rtl/sm_repair_fuse.v
 rtl/sm_repair.v
+rtl/sm_rom_sig.v
+rtl/sm_rom_collar.v
 rtl/sm_top.v
