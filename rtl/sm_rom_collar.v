@@ -301,29 +301,15 @@ module sm_rom_collar (
     end
   endgenerate
 
-  // zeros from bit WIDTH up
-  wire [SM_DATA_W-1:0] rc_rdata_full_s5;
-
-  generate
-    if (WIDTH < SM_DATA_W) begin : g_pad
-      assign rc_rdata_full_s5 = {{(SM_DATA_W - WIDTH) {1'b0}}, rc_rdata_s5};
-    end else begin : g_full
-      assign rc_rdata_full_s5 = rc_rdata_s5;
-    end
-  endgenerate
-
-  assign dir_rvalid = rc_dir_s5;
-  assign dir_rdata  = rc_rdata_full_s5 & {SM_DATA_W{rc_dir_s5}};
-
   // ==========================================================================
   // Stage 6: signature input
   // ==========================================================================
   // A bus read enters the signature one stage after its capture, at the
   // compare stage of a RAM collar. An in-field read enters straight from the
-  // capture, in its direct read valid cycle. Test and direct reads need
-  // opposite modes at the pins, so the two never meet here.
-  reg                 rc_test_s6;
-  reg [SM_DATA_W-1:0] rc_word_s6;
+  // capture, in its direct read valid cycle. The engine is never ready while
+  // the macro input register holds a bus read, so the two never meet here.
+  reg             rc_test_s6;
+  reg [WIDTH-1:0] rc_word_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -335,13 +321,36 @@ module sm_rom_collar (
 
   always @(posedge clk) begin
     if (rc_test_s5) begin
-      rc_word_s6 <= rc_rdata_full_s5;
+      rc_word_s6 <= rc_rdata_s5;
     end
   end
 
-  wire                 rc_step = rc_test_s6 || rc_sig_s5;
-  wire [SM_DATA_W-1:0] rc_word = rc_sig_s5 ? rc_rdata_full_s5 : rc_word_s6;
+  wire             rc_step = rc_test_s6 || rc_sig_s5;
+  wire [WIDTH-1:0] rc_word = rc_sig_s5 ? rc_rdata_s5 : rc_word_s6;
 
+  // ==========================================================================
+  // Full-width words
+  // ==========================================================================
+  // zeros from bit WIDTH up
+  wire [SM_DATA_W-1:0] rc_rdata_full_s5;
+  wire [SM_DATA_W-1:0] rc_word_full;
+
+  generate
+    if (WIDTH < SM_DATA_W) begin : g_pad
+      assign rc_rdata_full_s5 = {{(SM_DATA_W - WIDTH) {1'b0}}, rc_rdata_s5};
+      assign rc_word_full     = {{(SM_DATA_W - WIDTH) {1'b0}}, rc_word};
+    end else begin : g_full
+      assign rc_rdata_full_s5 = rc_rdata_s5;
+      assign rc_word_full     = rc_word;
+    end
+  endgenerate
+
+  assign dir_rvalid = rc_dir_s5;
+  assign dir_rdata  = rc_rdata_full_s5 & {SM_DATA_W{rc_dir_s5}};
+
+  // ==========================================================================
+  // Signature register
+  // ==========================================================================
   // S is read by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SM_SIG_W-1:0] rc_sig;
@@ -354,7 +363,7 @@ module sm_rom_collar (
       .rst_n   (rst_n),
       .init    (sig_init),
       .step    (rc_step),
-      .word    (rc_word),
+      .word    (rc_word_full),
       .cmp     (sig_cmp),
       .expected(sig_expected),
       .sig     (rc_sig),
