@@ -136,10 +136,15 @@ module sm_rom_collar (
 
   assign func_ready = rc_open && !test_mode && !rc_mac_en_s2;
 
-  // The engine never gets the port in two consecutive cycles. In test mode
-  // a backdoor read is taken only when no bus read needs the register next.
-  assign dir_ready  = rc_open && ((test_mode && !rc_valid_s1) ||
-                                  (transparent && !test_mode && !rc_mac_en_s2));
+  // The direct port is not ready while the macro input register holds a
+  // direct read, so the engine never takes in two cycles in a row. In test
+  // mode it also waits for a bus read that takes the register next. In
+  // transparent mode it waits for any read in the register, which keeps the
+  // wait of a mission read at one cycle just after test mode ends.
+  reg rc_mac_dir_s2;
+
+  assign dir_ready = rc_open && ((test_mode && !rc_valid_s1 && !rc_mac_dir_s2) ||
+                                 (transparent && !test_mode && !rc_mac_en_s2));
 
   wire rc_func_take = func_req && func_ready;
   wire rc_dir_take = dir_req && dir_ready;
@@ -195,7 +200,6 @@ module sm_rom_collar (
   // ==========================================================================
   // Stage 2: macro input register
   // ==========================================================================
-  reg                 rc_mac_dir_s2;
   reg                 rc_mac_sig_s2;
   reg [SM_ADDR_W-1:0] rc_mac_addr_s2;
 
@@ -306,8 +310,9 @@ module sm_rom_collar (
   // ==========================================================================
   // A bus read enters the signature one stage after its capture, at the
   // compare stage of a RAM collar. An in-field read enters straight from the
-  // capture, in its direct read valid cycle. The engine is never ready while
-  // the macro input register holds a bus read, so the two never meet here.
+  // capture, in its direct read valid cycle. An in-field read is taken only
+  // without test mode, and a bus read reaches the pins only with it, so the
+  // two never meet here.
   reg             rc_test_s6;
   reg [WIDTH-1:0] rc_word_s6;
 

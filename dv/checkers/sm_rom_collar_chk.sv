@@ -168,8 +168,8 @@ module sm_rom_collar_chk #(
   a_dir_no_meeting :
   assert property (@(posedge clk) disable iff (!rst_n) !(dir_take && bus_q[1] && sel && test_mode));
 
-  a_engine_not_back_to_back :
-  assert property (@(posedge clk) disable iff (!rst_n) dir_take && !test_mode |=> !(dir_take && !test_mode));
+  a_dir_not_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) dir_take |=> !dir_take);
 
   // A functional request waits at most one cycle for the engine.
   wire shared_open = transparent && !test_mode && live && !core_block && rst_n;
