@@ -1,0 +1,8 @@
++incdir+rtl/include
++incdir+dv/unit/rom_collar
+rtl/sm_rom_collar.v
+dv/tb/sm_tb_clock.sv
+dv/tb/sm_tb_pkg.sv
+dv/tb/sm_ref_rom_pkg.sv
+dv/tb/sm_tb_rom.sv
+dv/unit/rom_collar/tb.sv
