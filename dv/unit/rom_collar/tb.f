@@ -1,6 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/unit/rom_collar
-rtl/sm_rom_collar.v
+-f rtl/sm_rom_collar.f
 dv/tb/sm_tb_clock.sv
 dv/tb/sm_tb_pkg.sv
 dv/tb/sm_ref_rom_pkg.sv

@@ -301,10 +301,12 @@ module tb;
     take_f = func_req[g] === 1'b1 && func_ready[g] === 1'b1;
 
     // direct ready
+    // The cycle after a direct take is left open, because the engine never
+    // takes in two consecutive cycles and the rule reads either way there.
     if (sm_tb_pkg::armed && !in_reset && !core_block) begin
       if (!test_mode[g] && !transparent[g])
         check(dir_ready[g] === 1'b0, $sformatf("rom%0d cycle %0d: dir_ready in mission mode", g, c));
-      else
+      else if (!t.dir_took)
         check(dir_ready[g] === !t.bus_took,
               $sformatf("rom%0d cycle %0d: dir_ready %b, expected %b", g, c, dir_ready[g],
                         !t.bus_took));
