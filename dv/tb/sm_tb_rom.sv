@@ -73,10 +73,12 @@ package sm_tb_rom_pkg;
       rom_word_t   mask = rom_data_mask(rom);
       int unsigned state = seed;
       foreach (image[i]) begin
-        rom_word_t word = '0;
+        rom_word_t   word = '0;
+        int unsigned mixed;
         for (int k = 0; k < SM_DATA_W; k += 32) begin
           state = state * 1664525 + 1013904223;
-          word  = (word << 32) | rom_word_t'(state ^ (state >> 11));
+          mixed = state ^ (state >> 11);
+          word  = (word << 32) | rom_word_t'(mixed);
         end
         image[i] = word & mask;
       end
@@ -200,7 +202,7 @@ module sm_tb_rom
   initial begin
     store          = new(ROM);
     rom_store[ROM] = store;
-    mem_rdata      = {$urandom, $urandom, $urandom};
+    mem_rdata      = noise();
   end
 
   function automatic rom_word_t noise();
