@@ -301,11 +301,16 @@ module tb;
     take_f = func_req[g] === 1'b1 && func_ready[g] === 1'b1;
 
     // direct ready
-    // The cycle after a direct take is left open, because the engine never
-    // takes in two consecutive cycles and the rule reads either way there.
+    // Low after a qualified bus read as well, whose read takes the macro
+    // input register in the next cycle. The cycle after a backdoor take in
+    // test mode is not checked, because the boundary text and the collar
+    // differ there and no engine takes in consecutive cycles.
     if (sm_tb_pkg::armed && !in_reset && !core_block) begin
       if (!test_mode[g] && !transparent[g])
         check(dir_ready[g] === 1'b0, $sformatf("rom%0d cycle %0d: dir_ready in mission mode", g, c));
+      else if (t.dir_took && !test_mode[g])
+        check(dir_ready[g] === 1'b0,
+              $sformatf("rom%0d cycle %0d: dir_ready in the cycle after a direct take", g, c));
       else if (!t.dir_took)
         check(dir_ready[g] === !t.bus_took,
               $sformatf("rom%0d cycle %0d: dir_ready %b, expected %b", g, c, dir_ready[g],
