@@ -38,9 +38,17 @@ module tb;
   // ==========================================================================
   // Collars and macros
   // ==========================================================================
-  logic                 por_n = 1'b0;
-  logic                 rst_n = 1'b0;
+  logic                 por_n = 1'b1;
+  logic                 rst_n = 1'b1;
   logic                 core_block = 1'b1;
+
+  // The resets fall after time 0, so that flops with an asynchronous reset
+  // see its edge
+  initial begin
+    #1;
+    por_n = 1'b0;
+    rst_n = 1'b0;
+  end
   logic                 bus_valid = 1'b0;
   logic [          1:0] bus_op = SM_BOP_READNC;
   logic [SM_ADDR_W-1:0] bus_addr = '0;
@@ -301,20 +309,13 @@ module tb;
     take_f = func_req[g] === 1'b1 && func_ready[g] === 1'b1;
 
     // direct ready
-    // Low after a qualified bus read as well, whose read takes the macro
-    // input register in the next cycle. The cycle after a backdoor take in
-    // test mode is not checked, because the boundary text and the collar
-    // differ there and no engine takes in consecutive cycles.
     if (sm_tb_pkg::armed && !in_reset && !core_block) begin
       if (!test_mode[g] && !transparent[g])
         check(dir_ready[g] === 1'b0, $sformatf("rom%0d cycle %0d: dir_ready in mission mode", g, c));
-      else if (t.dir_took && !test_mode[g])
-        check(dir_ready[g] === 1'b0,
-              $sformatf("rom%0d cycle %0d: dir_ready in the cycle after a direct take", g, c));
-      else if (!t.dir_took)
-        check(dir_ready[g] === !t.bus_took,
+      else
+        check(dir_ready[g] === !(t.dir_took || t.bus_took),
               $sformatf("rom%0d cycle %0d: dir_ready %b, expected %b", g, c, dir_ready[g],
-                        !t.bus_took));
+                        !(t.dir_took || t.bus_took)));
     end
     take_d = dir_req[g] === 1'b1 && dir_ready[g] === 1'b1;
     if (take_d && dir_op[g] !== SM_DOP_READ && dir_op[g] !== SM_DOP_SREAD)
