@@ -89,6 +89,23 @@ package sm_ref_rom_pkg;
   endfunction
 
   // ==========================================================================
+  // Independent form for whole bytes
+  // ==========================================================================
+  // The CRC-32 register of zlib, right-shifting over bytes, before its final
+  // inversion. Bit-reversed, it equals S for widths that are whole bytes.
+  function automatic rom_sig_t zlib_step(rom_sig_t register, bit [7:0] data);
+    register ^= {24'h0, data};
+    for (int k = 0; k < 8; k++) register = register[0] ? (register >> 1) ^ 32'hEDB8_8320 : register >> 1;
+    return register;
+  endfunction
+
+  function automatic rom_sig_t bit_reverse(rom_sig_t value);
+    rom_sig_t reversed;
+    for (int i = 0; i < 32; i++) reversed[i] = value[31-i];
+    return reversed;
+  endfunction
+
+  // ==========================================================================
   // Self-check
   // ==========================================================================
   // The worked example of the signature section and the ROM tables
@@ -100,6 +117,7 @@ package sm_ref_rom_pkg;
     rom_sig_t  after[6] = '{32'hA8E2_82D1, 32'hD49B_9C42, 32'h10BB_823C, 32'h7E2B_1A79,
                             32'h161E_3219, 32'hAE4F_B2A7};
     rom_sig_t  sig = ROM_SIG_INIT;
+    int        widths[4] = '{8, 24, 40, 72};
 
     words[0] = 'hA5;
     words[1] = 'h3C;
@@ -126,6 +144,27 @@ package sm_ref_rom_pkg;
       errors++;
       $display("FAIL ROM model: example signature 0x%08h, expected 0xAE4FB2A7",
                image_signature(words, 8));
+    end
+
+    // Against the byte form, on a fixed pseudo-random stream of each width
+    foreach (widths[w]) begin
+      rom_sig_t    serial = ROM_SIG_INIT;
+      rom_sig_t    register = 32'hFFFF_FFFF;
+      int unsigned state = 32'h1234_5678 + w;
+      for (int n = 0; n < 64; n++) begin
+        rom_word_t word = '0;
+        for (int k = 0; k < SM_DATA_W; k += 8) begin
+          state = state * 1664525 + 1013904223;
+          word  = (word << 8) | rom_word_t'(state[31:24]);
+        end
+        serial = crc_word(serial, word, widths[w]);
+        for (int k = 0; k < widths[w]; k += 8) register = zlib_step(register, word[k+:8]);
+      end
+      if (serial != bit_reverse(register)) begin
+        errors++;
+        $display("FAIL ROM model: width %0d gives 0x%08h, the byte form 0x%08h", widths[w],
+                 serial, bit_reverse(register));
+      end
     end
 
     // A longer sweep reads only the words below the count
