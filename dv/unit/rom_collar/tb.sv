@@ -522,6 +522,7 @@ module tb;
                g, track[g].func_reads, track[g].dir_reads, track[g].sreads, track[g].bus_reads,
                track[g].compares);
     end
+    $display("%0d cycles", cycle);
     if (sm_tb_pkg::errors == 0 && required_missing == 0) $display("TEST %s PASSED", name);
     else $display("TEST %s FAILED (%0d errors)", name, sm_tb_pkg::errors + required_missing);
     $finish;
