@@ -237,14 +237,25 @@
       end_session();
     end
 
-    // bus reads with sel or test_mode low are not performed
-    for (int g = 0; g < R; g++) rom_store[g].must_idle = 1'b1;
+    // backdoor reads in test mode outside a session, the ends of the array
+    // included
     pulse_init(members);
     for (int g = 0; g < R; g++) begin
       sel[g]       <= 1'b0;
       test_mode[g] <= 1'b1;
     end
     cycles(3);
+    for (int g = 0; g < R; g++) begin
+      engine_q[g].push_back('{0, SM_DOP_READ, 0});
+      engine_q[g].push_back('{track[g].words - 1, SM_DOP_READ, 0});
+      repeat (30) engine_q[g].push_back('{$urandom_range(track[g].words - 1), SM_DOP_READ,
+                                          $urandom_range(4)});
+    end
+    for (int g = 0; g < R; g++) wait_engine_idle(g);
+    drain();
+
+    // bus reads with sel or test_mode low are not performed
+    for (int g = 0; g < R; g++) rom_store[g].must_idle = 1'b1;
     queue_sweep(96, 20);
     wait_bus_idle();
     for (int g = 0; g < R; g++) begin
@@ -266,7 +277,7 @@
     cycles(2);
 
     for (int g = 0; g < R; g++) begin
-      require(track[g].dir_reads > 20, $sformatf("rom%0d backdoor reads", g));
+      require(track[g].dir_reads > 50, $sformatf("rom%0d backdoor reads", g));
       require(track[g].bus_ignored > 100, $sformatf("rom%0d bus reads outside a session", g));
       require(track[g].compares >= 2, $sformatf("rom%0d compares", g));
     end
