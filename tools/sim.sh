@@ -26,7 +26,7 @@ case "$verb" in
     # Build into the cache and stop at time zero. Code at time zero still
     # runs, so its exit code is ignored and the status file decides.
     poppy sim -f "$flist" --top "$top" --cache "$cache" -timeout 0 \
-      --status "$status_file" --status-ended
+      --threads 1 --build-threads 1 --status "$status_file" --status-ended
     if [ ! -s "$status_file" ]; then
       echo "sim.sh: no build status written" >&2
       exit 1
@@ -57,9 +57,11 @@ case "$verb" in
     done
     # A failing run stops at its 100th error. A mutant that floods a bound
     # checker with errors every cycle otherwise runs for many minutes before
-    # the bench's cycle watchdog ends it.
+    # the bench's cycle watchdog ends it. Each build and run is one job of
+    # the regression's job count, so it simulates on one thread; more
+    # threads gave no speed-up on the top-level bench and cost CPU time.
     exec poppy sim -f "$flist" --top "$top" --cache "$cache" --seed "$seed" \
-      --stop-after-errors 100 \
+      --threads 1 --build-threads 1 --stop-after-errors 100 \
       "${options[@]}" "$@"
     ;;
 
