@@ -10,7 +10,7 @@ work, from the requirements and the plan alone. Concrete cases were traced
 through it (requests meeting on one state, full queues, errors and resets in
 mid-operation) and its budgets were recomputed. A second reading of the plan
 against the requirements added the cases of section 3, and the later changes
-of the plan were reviewed against the requirements as well (sections 5 to 7).
+of the plan were reviewed against the requirements as well (sections 5 to 8).
 Every finding of those sections held for the plan and changed it. Section 4
 lists the findings of the build. A row whose covering test does not exist yet
 says so.
@@ -331,4 +331,73 @@ E5    A byte write to an ECC slot encodes the whole  serious  ECC slots take who
                                                                                                              flight and restore cycle),
                                                                                                              ``a_partial_refused_a``,
                                                                                                              ``a_partial_refused_b``.
+===== ============================================== ======== ============================================== ==========================================
+
+8. Review of the ROM slots
+==========================
+
+The plan with ROM slots added (interface section 18) was reviewed against the
+requirements and the released specification. The six findings G1 to G6
+changed the plan, and a second reading of the first text of section 18
+added G7 to G14, each of which changed the specification before any RTL of
+the feature above the ROM collar was written. The session bound of 2N + 48
+cycles, the CRC claim (a primitive polynomial and streams of at most
+2,359,296 bits), the XOR network of 61 inputs at most at 72 bits and the
+in-field time of 262,144 cycles for the largest ROM at 8 in 64 were
+recomputed and held. The ROM slots are not built above the collar yet, so
+every row below names the test that will cover it and says whether it
+exists.
+
+===== ============================================== ======== ============================================== ==========================================
+Row   Failing case                                   Severity Fix                                            Covered by
+===== ============================================== ======== ============================================== ==========================================
+G1    A ROM read in an in-field pass takes no ARM,   serious  Each ROM read is a word in flight until its    Not yet: a ROM last in a key-on and in an
+      so word idle never falls. The session ends in           data has entered the signature, and a ROM      in-field run with a fault on its last
+      the cycle after the last take, quiesce falls            session ends only after its compare, which     read, DONE sampled every cycle. The
+      while that read is on its way to the macro,             joins the drain (interface 18.6, 18.8).        collar's side (reads at the pins only in
+      and DONE rises with FAIL clear before the last                                                         test or transparent mode) is proved by
+      word has entered the signature.                                                                        ``p1_rom0`` to ``p1_rom2`` and checked in
+                                                                                                             ``rom_collar`` (``rom_infield``).
+G2    An in-field ROM mismatch sits in the ROM       serious  The mismatch raises ``infield_alarm`` like a   Not yet: the alarm pin on an in-field ROM
+      window, and the alarm pin is the OR of TE_FAIL          RAM check mismatch (interface 18.8).           fail.
+      and LOAD_ERR, so a corrupt boot ROM never
+      raises the alarm.
+G3    Test mode and the backdoor address select a    minor    A ROM select beside the slot field, and        Not yet: backdoor reads of each ROM and a
+      RAM slot by a 4-bit field that slots 0 to 15            backdoor writes to a ROM refused with PSLVERR  refused write. The collar's backdoor read
+      use up, so no ROM can be read by the backdoor.          (interface 18.9).                              is checked in ``rom_collar``
+                                                                                                             (``rom_test_reads``).
+G4    An in-field START with TE_SLOTS 0 and one ROM  minor    Refused only when neither list names a         Not yet: a ROM-only in-field run and a ROM
+      listed is refused, and the status cannot name           memory, and the status names ROMs (interface   owner that never acknowledges.
+      a ROM session or a timed-out ROM.                       18.8).
+G5    ABORT in a ROM session compares the partial    minor    Only a complete stream is compared, and the    Not yet: ABORT and core reset in mid ROM
+      stream and sets a fail bit on a good ROM.               done bit follows SLOT_DONE (interface 18.6).   session in both engines. The collar's side
+                                                                                                             (a cut stream restarted from all ones) is
+                                                                                                             checked in ``rom_collar``
+                                                                                                             (``rom_cut_streams``).
+G6    With LOOPS 2 and a fault in the first pass     minor    ROM_SIG keeps the first failing signature of   Not yet: two loops with a fault in the
+      only, the measured register shows the good              the run (interface 18.6).                      first only.
+      second signature beside a set fail bit.
+G7    ROMs enabled at reset make a START of software serious  ROM_CFG resets with ENABLE clear (interface    Not yet: ``regs_start_refusal`` and
+      written for the RAM slots test the ROMs                 18.7).                                         ``regs_reset_values`` with the ROM window.
+      against an expected signature of 0, so a good
+      part fails.
+G8    The ABORT rule of a ROM session and the table  minor    One rule: a stream whose reads have all been   Not yet: ABORT at the end of a ROM session.
+      of meetings disagreed on a session whose last           issued when the ABORT takes effect is
+      read was issued before the ABORT.                       compared (interface 18.6, 18.10).
+G9    ROM_EXP could be written during an in-field    minor    ROM_EXP and ROM_CFG are locked in both         Not yet: ROM registers written during both
+      pass, so the compare depended on the timing of          engines' runs (interface 18.7).                kinds of run.
+      an APB write.
+G10   An in-field pass overwrote a key-on failing    minor    In-field passes write ROM_TE_SIG, key-on       Not yet: a key-on fail followed by a good
+      signature while ROM_FAIL stayed set.                    passes ROM_SIG (interface 18.7).               in-field pass.
+G11   Dropping ``rom_ready`` in the cycle of the     minor    ``rom_ready`` is low in the macro cycle of an  ``rom_collar`` (``rom_infield``: a mission
+      engine's take let a mission read meet the               in-field read (interface 18.8).                request after each take waits exactly one
+      engine's read at the macro one cycle later.                                                            cycle), ``sm_rom_collar_chk``.
+G12   The in-field pass time ignored the peak of one minor    The pass time is ``2*N_r*max(W/N, 2)`` cycles  Not yet: in-field ROM pass time.
+      read every 2 cycles.                                    (interface 18.8).
+G13   The CRC prose named no input reflection while  minor    The bit-serial step defines the signature, and ``rom_collar`` (the reference model's
+      the step feeds bit 0 first, so software taking          the text says how it relates to zlib's CRC-32  self-check of the worked example and of
+      a catalogue CRC computed another value.                 (interface 18.3).                              zlib's byte-wise register at four
+                                                                                                             widths), every signature test.
+G14   The alarm rule of section 12 did not name the  minor    Interface 18.8 replaces the alarm rule of      Not yet: as G2.
+      ROM fail bits.                                          section 12.
 ===== ============================================== ======== ============================================== ==========================================
