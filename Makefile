@@ -43,7 +43,7 @@ REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --costs $(RUN_COSTS) \
                 --cost-column simulator
 
-.PHONY: all tools-check lint lint-verilator lint-slang elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv mutants-planted formal formal-faults formal-slow clean
+.PHONY: all tools-check lint lint-verilator lint-slang lint-rom elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv mutants-planted formal formal-faults formal-slow clean
 
 all: lint test elab
 
@@ -55,7 +55,7 @@ tools-check:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-rom lint-format
 
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
@@ -66,6 +66,25 @@ lint-verilator:
 lint-slang:
 	slang -q --top $(TOP) -f $(RTL_FLIST) -Wextra -Werror --error-limit=0
 	@echo "lint: slang clean on $(RTL_FLIST)"
+
+# The ROM collar is not yet instantiated by the top, so it is linted alone
+# at every ROM row of the delivered table and at the four-slot table's row
+ROM_FLIST    := rtl/sm_rom_collar.f
+LINT_ROMS    := 0 1 2
+
+lint-rom:
+	@mkdir -p $(BUILD)/lint
+	@set -e; \
+	for rom in $(LINT_ROMS); do \
+	  verilator --lint-only -Wall --top-module sm_rom_collar -GROM=$$rom \
+	    --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) -f $(ROM_FLIST) >/dev/null; \
+	  slang -q --top sm_rom_collar -G ROM=$$rom -f $(ROM_FLIST) -Wextra -Werror --error-limit=0; \
+	done; \
+	verilator --lint-only -Wall --top-module sm_rom_collar -GROM=0 +define+$(REDUCED_DEFINE) \
+	  --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) -f $(ROM_FLIST) >/dev/null; \
+	slang -q --top sm_rom_collar -G ROM=0 -D $(REDUCED_DEFINE) -f $(ROM_FLIST) -Wextra -Werror \
+	  --error-limit=0
+	@echo "lint: Verilator and slang clean on $(ROM_FLIST) at ROM rows $(LINT_ROMS) and the four-slot row"
 
 lint-format:
 	@rtl/lint/format_check.sh $(FORMAT_FLAGS) $(BUILD)/lint/format $(RTL_SOURCES)
