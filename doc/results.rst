@@ -199,8 +199,8 @@ map's fail stream derived from its defect list in March C- order, and compares
 every verdict and allocation with an exhaustive search in the reference model.
 Of 100,000 maps none was called repairable when it was not, and 100.00 % of the
 allocations agreed with the search, against a requirement of 99.5 %. No miss
-was printed. ``make test`` runs the same 100,000 maps as two runs of 10,000 per
-class (``bira_maps`` with seeds 1 and 2). It also runs the directed cases and
+was printed. ``make test`` runs the same 100,000 maps as four runs of 5,000 per
+class (``bira_maps`` with seeds 1 to 4). It also runs the directed cases and
 3,000 random maps per seed on an analyzer of each of the 16 slot geometries
 (``bira_geom_directed`` and ``bira_geom_maps``). Seed 1 gave 48,000 maps with
 none unsound and 100.00 % agreement.
@@ -687,13 +687,20 @@ check-bit data retention                             32 of 32
 
 The design and the reference model agreed on all 912 faults. The run took
 255 s, and ``make bira-maps`` took 41 s against 51 s before, both wall-clock
-times on a loaded machine.
+times on a loaded machine. The campaign now runs as four parts of 228 faults
+each (section 15), and ``make fault-detect`` on that split gave the same
+912 of 912 with every class count of the table above, in 182 s of
+wall-clock time with one job on a shared machine.
 
 The runs of ``ecc_enc_time`` gave the sessions of the following table, in
-which the bound is ``10*N*B + 8*E + 32``. Slots 2, 6 and 7 run over the whole
-array, slot 0 in a window of 256 words (1,000 to 1,255) and the joint session
-over words 64 to 127. A full encoder-path run of slot 0 would take about 12
-million cycles.
+which the bound is ``10*N*B + 8*E + 32``. Slot 7 runs over its whole array,
+slots 2 and 6 over their top 512 words (3,584 to 4,095 and 2,488 to 2,999),
+slot 0 in a window of 256 words (1,000 to 1,255) and the joint session over
+words 64 to 127. A full encoder-path run of slot 0 would take about 12
+million cycles. The rows of seeds 2 and 3 were measured again after the
+windows of slots 2 and 6 were set (section 15). Over their whole arrays the
+same sessions took 2,662,413 cycles against 2,665,552 and 1,230,013 against
+1,232,000, also 13 cycles beyond their operations.
 
 ==== ================== =========================== ===== === === ========== ==========
 Seed ``ENC_TIME_SLOTS`` Session                     N     B   E   SESS_CYC   Bound
@@ -701,8 +708,8 @@ Seed ``ENC_TIME_SLOTS`` Session                     N     B   E   SESS_CYC   Bou
 1    0081               slot 0, window              256   73  438 186,893    190,416
 1    0081               slot 7                      256   73  438 186,893    190,416
 1    0081               slots 0, 2, 3, 6 and 7      64    73  438 46,733     50,256
-2    0004               slot 2                      4,096 65  390 2,662,413  2,665,552
-3    0040               slot 6                      3,000 41  246 1,230,013  1,232,000
+2    0004               slot 2, top 512 words       512   65  390 332,813    335,952
+3    0040               slot 6, top 512 words       512   41  246 209,933    211,920
 ==== ================== =========================== ===== === === ========== ==========
 
 The four-slot bench has no test-time test and no wafer-sort test. Its
