@@ -447,6 +447,7 @@ Reset sequencing                    ``rst_``
 Sequencer, address and data gen     ``seq_``
 Session scheduler and token keeper  ``sch_``
 Memory collar and its submodules    ``col_``
+ROM collar and its signature        ``rc_``
 Failure capture and fail queues     ``fc_``
 Redundancy analyzer                 ``bira_``
 Repair registers and fuses          ``rep_``
@@ -750,7 +751,9 @@ both high, and a direct read only while ``test_mode`` (backdoor) or
 in mission mode. ``dir_ready`` is high in test mode and in transparent mode
 except in the cycle after a direct take and in the cycle after a qualified
 bus read, in each of which the macro input register is loaded for the next
-cycle. The in-field engine never takes in two cycles in a row, so this costs
+cycle. In transparent mode it is also low while the macro input register
+still holds a bus read qualified just before test mode ended, so that a
+mission read never waits two cycles across the change of mode. The in-field engine never takes in two cycles in a row, so this costs
 it nothing.
 
 11. TAP and its crossing
