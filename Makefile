@@ -190,6 +190,7 @@ VLT_BUILD_JOBS    ?= 2
 VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
 VLT_DIR           ?= $(BUILD)/verilator/$(VLT_TAG)
 VLT_BENCHES       ?=
+VLT_LEAVE_OUT     ?=
 VLT_KNOWN         := dv/tests/known_issues_verilator.list
 VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
                      $(PYTHON) dv/regress.py --compile 'dv/verilator.sh compile' \
@@ -197,7 +198,8 @@ VLT_REGRESS       := VLT_OPTS='$(VLT_OPTS)' VLT_JOBS=$(VLT_JOBS) \
                      --build-jobs $(VLT_BUILD_JOBS) --build-timeout $(VLT_BUILD_TIMEOUT) \
                      --known $(VLT_KNOWN) --build $(VLT_DIR) --slots-var VLT_JOBS \
                      --costs $(RUN_COSTS) --cost-column verilator \
-                     $(foreach bench,$(VLT_BENCHES),--bench $(bench))
+                     $(foreach bench,$(VLT_BENCHES),--bench $(bench)) \
+                     $(if $(VLT_LEAVE_OUT),--leave-out $(VLT_LEAVE_OUT))
 
 test-verilator:
 	@rm -rf $(VLT_DIR)/*/*.log $(VLT_DIR)/*/cache/coverage
@@ -217,8 +219,11 @@ tb-verilator-dual:
 # ----------------------------------------------------------------------------
 # The Verilator regression runs with coverage into its own folder. The report
 # runs even after a failed test, so that its figures are printed, and the
-# target then fails on either result.
+# target then fails on either result. COV_LEAVE_OUT lists further seeds of
+# long tests that the coverage run leaves out, because the figures hold
+# without them (dv/README.rst section 10.6); make test runs them all.
 COV_DIR      := $(BUILD)/coverage
+COV_LEAVE_OUT ?= dv/coverage/left_out.list
 COV_OPTS     := --coverage-line --coverage-user dv/coverage/coverage.vlt
 COV_REPORT   := $(PYTHON) dv/coverage/report.py --exclusions dv/coverage/exclusions.list \
                 --known dv/coverage/known_misses.list
@@ -227,7 +232,8 @@ coverage:
 	@rm -rf $(COV_DIR)/*/cache/coverage $(COV_DIR)/*/*.log $(COV_DIR)/results.tsv \
 	  $(COV_DIR)/merged.dat $(COV_DIR)/annotate
 	@start=$$(date +%s); \
-	  $(MAKE) --no-print-directory test-verilator VLT_OPTS='$(COV_OPTS)' VLT_DIR=$(COV_DIR); \
+	  $(MAKE) --no-print-directory test-verilator VLT_OPTS='$(COV_OPTS)' VLT_DIR=$(COV_DIR) \
+	    VLT_LEAVE_OUT=$(COV_LEAVE_OUT); \
 	  tests=$$?; \
 	  echo "coverage: build and runs took $$(( $$(date +%s) - start )) s on $$(nproc) cores"; \
 	  verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/*/cache/coverage/*.dat \

@@ -101,6 +101,22 @@ def read_known(path):
     return known
 
 
+def read_left_out(path):
+    # Runs that a regression leaves out, as "bench/test seed reason". Every
+    # entry needs a reason and must name a listed run.
+    entries = {}
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if not text or text.startswith("#"):
+                continue
+            fields = text.split(None, 2)
+            if len(fields) < 3 or "/" not in fields[0] or not fields[1].isdigit():
+                raise ValueError(f"{path}:{number}: expected 'bench/test seed reason'")
+            entries[(fields[0], int(fields[1]))] = fields[2]
+    return entries
+
+
 def find_benches(root):
     benches = []
 
@@ -485,6 +501,7 @@ def main():
                         help="bench whose tests are run, all when absent")
     parser.add_argument("--build-only", action="store_true", help="build the benches, run nothing")
     parser.add_argument("--results", help="tab-separated results file")
+    parser.add_argument("--leave-out", help="list of runs this regression leaves out, with reasons")
     parser.add_argument("--drop-caches", action="store_true",
                         help="remove each bench's build cache once its last test has run")
     args = parser.parse_args()
@@ -511,6 +528,7 @@ def main():
             return close(args, 0, [f"list    {path}"])
 
     benches = find_benches(args.root)
+    every_listed = {(r.ident, r.seed) for b in benches for r in b.tests}
     if args.bench:
         unknown = sorted(set(args.bench) - {b.name for b in benches})
         if unknown:
@@ -527,6 +545,28 @@ def main():
             print(f"FAIL   {ident}: no such test")
         if missing:
             return close(args, 0, [f"select  {ident}" for ident in missing])
+
+    if args.leave_out:
+        try:
+            left_out = read_left_out(os.path.join(args.root, args.leave_out))
+        except (OSError, ValueError) as error:
+            print(f"FAIL   {args.leave_out}: {error}")
+            return close(args, 0, [f"list    {args.leave_out}"])
+        stale = sorted(k for k in left_out if k not in every_listed)
+        for ident, seed in stale:
+            print(f"FAIL   {ident} seed={seed}: left out by {args.leave_out} but not listed")
+        if stale:
+            return close(args, 0, [f"list    {args.leave_out}"])
+        for bench in benches:
+            kept = []
+            for run in bench.tests:
+                reason = left_out.get((run.ident, run.seed))
+                if reason is None:
+                    kept.append(run)
+                else:
+                    print(f"LEFT   {run.ident + ' seed=' + str(run.seed):44s} {reason}")
+            bench.tests = kept
+        benches = [b for b in benches if b.tests]
 
     # Build every bench once and run its tests from its cache, the longest
     # expected first, in the slots that make grants or in --jobs of its own
