@@ -18,6 +18,9 @@ dir=$4
 shift 4
 
 here=$(cd "$(dirname "$0")" && pwd)
+
+# Job slots of one build, taken by the C++ compile jobs and by the threads of
+# the Verilator front end
 jobs=${VLT_JOBS:-4}
 
 case "$verb" in
@@ -31,12 +34,16 @@ case "$verb" in
       bench_waivers=("$(dirname "$flist")/waivers.vlt")
     fi
 
-    # Optimization levels of the generated code, see dv/README.rst
-    # section 8 for the figures behind them
+    # Split, grouping and optimization levels of the generated code, see
+    # dv/README.rst section 8 for the figures behind them. Verilator
+    # groups the C++ into as many units as it has compile jobs unless told
+    # otherwise, so the groups are set apart from the job slots to keep the
+    # CPU time of a build the same for any number of slots.
     # shellcheck disable=SC2086
     verilator --binary --timing --timescale 1ns/1ps -Irtl/include \
       --x-initial unique \
-      -j "$jobs" -fno-inline-funcs --output-split "${VLT_SPLIT:-4000}" --output-split-cfuncs "${VLT_SPLIT:-4000}" \
+      -j "$jobs" --output-groups "${VLT_GROUPS:-4}" -fno-inline-funcs \
+      --output-split "${VLT_SPLIT:-4000}" --output-split-cfuncs "${VLT_FUNC_SPLIT:-400}" \
       -MAKEFLAGS "OPT_FAST=${VLT_OPT_FAST:--O1} OPT_SLOW=${VLT_OPT_SLOW:--O0} OPT_GLOBAL=${VLT_OPT_GLOBAL:--O1}" \
       "$here/tb/tb_waivers.vlt" "${bench_waivers[@]}" ${VLT_OPTS:-} \
       --top-module "$top" -f "$flist" --Mdir "$dir" -o "V$top" || exit $?
