@@ -25,7 +25,10 @@ figures were read from the make targets in the following table.
 Target          What it does
 =============== ==============================================================
 lint            Verilator ``-Wall`` and slang on ``rtl/sm_top.f``, waivers
-                with reasons in ``rtl/lint/waivers.vlt``, and ``lint-format``
+                with reasons in ``rtl/lint/waivers.vlt``, ``lint-rom`` and
+                ``lint-format``
+lint-rom        Verilator ``-Wall`` and slang on the ROM collar alone
+                (``rtl/sm_rom_collar.f``) at each ROM row
 lint-format     names every RTL file that the formatter (Verible, settings in
                 ``rtl/lint/verible.flags``) would change
 format          rewrites every RTL file with the formatter
@@ -48,10 +51,12 @@ gl-sim          runs top-level tests on the synthesized full-size and
 test-verilator  builds every testbench once in Verilator and runs every
                 listed test in it (CI runs it with coverage, by ``coverage``)
 tb-verilator    builds every testbench in Verilator
-fault-detect    runs the fault-detection campaign and prints its figure
+fault-detect    runs the fault-detection campaign in its four parts and prints
+                the figure summed over them
 bira-maps       runs the analyzer acceptance on 100,000 random fault maps and
                 prints the figures
-coverage        runs every test in Verilator with coverage and prints the line
+coverage        runs every test in Verilator with coverage, less the further
+                seeds of ``dv/coverage/left_out.list``, and prints the line
                 and branch coverage of the RTL and the cover points of the test
                 plan (``dv/README.rst``, section 10)
 mutants         runs every row of the mutation table
