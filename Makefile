@@ -185,6 +185,9 @@ test:
 # Each option set gets its own build folder, so that a build with extra
 # options (coverage, say) never replaces the plain one.
 VLT_OPTS          ?=
+# Job slots of one bench build: its C++ compile jobs and the threads of the
+# Verilator front end. The benches built at once take VLT_BUILD_JOBS times
+# VLT_JOBS slots.
 VLT_JOBS          ?= 4
 VLT_BUILD_JOBS    ?= 2
 VLT_TAG           := $(if $(strip $(VLT_OPTS)),$(shell printf '%s' '$(VLT_OPTS)' | md5sum | cut -c1-8),plain)
