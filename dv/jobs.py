@@ -73,6 +73,19 @@ class Slots:
                 held.append(self._one())
         return held
 
+    def take_free(self, count):
+        # Up to count further slots that are free now, never waiting, so that
+        # a process never holds a slot idle while it waits for more
+        held = []
+        with self.order, self.cond:
+            while len(held) < count and self.in_use < self.limit:
+                slot = self._take()
+                if slot is None:
+                    break
+                self.in_use += 1
+                held.append(slot)
+        return held
+
     def _one(self):
         while True:
             with self.cond:

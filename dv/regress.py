@@ -432,10 +432,13 @@ class Scheduler:
             if heap is None:
                 self.slots.release(held)
                 continue
+            # A build takes the further slots that are free now and compiles
+            # with as many jobs, because waiting for them would leave the
+            # slot it holds idle. Its CPU time is the same for any count.
             if heap is self.builds:
                 wanted = min(self.args.build_slots, self.slots.capacity)
                 if wanted > 1:
-                    held += self.slots.acquire(wanted - 1)
+                    held += self.slots.take_free(wanted - 1)
             self.start(heap, held)
 
 
