@@ -9,8 +9,8 @@ localparam SM_CRC_IN_W = SM_SIG_W + SM_DATA_W;  // S in the low bits, the word a
 // ----------------------------------------------------------------------------
 // Bit-serial update
 // ----------------------------------------------------------------------------
-// Shifts bits 0 to width-1 of the data into the register, MSB first, with
-// no reflection.
+// Feeds data bits 0 to width-1, bit 0 first, into the top of the
+// left-shifting register.
 function [SM_SIG_W-1:0] sm_crc_serial;
   input [SM_SIG_W-1:0] start;
   input [SM_DATA_W-1:0] data;
