@@ -693,7 +693,7 @@ check-bit data retention                             32 of 32
 The design and the reference model agreed on all 912 faults. The run took
 255 s, and ``make bira-maps`` took 41 s against 51 s before, both wall-clock
 times on a loaded machine. The campaign now runs as four parts of 228 faults
-each (section 15), and ``make fault-detect`` on that split gave the same
+each (section 14), and ``make fault-detect`` on that split gave the same
 912 of 912 with every class count of the table above, in 182 s of
 wall-clock time with one job on a shared machine.
 
@@ -703,7 +703,7 @@ slots 2 and 6 over their top 512 words (3,584 to 4,095 and 2,488 to 2,999),
 slot 0 in a window of 256 words (1,000 to 1,255) and the joint session over
 words 64 to 127. A full encoder-path run of slot 0 would take about 12
 million cycles. The rows of seeds 2 and 3 were measured again after the
-windows of slots 2 and 6 were set (section 15). Over their whole arrays the
+windows of slots 2 and 6 were set (section 14). Over their whole arrays the
 same sessions took 2,662,413 cycles against 2,665,552 and 1,230,013 against
 1,232,000, also 13 cycles beyond their operations.
 
