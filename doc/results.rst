@@ -912,3 +912,61 @@ The earlier ``make formal-faults`` found all 13 planted faults of
 of search time in all. F12 and F13 name lines of ``rtl/sm_collar_ecc.v`` by
 number, and both still hold their text. F12 was found in 82 s and F13 in
 150 s.
+
+14. CI run time
+===============
+
+The test command of CI runs its two make calls with one job a core in all.
+The regressions, the mutant runs and the proofs take their job slots from
+make's jobserver, every simulator build and run uses one thread, a Verilator
+build takes the slots that are free at its start, and every regression starts
+its builds and runs longest first by the expected seconds of
+``dv/run_costs.tsv``. The longest runs were split or cut where the
+specification allows it. ``march_fault_detect`` runs in four parts and
+``march_test_time`` in two, ``bira_maps`` in four runs of 5,000 maps, and
+``ecc_enc_time`` sweeps the top 512 words of slots 2 and 6 (section 13.2).
+``make coverage`` leaves out the ten further seeds of
+``dv/coverage/left_out.list``, whose runs add no line, branch or cover point
+(``dv/README.rst`` section 10.6).
+
+The runs of ``bash .ci/run`` on a clean clone with an empty HOME on
+2026-12-21 are listed in the following table. The 6-core and 2-core runs ran
+at the same time on separate cores of one 8-core machine (``taskset``), so
+they shared its memory bandwidth.
+
+=================== =========== ==============================================
+Run                 Wall time   Result
+=================== =========== ==============================================
+8 cores, before the 5,366 s     passed, beside a run of ``make formal-slow``
+changes                         (section 13.1)
+6 cores             3,061 s     passed: ``make lint elab formal
+                                mutants-equiv`` 92 s, ``make test mutants-ci
+                                coverage`` 2,969 s
+2 cores             stopped     the first call, the 64 CI mutants and 89 of
+                    after       about 650 regression runs done
+                    3,317 s
+=================== =========== ==============================================
+
+The targets are about 1,800 s on 8 cores and under 6,000 s on 2 cores.
+
+The 6-core run gave 332 passed and 0 failed in ``make test``, 322 passing
+Verilator runs in ``make coverage`` with line 100.0 % and branch 99.9 % over
+43 RTL files and 252 of 252 cover points, 64 of 64 CI mutants killed and 28
+of 28 proofs as expected. Its jobs used the CPU time of the following table,
+read from the results of the regressions (``build/test``,
+``build/coverage`` and ``build/mutants-ci``).
+
+====================================== ========== ========
+Jobs                                   Runs       CPU time
+====================================== ========== ========
+simulator runs of ``make test``        332        6,061 s
+Verilator builds of ``make coverage``  16         1,902 s
+Verilator runs of ``make coverage``    322        8,201 s
+mutant builds and runs                 104        1,060 s
+====================================== ========== ========
+
+These jobs need about 17,200 s of CPU time, and the first make call adds
+about 400 s. A 2-core machine therefore needs at least about 146 minutes for
+the whole run, which misses the target of 100 minutes and passes CI's limit
+of 120 minutes, and an 8-core machine at least about 37 minutes. README
+section 5 lists both misses.
