@@ -939,6 +939,8 @@ Run                 Wall time   Result
 =================== =========== ==============================================
 8 cores, before the 5,366 s     passed, beside a run of ``make formal-slow``
 changes                         (section 13.1)
+8 cores             2,259 s     passed, alone on the machine, with the same
+                                figures as the 6-core run
 6 cores             3,061 s     passed: ``make lint elab formal
                                 mutants-equiv`` 92 s, ``make test mutants-ci
                                 coverage`` 2,969 s
@@ -968,5 +970,6 @@ mutant builds and runs                 104        1,060 s
 These jobs need about 17,200 s of CPU time, and the first make call adds
 about 400 s. A 2-core machine therefore needs at least about 146 minutes for
 the whole run, which misses the target of 100 minutes and passes CI's limit
-of 120 minutes, and an 8-core machine at least about 37 minutes. README
+of 120 minutes, and an 8-core machine at least about 37 minutes, against
+the 38 minutes measured. README
 section 5 lists both misses.
