@@ -66,6 +66,8 @@ Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``,
                                      ``sm_repair_entry``
 Transparent in-field engine          ``sm_tengine``, ``sm_te_word``,
                                      ``sm_te_share``
+ROM collar and registers             ``sm_rom_collar``, ``sm_rom_sig``,
+                                     ``sm_rom_regs``
 Reset sequencing                     ``sm_reset_ctrl``
 TAP and its crossing                 ``sm_tap``, ``sm_tap_cdc``
 Wrappers                             ``sm_sync``, ``sm_reset_sync``, ``sm_ram_2p``
@@ -755,6 +757,83 @@ cycle. In transparent mode it is also low while the macro input register
 still holds a bus read qualified just before test mode ended, so that a
 mission read never waits two cycles across the change of mode. The in-field engine never takes in two cycles in a row, so this costs
 it nothing.
+
+10.7 ROM slots in the units
+---------------------------
+
+Inside the block a candidate index c runs over the RAM slots and then the ROM
+slots, so c below ``S`` is RAM slot c and c from ``S`` up is ROM ``c - S``
+(``C = SM_CANDS``, index width ``SM_CAND_W``). Every per-memory vector of the
+scheduler is a candidate vector of ``C`` bits, and the top concatenates the
+RAM part from the register file with the ROM part from ``sm_rom_regs`` as
+``{rom, ram}``. The ROM registers of interface section 18.7 are a fifth
+register target, ``sm_rom_regs``, which ``sm_reg_decode`` selects for 0x500
+to 0x56F. The signals that the ROM slots add or widen are listed below,
+where ``R`` is ``SM_ROMS``.
+
+============================== ========== ===============================================
+Signal                         From       Meaning
+============================== ========== ===============================================
+``slot_weight`` [C*4]          top        scheduler weights, RAM then ROM
+``slot_group`` [C*4]           top        scheduler groups, one group space
+``slot_enable`` [C]            top        scheduler enables
+``rf_testmode_slot`` [5]       regfile    TESTMODE as a candidate index
+``sch_sess_mask`` [C]          scheduler  session members
+``sch_sess_rom``               scheduler  with ``sess_valid``, the session is of ROMs
+``sch_sess_words``             scheduler  for a ROM session the largest ``N_r``
+``sch_slot_sel`` [C]           scheduler  member of the running session
+``sch_slot_test`` [C]          scheduler  destructive quiesce acknowledged
+``sch_slot_transparent`` [C]   scheduler  transparent quiesce acknowledged
+``quiesce_req/mode/ack`` [C]   scheduler  split by the top into the RAM and ROM pins
+``sch_unsched`` [C]            scheduler  UNSCHED, then ROM_UNSCHED
+``sch_qtimed`` [C]             scheduler  QTIMED, then ROM_QTIMED
+``sch_slot_done`` [S]          scheduler  SLOT_DONE, RAM slots only
+``te_sess_slot`` [5]           engine     candidate of the in-field session
+``seq_rom_sig_init`` [R]       sequencer  one-cycle pulse, ROM session starts
+``seq_rom_sig_cmp`` [R]        sequencer  one-cycle pulse, key-on compare
+``te_rom_sig_init`` [R]        engine     one-cycle pulse, in-field pass starts
+``te_rom_sig_cmp`` [R]         engine     one-cycle pulse, in-field compare
+``rc_sig_done`` [R]            ROM collar one-cycle pulse, compare made
+``rc_sig_fail`` [R]            ROM collar with ``sig_done``, mismatch
+``rc_sig_result`` [R*32]       ROM collar with ``sig_done``, compared signature
+``te_dir_req`` [C]             engine     direct request per candidate
+``acc_dir_req`` [C]            access     direct request per candidate
+``col_dir_ready``,             collars    per candidate, ROM data at stride 72
+``col_dir_rvalid``,
+``col_dir_rdata``
+``te_start``                   engine     one-cycle pulse, TE START accepted
+``te_rom_qtimed`` [R]          engine     one-cycle pulse, in-field ROM timed out
+``rr_rom_enable`` [R]          ROM regs   ROM_CFG.ENABLE
+``rr_rom_weight`` [R*4]        ROM regs   ROM_CFG.WEIGHT
+``rr_rom_group`` [R*4]         ROM regs   ROM_CFG.GROUP
+``rr_rom_exp`` [R*32]          ROM regs   ROM_EXP, the collars' ``sig_expected``
+``rr_rom_te_slots`` [R]        ROM regs   ROM_TE_SLOTS
+``rr_rom_fail``                ROM regs   OR of ROM_FAIL, for STATUS.PASS
+``rr_te_alarm``                ROM regs   OR of ROM_TE_FAIL, into ``infield_alarm``
+============================== ========== ===============================================
+
+The top forms ``sig_init`` and ``sig_cmp`` of ROM r as the OR of the
+sequencer's and the engine's pulses, which never meet because a key-on run and
+an in-field run never overlap. ``sm_rom_regs`` notes which of the two raised
+``sig_cmp`` and, with ``rc_sig_done`` in the next cycle, updates ROM_DONE,
+ROM_FAIL and ROM_SIG for a key-on compare or ROM_TE_FAIL and ROM_TE_SIG for an
+in-field one, so the registers hold the verdict from the second cycle after
+``sig_cmp``. The sequencer raises ``sess_done`` of a ROM session no earlier
+than that cycle, and the engine ends a ROM pass no earlier, so every ROM
+verdict is final before DONE. ROM_DONE is therefore set by a compare, and a
+session cut before its last read compares nothing and sets no done bit.
+
+The sequencer runs the signature program for a session with ``sess_rom`` set.
+It raises ``seq_rom_sig_init`` for the members before the first read leaves
+its output register and ``seq_rom_sig_cmp`` at least ``SM_CMP_LAT + 1``
+cycles after the last read left it. The engine raises ``te_rom_sig_init``
+before its first take and ``te_rom_sig_cmp`` at least one cycle after the last
+read's ``dir_rvalid``, and it takes ``rc_sig_done`` and ``rc_sig_fail`` for
+TE_STATUS.FAIL, TE_FAIL_ADDR and the TE_FAIL interrupt. The register file takes
+``rr_rom_enable`` for the START rules and ``rr_rom_fail`` with the candidate
+vectors ``sch_unsched`` and ``sch_qtimed`` for STATUS.PASS and the QTIMEOUT
+interrupt. The access manager decodes BD_ADDR.ROM and drives the ROM bits of
+``acc_dir_req``.
 
 11. TAP and its crossing
 ========================
