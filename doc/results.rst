@@ -969,7 +969,7 @@ mutant builds and runs                 104        1,060 s
 
 These jobs need about 17,200 s of CPU time, and the first make call adds
 about 400 s. A 2-core machine therefore needs at least about 146 minutes for
-the whole run, which misses the target of 100 minutes and passes CI's limit
+the whole run, which misses the target of 100 minutes and exceeds CI's limit
 of 120 minutes, and an 8-core machine at least about 37 minutes, against
 the 38 minutes measured. README
 section 5 lists both misses.
