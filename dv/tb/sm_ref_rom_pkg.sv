@@ -192,4 +192,196 @@ package sm_ref_rom_pkg;
     return errors;
   endfunction
 
+  // ==========================================================================
+  // Session forming on the candidate list
+  // ==========================================================================
+  // RAM slots 0 to SM_SLOTS-1 come first, then ROM r as candidate
+  // SM_SLOTS + r. A session holds one kind, decided by its first member.
+  localparam int ROM_CANDS = SM_SLOTS + SM_ROMS;
+
+  typedef struct {
+    bit        parallel;
+    int        budget;
+    int        loops;
+    bit        fast_row;             // RAM program holds a fast-row element
+    bit [15:0] ram_enable;
+    int        ram_weight[SM_SLOTS];
+    int        ram_group[SM_SLOTS];
+    bit [15:0] ram_no_ack;           // owners that never acknowledge
+    bit [3:0]  rom_enable;
+    int        rom_weight[SM_ROM_MAX];
+    int        rom_group[SM_ROM_MAX];
+    bit [3:0]  rom_no_ack;
+  } cand_cfg_t;
+
+  typedef struct {
+    bit        is_rom;
+    bit [15:0] ram;                  // members, quiesce requests raised together
+    bit [3:0]  roms;
+    bit [15:0] ram_dropped;          // timed out
+    bit [3:0]  rom_dropped;
+    int        tokens;               // token request, -1 when none
+    int        sweep;                // ROM sessions: largest word count of the tested members
+    int        loop_idx;
+    bit        skipped;              // every member timed out
+  } cand_sess_t;
+
+  typedef struct {
+    cand_sess_t sessions[$];
+    bit [15:0]  unsched;
+    bit [15:0]  qtimed;
+    bit [15:0]  done;
+    bit [3:0]   rom_unsched;
+    bit [3:0]   rom_qtimed;
+    bit [3:0]   rom_done;
+    int         completed;           // sessions counted in SESS_COUNT
+  } cand_plan_t;
+
+  function automatic cand_cfg_t cand_default();
+    cand_cfg_t cfg;
+    cfg.parallel   = 1'b1;
+    cfg.budget     = 255;
+    cfg.loops      = 1;
+    cfg.fast_row   = 1'b0;
+    cfg.ram_enable = '0;
+    cfg.ram_no_ack = '0;
+    cfg.rom_enable = '0;
+    cfg.rom_no_ack = '0;
+    foreach (cfg.ram_weight[m]) begin
+      cfg.ram_weight[m] = 1;
+      cfg.ram_group[m]  = 0;
+    end
+    foreach (cfg.rom_weight[r]) begin
+      cfg.rom_weight[r] = 1;
+      cfg.rom_group[r]  = 0;
+    end
+    return cfg;
+  endfunction
+
+  function automatic bit cand_is_rom(int c);
+    return c >= SM_SLOTS;
+  endfunction
+
+  function automatic int cand_weight(const ref cand_cfg_t cfg, input int c);
+    return cand_is_rom(c) ? cfg.rom_weight[c-SM_SLOTS] : cfg.ram_weight[c];
+  endfunction
+
+  function automatic int cand_group(const ref cand_cfg_t cfg, input int c);
+    return cand_is_rom(c) ? cfg.rom_group[c-SM_SLOTS] : cfg.ram_group[c];
+  endfunction
+
+  function automatic int cand_fold(int c);
+    return cand_is_rom(c) ? 0 : sm_cfg_fold_log2(c);
+  endfunction
+
+  // Sessions of a whole run, rr at 0 from START and kept across loop passes
+  function automatic void cand_plan(const ref cand_cfg_t cfg, output cand_plan_t plan);
+    bit [ROM_CANDS-1:0] pending;
+    bit [ROM_CANDS-1:0] enabled;
+    bit [ROM_CANDS-1:0] unsched;
+    bit [ROM_CANDS-1:0] qtimed;
+    bit [ROM_CANDS-1:0] no_ack;
+    int                 rr = 0;
+
+    enabled = '0;
+    no_ack  = '0;
+    for (int m = 0; m < SM_SLOTS; m++) begin
+      enabled[m] = cfg.ram_enable[m];
+      no_ack[m]  = cfg.ram_no_ack[m];
+    end
+    for (int r = 0; r < SM_ROMS; r++) begin
+      enabled[SM_SLOTS+r] = cfg.rom_enable[r];
+      no_ack[SM_SLOTS+r]  = cfg.rom_no_ack[r];
+    end
+    unsched = '0;
+    qtimed  = '0;
+    for (int c = 0; c < ROM_CANDS; c++)
+      if (enabled[c] && cand_weight(cfg, c) > cfg.budget) unsched[c] = 1'b1;
+    plan.sessions.delete();
+    plan.done      = '0;
+    plan.rom_done  = '0;
+    plan.completed = 0;
+
+    for (int loop = 0; loop < (cfg.loops == 0 ? 1 : cfg.loops); loop++) begin
+      pending = enabled & ~unsched & ~qtimed;
+      while (pending != '0) begin
+        cand_sess_t         session;
+        bit [ROM_CANDS-1:0] members;
+        bit [15:0]          groups_used;
+        int                 first = -1;
+        int                 remaining;
+
+        // first member at or after rr, wrapping
+        for (int i = 0; i < ROM_CANDS; i++) begin
+          int c = (rr + i) % ROM_CANDS;
+          if (pending[c] && first < 0) first = c;
+        end
+        members        = '0;
+        members[first] = 1'b1;
+        groups_used    = '0;
+        remaining      = cfg.budget - cand_weight(cfg, first);
+        if (cand_group(cfg, first) != 0) groups_used[cand_group(cfg, first)] = 1'b1;
+
+        // one scan from the first member plus one, same kind only
+        if (cfg.parallel)
+          for (int i = 1; i < ROM_CANDS; i++) begin
+            int c = (first + i) % ROM_CANDS;
+            if (!pending[c] || cand_is_rom(c) != cand_is_rom(first)) continue;
+            if (cand_weight(cfg, c) > remaining) continue;
+            if (cand_group(cfg, c) != 0 && groups_used[cand_group(cfg, c)]) continue;
+            if (!cand_is_rom(c) && cfg.fast_row && cand_fold(c) != cand_fold(first)) continue;
+            members[c] = 1'b1;
+            remaining -= cand_weight(cfg, c);
+            if (cand_group(cfg, c) != 0) groups_used[cand_group(cfg, c)] = 1'b1;
+          end
+        rr = (first + 1) % ROM_CANDS;
+        pending &= ~members;
+
+        session.is_rom      = cand_is_rom(first);
+        session.ram         = '0;
+        session.roms        = '0;
+        session.ram_dropped = '0;
+        session.rom_dropped = '0;
+        session.tokens      = 0;
+        session.sweep       = 0;
+        session.loop_idx    = loop;
+        for (int c = 0; c < ROM_CANDS; c++) begin
+          if (!members[c]) continue;
+          if (no_ack[c]) qtimed[c] = 1'b1;
+          else session.tokens += cand_weight(cfg, c);
+          if (cand_is_rom(c)) begin
+            session.roms[c-SM_SLOTS]        = 1'b1;
+            session.rom_dropped[c-SM_SLOTS] = no_ack[c];
+            if (!no_ack[c] && rom_words(c - SM_SLOTS) > session.sweep)
+              session.sweep = rom_words(c - SM_SLOTS);
+          end else begin
+            session.ram[c]         = 1'b1;
+            session.ram_dropped[c] = no_ack[c];
+          end
+        end
+        session.skipped = (session.ram == session.ram_dropped) &&
+                          (session.roms == session.rom_dropped);
+        if (session.tokens == 0) session.tokens = -1;
+        if (!session.skipped) plan.completed++;
+        plan.done     |= session.ram & ~session.ram_dropped;
+        plan.rom_done |= session.roms & ~session.rom_dropped;
+        plan.sessions.push_back(session);
+      end
+    end
+    plan.unsched     = 16'(unsched[SM_SLOTS-1:0]);
+    plan.qtimed      = 16'(qtimed[SM_SLOTS-1:0]);
+    plan.rom_unsched = 4'(unsched >> SM_SLOTS);
+    plan.rom_qtimed  = 4'(qtimed >> SM_SLOTS);
+  endfunction
+
+  function automatic string cand_sess_text(cand_sess_t s);
+    return $sformatf("%s ram %04h rom %01h dropped %04h/%01h tokens %0d", s.is_rom ? "ROM" : "RAM",
+                     s.ram, s.roms, s.ram_dropped, s.rom_dropped, s.tokens);
+  endfunction
+
+  // Session cycle bound of a ROM session over sweep N
+  function automatic longint rom_session_bound(int sweep);
+    return 2 * longint'(sweep) + 8 * 2 + 32;
+  endfunction
+
 endpackage

@@ -7,6 +7,8 @@ module sm_sys_node
   import sm_tb_pkg::*;
   import sm_tb_mem_pkg::*;
   import sm_tb_owner_pkg::*;
+  import sm_tb_rom_pkg::*;
+  import sm_tb_rom_owner_pkg::*;
 (
     input  logic                clk,
     input  logic                tck,
@@ -29,6 +31,7 @@ module sm_sys_node
     output wire [SM_SLOTS-1:0]  quiesce_req
 );
   localparam int S = SM_SLOTS;
+  localparam int R = SM_ROMS;
 
   // ==========================================================================
   // Nets
@@ -79,6 +82,19 @@ module sm_sys_node
   wire  [31:0]              fuse_pgm_data;
   wire                      fuse_pgm_done;
   wire                      infield_alarm;
+
+  // ROM slots, packed at strides of 14 and 72
+  wire  [R-1:0]             rom_req;
+  wire  [R*SM_ADDR_W-1:0]   rom_addr;
+  wire  [R-1:0]             rom_ready;
+  wire  [R-1:0]             rom_rvalid;
+  wire  [R*SM_DATA_W-1:0]   rom_rdata;
+  wire  [R-1:0]             rom_mem_en;
+  wire  [R*SM_ADDR_W-1:0]   rom_mem_addr;
+  wire  [R*SM_DATA_W-1:0]   rom_mem_rdata;
+  wire  [R-1:0]             rom_quiesce_req;
+  wire  [R-1:0]             rom_quiesce_mode;
+  wire  [R-1:0]             rom_quiesce_ack;
 
   sm_tb_fuse u_fuse (
       .clk          (clk),
@@ -175,7 +191,18 @@ module sm_sys_node
       .irq           (irq),
       .run_done      (run_done),
       .run_pass      (run_pass),
-      .infield_alarm (infield_alarm)
+      .infield_alarm (infield_alarm),
+      .rom_req         (rom_req),
+      .rom_addr        (rom_addr),
+      .rom_ready       (rom_ready),
+      .rom_rvalid      (rom_rvalid),
+      .rom_rdata       (rom_rdata),
+      .rom_mem_en      (rom_mem_en),
+      .rom_mem_addr    (rom_mem_addr),
+      .rom_mem_rdata   (rom_mem_rdata),
+      .rom_quiesce_req (rom_quiesce_req),
+      .rom_quiesce_mode(rom_quiesce_mode),
+      .rom_quiesce_ack (rom_quiesce_ack)
   );
 
   // ==========================================================================
@@ -246,6 +273,57 @@ module sm_sys_node
   end
 
   // ==========================================================================
+  // ROM macros and owners
+  // ==========================================================================
+  sm_rom_store rom_stores[R];
+  sm_rom_owner rom_owners[R];
+
+  for (genvar r = 0; r < R; r++) begin : g_rom
+    sm_tb_rom #(
+        .ROM(r)
+    ) u_rom (
+        .clk      (clk),
+        .mem_en   (rom_mem_en[r]),
+        .mem_addr (rom_mem_addr[r*SM_ADDR_W +: SM_ADDR_W]),
+        .mem_rdata(rom_mem_rdata[r*SM_DATA_W +: SM_DATA_W])
+    );
+
+    sm_tb_rom_owner #(
+        .ROM(r)
+    ) u_owner (
+        .clk             (clk),
+        .por_n           (por_n),
+        .rst_n           (rst_n),
+        .rom_req         (rom_req[r]),
+        .rom_addr        (rom_addr[r*SM_ADDR_W +: SM_ADDR_W]),
+        .rom_ready       (rom_ready[r]),
+        .rom_rvalid      (rom_rvalid[r]),
+        .rom_rdata       (rom_rdata[r*SM_DATA_W +: SM_DATA_W]),
+        .rom_quiesce_req (rom_quiesce_req[r]),
+        .rom_quiesce_mode(rom_quiesce_mode[r]),
+        .rom_quiesce_ack (rom_quiesce_ack[r])
+    );
+
+    // A rising quiesce request starts a session or pass of the ROM, which
+    // the indexed fault classes count from
+    bit qreq_prev;
+
+    always @(posedge clk) begin
+      if (rom_quiesce_req[r] === 1'b1 && !qreq_prev && rom_stores[r] != null)
+        rom_stores[r].session_start();
+      qreq_prev = (rom_quiesce_req[r] === 1'b1);
+    end
+
+    initial begin
+      @(posedge clk);
+      rom_stores[r] = u_rom.store;
+      rom_owners[r] = u_owner.h;
+      if (rom_stores[r] == null || rom_owners[r] == null)
+        tb_error($sformatf("%m ROM %0d models have no handle at the first clk edge", r));
+    end
+  end
+
+  // ==========================================================================
   // Fuse load and the owners
   // ==========================================================================
   // The fuse load holds the functional ports until its last record, which
@@ -279,6 +357,8 @@ module sm_sys_node
                            run_done, run_pass, infield_alarm));
       if ($isunknown({pwr_req, pwr_rel}) || $isunknown(quiesce_req))
         tb_error($sformatf("%m power or quiesce request unknown"));
+      if ($isunknown({rom_ready, rom_rvalid, rom_mem_en, rom_quiesce_req}))
+        tb_error($sformatf("%m ROM ready, valid, enable or quiesce request unknown"));
       if ($isunknown({fuse_rd_req, fuse_pgm_req}))
         tb_error($sformatf("%m fuse request unknown"));
     end

@@ -17,6 +17,13 @@
 // - RF_AF_AND     a read of addr selects addr and other, wired AND
 // - RF_AF_OR      a read of addr selects addr and other, wired OR
 // - RF_AF_NONE    a read of addr selects no word and reads 0
+// - RF_READ       read number `count` of word addr since the session start
+//                 reads bit bit_idx inverted
+// - RF_PASS       cell (addr, bit_idx) reads inverted in session pass
+//                 `count` only, passes counted from the last clear_faults
+//
+// The last two count every read at the pins, so tests that use them keep
+// the mission owner of that ROM idle.
 package sm_tb_rom_pkg;
   import sm_tb_pkg::tb_error;
   import sm_ref_rom_pkg::*;
@@ -28,10 +35,14 @@ package sm_tb_rom_pkg;
     RF_AF_OTHER = 3,
     RF_AF_AND   = 4,
     RF_AF_OR    = 5,
-    RF_AF_NONE  = 6
+    RF_AF_NONE  = 6,
+    RF_READ     = 7,
+    RF_PASS     = 8
   } rom_fault_kind_e;
 
-  localparam int RF_KINDS = 7;
+  // Classes that act on every read, and all classes
+  localparam int RF_KINDS     = 7;
+  localparam int RF_ALL_KINDS = 9;
 
   typedef struct {
     rom_fault_kind_e kind;
@@ -39,11 +50,12 @@ package sm_tb_rom_pkg;
     int              bit_idx;
     int              other;
     bit              value;
+    int              count;
   } rom_fault_t;
 
   function automatic string rom_fault_name(rom_fault_t f);
-    return $sformatf("%s a%0d b%0d other%0d v%0d", f.kind.name(), f.addr, f.bit_idx, f.other,
-                     f.value);
+    return $sformatf("%s a%0d b%0d other%0d v%0d k%0d", f.kind.name(), f.addr, f.bit_idx, f.other,
+                     f.value, f.count);
   endfunction
 
   class sm_rom_store;
@@ -56,6 +68,10 @@ package sm_tb_rom_pkg;
     int unsigned reads;
     bit          must_idle;          // set while no read may reach the macro
     int unsigned idle_violations;
+
+    // Read and pass counts of the indexed classes
+    int          pass_index;         // sessions since the last clear_faults
+    int          read_count[int];    // reads of each word since the session start
 
     function new(int rom);
       this.rom    = rom;
@@ -89,6 +105,14 @@ package sm_tb_rom_pkg;
     // ------------------------------------------------------------------------
     function void clear_faults();
       faults.delete();
+      pass_index = 0;
+      read_count.delete();
+    endfunction
+
+    // A session or an in-field pass of this ROM begins
+    function void session_start();
+      pass_index++;
+      read_count.delete();
     endfunction
 
     function void add_fault(rom_fault_t f);
@@ -108,6 +132,7 @@ package sm_tb_rom_pkg;
       f.bit_idx = $urandom_range(width - 1);
       f.value   = 1'($urandom);
       f.other   = f.addr;
+      f.count   = (kind == RF_READ) ? $urandom_range(2, 1) : 1;
       if (words > 1)
         while (f.other == f.addr) f.other = $urandom_range(words - 1);
       return f;
@@ -127,7 +152,19 @@ package sm_tb_rom_pkg;
       return value;
     endfunction
 
-    // What a read of addr returns, without counting it
+    // What read number k of addr in session pass p returns
+    function rom_word_t indexed_value(int addr, int k, int p);
+      rom_word_t result = value(addr);
+      foreach (faults[i])
+        if (faults[i].addr == addr &&
+            ((faults[i].kind == RF_READ && faults[i].count == k) ||
+             (faults[i].kind == RF_PASS && faults[i].count == p)))
+          result[faults[i].bit_idx] = ~result[faults[i].bit_idx];
+      return result & rom_data_mask(rom);
+    endfunction
+
+    // What a read of addr returns, without counting it. The indexed classes
+    // are left out.
     function rom_word_t value(int addr);
       rom_word_t result;
       int        selected[$];
@@ -156,8 +193,39 @@ package sm_tb_rom_pkg;
     endfunction
 
     function rom_word_t read(int addr);
+      int k;
       reads++;
-      return value(addr);
+      k = read_count.exists(addr) ? read_count[addr] + 1 : 1;
+      read_count[addr] = k;
+      return indexed_value(addr, k, pass_index);
+    endfunction
+
+    // Words that a read stream returns in session pass p, from the start of
+    // that session, for the reference signature
+    function void stream_words(const ref int stream[$], input int p, ref rom_word_t seen[$]);
+      int counts[int];
+      seen.delete();
+      foreach (stream[i]) begin
+        int addr = stream[i];
+        counts[addr] = counts.exists(addr) ? counts[addr] + 1 : 1;
+        seen.push_back(indexed_value(addr, counts[addr], p));
+      end
+    endfunction
+
+    // Signature of a session pass over a sweep, faults included
+    function rom_sig_t session_signature(int sweep, int p);
+      int        stream[$];
+      rom_word_t seen[$];
+      rom_sig_t  sig = ROM_SIG_INIT;
+      session_stream(words, sweep, stream);
+      stream_words(stream, p, seen);
+      foreach (seen[i]) sig = crc_word(sig, seen[i], width);
+      return sig;
+    endfunction
+
+    // Signature of the fault-free image, as software computes ROM_EXP
+    function rom_sig_t good_signature();
+      return image_signature(image, width);
     endfunction
 
     // Every word as the reads see it, for the reference signature

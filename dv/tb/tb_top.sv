@@ -13,6 +13,20 @@ module tb;
   import sm_tb_fuse_pkg::*;
   import sm_ref_repair_pkg::*;
   import sm_ref_ecc_pkg::*;
+  import sm_ref_rom_pkg::rom_sig_t;
+  import sm_ref_rom_pkg::rom_word_t;
+  import sm_ref_rom_pkg::rom_words;
+  import sm_ref_rom_pkg::rom_width;
+  import sm_ref_rom_pkg::rom_rd_lat;
+  import sm_ref_rom_pkg::rom_session_bound;
+  import sm_ref_rom_pkg::cand_cfg_t;
+  import sm_ref_rom_pkg::cand_sess_t;
+  import sm_ref_rom_pkg::cand_plan_t;
+  import sm_ref_rom_pkg::cand_default;
+  import sm_ref_rom_pkg::cand_plan;
+  import sm_ref_rom_pkg::cand_sess_text;
+  import sm_tb_rom_pkg::*;
+  import sm_tb_rom_owner_pkg::*;
 
   localparam int  S          = SM_SLOTS;
   localparam real CLK_PERIOD = 15.625;
@@ -133,6 +147,8 @@ module tb;
   wire  [6:0]               fuse_pgm_addr = node.fuse_pgm_addr;
   wire  [31:0]              fuse_pgm_data = node.fuse_pgm_data;
   wire                      fuse_pgm_done = node.fuse_pgm_done;
+
+`include "tb_rom.svh"
 
   // ==========================================================================
   // Mission path checks
