@@ -109,6 +109,12 @@ package sm_tb_rom_pkg;
       read_count.delete();
     endfunction
 
+    // Counts from the start of a run
+    function void restart();
+      pass_index = 0;
+      read_count.delete();
+    endfunction
+
     // A session or an in-field pass of this ROM begins
     function void session_start();
       pass_index++;
