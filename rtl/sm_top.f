@@ -43,4 +43,5 @@ rtl/sm_repair_fuse.v
 rtl/sm_repair.v
 rtl/sm_rom_sig.v
 rtl/sm_rom_collar.v
+rtl/sm_rom_slots.v
 rtl/sm_top.v

@@ -56,6 +56,17 @@ module sm_top (
     quiesce_req,
     quiesce_mode,
     quiesce_ack,
+    rom_req,
+    rom_addr,
+    rom_ready,
+    rom_rvalid,
+    rom_rdata,
+    rom_mem_en,
+    rom_mem_addr,
+    rom_mem_rdata,
+    rom_quiesce_req,
+    rom_quiesce_mode,
+    rom_quiesce_ack,
     pwr_req,
     pwr_req_count,
     pwr_grant,
@@ -81,6 +92,8 @@ module sm_top (
   // Ports
   // ==========================================================================
   localparam S = SM_SLOTS;
+  localparam R = SM_ROMS;
+  localparam C = SM_CANDS;
 
   // verilog_format: off (port table)
   // clocks and resets
@@ -152,6 +165,23 @@ module sm_top (
   output wire [S-1:0]                  quiesce_req;
   output wire [S-1:0]                  quiesce_mode;
   input  wire [S-1:0]                  quiesce_ack;
+
+  // ROM functional read ports
+  input  wire [R-1:0]                  rom_req;
+  input  wire [R*SM_ADDR_W-1:0]        rom_addr;
+  output wire [R-1:0]                  rom_ready;
+  output wire [R-1:0]                  rom_rvalid;
+  output wire [R*SM_DATA_W-1:0]        rom_rdata;
+
+  // ROM macro ports
+  output wire [R-1:0]                  rom_mem_en;
+  output wire [R*SM_ADDR_W-1:0]        rom_mem_addr;
+  input  wire [R*SM_DATA_W-1:0]        rom_mem_rdata;
+
+  // ROM quiesce
+  output wire [R-1:0]                  rom_quiesce_req;
+  output wire [R-1:0]                  rom_quiesce_mode;
+  input  wire [R-1:0]                  rom_quiesce_ack;
 
   // power manager
   output wire                          pwr_req;
@@ -840,6 +870,73 @@ module sm_top (
       );
     end
   endgenerate
+
+  // ==========================================================================
+  // ROM slots
+  // ==========================================================================
+  wire [R-1:0]                         rc_sel;
+  wire [R-1:0]                         rc_test_mode;
+  wire [R-1:0]                         rc_transparent;
+  wire [R-1:0]                         rc_dir_req;
+  wire [R-1:0]                         rc_dir_ready;
+  wire [R-1:0]                         rc_dir_rvalid;
+  wire [R*SM_DATA_W-1:0]               rc_dir_rdata;
+  wire [R-1:0]                         seq_rom_sig_init;
+  wire [R-1:0]                         seq_rom_sig_cmp;
+  wire [R-1:0]                         te_rom_sig_init;
+  wire [R-1:0]                         te_rom_sig_cmp;
+  wire [R*SM_SIG_W-1:0]                rr_rom_exp;
+  wire [R-1:0]                         rc_sig_done;
+  wire [R-1:0]                         rc_sig_fail;
+  wire [R*SM_SIG_W-1:0]                rc_sig_result;
+
+  // Held in mission mode until the units take the candidate vectors
+  assign rc_sel           = {R{1'b0}};
+  assign rc_test_mode     = {R{1'b0}};
+  assign rc_transparent   = {R{1'b0}};
+  assign rc_dir_req       = {R{1'b0}};
+  assign seq_rom_sig_init = {R{1'b0}};
+  assign seq_rom_sig_cmp  = {R{1'b0}};
+  assign te_rom_sig_init  = {R{1'b0}};
+  assign te_rom_sig_cmp   = {R{1'b0}};
+  assign rr_rom_exp       = {R * SM_SIG_W{1'b0}};
+  assign rom_quiesce_req  = {R{1'b0}};
+  assign rom_quiesce_mode = {R{1'b0}};
+
+  sm_rom_slots u_rom_slots (
+      .clk          (clk),
+      .por_n        (rst_por_n),
+      .rst_n        (rst_core_n),
+      .core_block   (rst_block),
+      .sel          (rc_sel),
+      .test_mode    (rc_test_mode),
+      .transparent  (rc_transparent),
+      .bus_valid    (seq_bus_valid_s0),
+      .bus_op       (seq_bus_op_s0),
+      .bus_addr     (seq_bus_addr_s0),
+      .rom_req      (rom_req),
+      .rom_addr     (rom_addr),
+      .rom_ready    (rom_ready),
+      .rom_rvalid   (rom_rvalid),
+      .rom_rdata    (rom_rdata),
+      .rom_mem_en   (rom_mem_en),
+      .rom_mem_addr (rom_mem_addr),
+      .rom_mem_rdata(rom_mem_rdata),
+      .dir_req      (rc_dir_req),
+      .dir_op       (col_dir_op),
+      .dir_addr     (col_dir_addr),
+      .dir_ready    (rc_dir_ready),
+      .dir_rvalid   (rc_dir_rvalid),
+      .dir_rdata    (rc_dir_rdata),
+      .seq_sig_init (seq_rom_sig_init),
+      .seq_sig_cmp  (seq_rom_sig_cmp),
+      .te_sig_init  (te_rom_sig_init),
+      .te_sig_cmp   (te_rom_sig_cmp),
+      .sig_expected (rr_rom_exp),
+      .sig_done     (rc_sig_done),
+      .sig_fail     (rc_sig_fail),
+      .sig_result   (rc_sig_result)
+  );
 
   // ==========================================================================
   // Repair registers and fuse interface

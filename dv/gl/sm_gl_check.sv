@@ -4,7 +4,8 @@
 `timescale 1ns/1ps
 
 module sm_gl_check #(
-    parameter int S = 16
+    parameter int S = 16,
+    parameter int R = 3
 ) (
     input logic         clk,
     input logic         tck,
@@ -28,6 +29,11 @@ module sm_gl_check #(
     input logic [S-1:0] mem_b_we,
     input logic [S-1:0] quiesce_req,
     input logic [S-1:0] quiesce_mode,
+    input logic [R-1:0] rom_ready,
+    input logic [R-1:0] rom_rvalid,
+    input logic [R-1:0] rom_mem_en,
+    input logic [R-1:0] rom_quiesce_req,
+    input logic [R-1:0] rom_quiesce_mode,
     input logic         pwr_req,
     input logic         pwr_rel,
     input logic         fuse_rd_req,
@@ -49,14 +55,16 @@ module sm_gl_check #(
       clk_cycles <= clk_cycles + 1;
       if ($isunknown({pready, pslverr, func_ready, func_rvalid, func_b_ready, func_b_rvalid,
                       func_corr, func_uncorr, func_b_corr, func_b_uncorr, mem_en, mem_we, mem_b_en, mem_b_we, quiesce_req, quiesce_mode,
+                      rom_ready, rom_rvalid, rom_mem_en, rom_quiesce_req, rom_quiesce_mode,
                       pwr_req, pwr_rel, fuse_rd_req, fuse_pgm_req, irq, run_done,
                       run_pass, infield_alarm})) begin
         clk_unknown <= clk_unknown + 1;
         if (clk_unknown < 8)
-          $error("gl check: control output unknown %0d cycles after reset: ready %b %b rvalid %b %b ecc flags %b %b %b %b mem %b %b %b %b quiesce %b %b pwr %b %b fuse %b %b irq %b run %b %b alarm %b pready %b pslverr %b",
+          $error("gl check: control output unknown %0d cycles after reset: ready %b %b rvalid %b %b ecc flags %b %b %b %b mem %b %b %b %b quiesce %b %b rom %b %b %b %b %b pwr %b %b fuse %b %b irq %b run %b %b alarm %b pready %b pslverr %b",
                  clk_cycles, func_ready, func_b_ready, func_rvalid, func_b_rvalid, func_corr,
                  func_uncorr, func_b_corr, func_b_uncorr, mem_en,
-                 mem_we, mem_b_en, mem_b_we, quiesce_req, quiesce_mode, pwr_req, pwr_rel,
+                 mem_we, mem_b_en, mem_b_we, quiesce_req, quiesce_mode, rom_ready, rom_rvalid,
+                 rom_mem_en, rom_quiesce_req, rom_quiesce_mode, pwr_req, pwr_rel,
                  fuse_rd_req, fuse_pgm_req, irq, run_done, run_pass, infield_alarm, pready,
                  pslverr);
       end
@@ -84,7 +92,7 @@ module sm_gl_check #(
 
 endmodule
 
-bind tb sm_gl_check #(.S(S)) u_gl_check (
+bind tb sm_gl_check #(.S(S), .R(SM_ROMS)) u_gl_check (
     .clk          (clk),
     .tck          (tck),
     .por_n        (por_n),
@@ -107,6 +115,11 @@ bind tb sm_gl_check #(.S(S)) u_gl_check (
     .mem_b_we     (mem_b_we),
     .quiesce_req  (quiesce_req),
     .quiesce_mode (quiesce_mode),
+    .rom_ready    (rom_ready),
+    .rom_rvalid   (rom_rvalid),
+    .rom_mem_en   (rom_mem_en),
+    .rom_quiesce_req(rom_quiesce_req),
+    .rom_quiesce_mode(rom_quiesce_mode),
     .pwr_req      (pwr_req),
     .pwr_rel      (pwr_rel),
     .fuse_rd_req  (fuse_rd_req),

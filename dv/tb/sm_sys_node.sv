@@ -80,6 +80,8 @@ module sm_sys_node
   wire                      fuse_pgm_done;
   wire                      infield_alarm;
 
+`include "tb_rom.svh"
+
   sm_tb_fuse u_fuse (
       .clk          (clk),
       .por_n        (por_n),
@@ -159,6 +161,17 @@ module sm_sys_node
       .quiesce_req   (quiesce_req),
       .quiesce_mode  (quiesce_mode),
       .quiesce_ack   (quiesce_ack),
+      .rom_req       (rom_req),
+      .rom_addr      (rom_addr),
+      .rom_ready     (rom_ready),
+      .rom_rvalid    (rom_rvalid),
+      .rom_rdata     (rom_rdata),
+      .rom_mem_en    (rom_mem_en),
+      .rom_mem_addr  (rom_mem_addr),
+      .rom_mem_rdata (rom_mem_rdata),
+      .rom_quiesce_req (rom_quiesce_req),
+      .rom_quiesce_mode(rom_quiesce_mode),
+      .rom_quiesce_ack (rom_quiesce_ack),
       .pwr_req       (pwr_req),
       .pwr_req_count (pwr_req_count),
       .pwr_grant     (pwr_grant),
