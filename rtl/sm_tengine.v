@@ -22,6 +22,9 @@ module sm_tengine (
     budget,
     slot_weight,
     slot_enable,
+    rom_te_slots,
+    rom_enable,
+    rom_weight,
     sess_req,
     sess_slot,
     sess_grant,
@@ -38,10 +41,16 @@ module sm_tengine (
     dir_ready,
     dir_rvalid,
     dir_rdata,
+    rom_sig_init,
+    rom_sig_cmp,
+    sig_done,
+    sig_fail,
     rec_valid,
     rec_data,
     rec_ready,
     busy,
+    te_start,
+    rom_qtimed,
     done_event,
     fail_event,
     alarm
@@ -55,6 +64,8 @@ module sm_tengine (
   // ==========================================================================
   // verilog_format: off (constants and ports)
   localparam S         = SM_SLOTS;
+  localparam R         = SM_ROMS;
+  localparam C         = SM_CANDS;
   localparam BIT_CNT_W = SM_BIT_W;
 
   localparam [2:0] ST_IDLE   = 3'd0;
@@ -92,30 +103,39 @@ module sm_tengine (
   input  wire [SM_TOK_W-1:0]        budget;
   input  wire [S*SM_WEIGHT_W-1:0]   slot_weight;
   input  wire [S-1:0]               slot_enable;
+  input  wire [R-1:0]               rom_te_slots;
+  input  wire [R-1:0]               rom_enable;
+  input  wire [R*SM_WEIGHT_W-1:0]   rom_weight;
 
   // scheduler
   output wire                       sess_req;
-  output wire [SM_SLOT_W-1:0]       sess_slot;
+  output wire [SM_CAND_W-1:0]       sess_slot;
   input  wire                       sess_grant;
   input  wire                       sess_qtimed;
   input  wire                       sess_hold;
   output wire                       word_idle;
   output wire                       sess_done;
 
-  // collar direct-access port
-  output wire [S-1:0]               dir_req;
+  // collar direct-access port, RAM slots then ROM slots
+  output wire [C-1:0]               dir_req;
   output wire [SM_DOP_W-1:0]        dir_op;
   output wire                       dir_port;
   output wire [SM_ADDR_W-1:0]       dir_addr;
   output wire [SM_DATA_W-1:0]       dir_wdata;
   output wire [SM_BE_W-1:0]         dir_be;
-  input  wire [S-1:0]               dir_ready;
+  input  wire [C-1:0]               dir_ready;
   // Read data follows its take by exactly SM_DIR_LAT cycles, so the engine
   // times it from the take, and the valid is only checked by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  input  wire [S-1:0]               dir_rvalid;
+  input  wire [C-1:0]               dir_rvalid;
   /* verilator lint_on UNUSEDSIGNAL */
-  input  wire [S*SM_DATA_W-1:0]     dir_rdata;
+  input  wire [C*SM_DATA_W-1:0]     dir_rdata;
+
+  // ROM signatures
+  output wire [R-1:0]               rom_sig_init;
+  output wire [R-1:0]               rom_sig_cmp;
+  input  wire [R-1:0]               sig_done;
+  input  wire [R-1:0]               sig_fail;
 
   // fail record to the fail FIFO
   output wire                       rec_valid;
@@ -124,6 +144,8 @@ module sm_tengine (
 
   // status
   output wire                       busy;
+  output wire                       te_start;
+  output wire [R-1:0]               rom_qtimed;
   output wire                       done_event;
   output wire                       fail_event;
   output wire                       alarm;
@@ -254,7 +276,7 @@ module sm_tengine (
 
   wire te_cmd_refused = te_go_start & (te_go_abort | ~te_start_ok);
 
-  wire te_start = te_wr_ok & te_go_start;
+  assign te_start = te_wr_ok & te_go_start;
   wire te_abort = te_wr_ok & te_go_abort & te_busy_q;
 
   // ==========================================================================
@@ -343,6 +365,8 @@ module sm_tengine (
   // touched the memory. A taken word runs through its RESTORE.
   wire te_arm_allow = (te_state_q == ST_RUN) & sess_grant & ~sess_hold & ~te_abort_q;
 
+  wire [S-1:0] te_ram_dir_req;
+
   sm_te_word u_word (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -358,14 +382,14 @@ module sm_tengine (
       .share_w   (te_share_w_q),
       .log_en    (log_en),
       .fifo_clr  (fifo_clr),
-      .dir_req   (dir_req),
+      .dir_req   (te_ram_dir_req),
       .dir_op    (dir_op),
       .dir_port  (dir_port),
       .dir_addr  (dir_addr),
       .dir_wdata (dir_wdata),
       .dir_be    (dir_be),
-      .dir_ready (dir_ready),
-      .dir_rdata (dir_rdata),
+      .dir_ready (dir_ready[S-1:0]),
+      .dir_rdata (dir_rdata[S*SM_DATA_W-1:0]),
       .rec_valid (rec_valid),
       .rec_data  (rec_data),
       .rec_ready (rec_ready),
@@ -484,7 +508,7 @@ module sm_tengine (
   // Outputs
   // ==========================================================================
   assign sess_req  = (te_state_q == ST_REQ) | (te_state_q == ST_RUN) | (te_state_q == ST_END);
-  assign sess_slot = te_slot_q;
+  assign sess_slot = {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, te_slot_q};
   assign sess_done = (te_state_q == ST_END);
   assign word_idle = te_word_idle;
 
@@ -498,6 +522,17 @@ module sm_tengine (
       te_done_pulse_q <= (te_state_q == ST_FINISH) & te_drained;
     end
   end
+
+  // ROM passes, not yet built
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire te_rom_unused = ^{rom_te_slots, rom_enable, rom_weight, sig_done, sig_fail,
+                         dir_ready[C-1:S], dir_rdata[C*SM_DATA_W-1:S*SM_DATA_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dir_req      = {{R{1'b0}}, te_ram_dir_req};
+  assign rom_sig_init = {R{1'b0}};
+  assign rom_sig_cmp  = {R{1'b0}};
+  assign rom_qtimed   = {R{1'b0}};
 
   assign busy       = te_busy_q;
   assign done_event = te_done_pulse_q;

@@ -32,7 +32,7 @@ module sm_tengine_chk (
 
 `include "sm_defs.vh"
 
-  localparam int SLOTS   = SM_SLOTS;
+  localparam int CANDS   = SM_CANDS;
   localparam int WIN_MAX = 1 << SM_TE_WIN_W;
 
   // ==========================================================================
@@ -49,14 +49,14 @@ module sm_tengine_chk (
   input logic                      sess_hold;
   input logic                      word_idle;
   input logic                      sess_done;
-  input logic [SLOTS-1:0]          dir_req;
+  input logic [CANDS-1:0]          dir_req;
   input logic [SM_DOP_W-1:0]       dir_op;
   input logic                      dir_port;
   input logic [SM_ADDR_W-1:0]      dir_addr;
   input logic [SM_DATA_W-1:0]      dir_wdata;
   input logic [SM_BE_W-1:0]        dir_be;
-  input logic [SLOTS-1:0]          dir_ready;
-  input logic [SLOTS-1:0]          dir_rvalid;
+  input logic [CANDS-1:0]          dir_ready;
+  input logic [CANDS-1:0]          dir_rvalid;
   input logic                      rec_valid;
   input logic [SM_REC_W-1:0]       rec_data;
   input logic                      rec_ready;
@@ -141,7 +141,7 @@ module sm_tengine_chk (
   logic [SM_DOP_W-1:0]  te_next_op_q;
   logic [SM_ADDR_W-1:0] te_word_addr_q;
   logic                 te_word_port_q;
-  logic [SLOTS-1:0]     te_word_slot_q;
+  logic [CANDS-1:0]     te_word_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

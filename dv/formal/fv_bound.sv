@@ -35,6 +35,8 @@ module fv_bound #(
 `include "sm_defs.vh"
 
   localparam S = SM_SLOTS;
+  localparam R = SM_ROMS;
+  localparam C = SM_CANDS;
 
   // ==========================================================================
   // Reset sequencing and engine
@@ -53,7 +55,7 @@ module fv_bound #(
   );
 
   wire                 sess_req;
-  wire [SM_SLOT_W-1:0] sess_slot;
+  wire [SM_CAND_W-1:0] sess_slot;
   wire                 word_idle;
   wire                 sess_done;
   wire                 rec_valid;
@@ -65,13 +67,14 @@ module fv_bound #(
   wire                 fv_log_en    = (CHECK == 2) && log_en_free;
   wire                 fv_fifo_clr  = (CHECK == 2) && fifo_clr_free;
   wire                 fv_rec_ready = (CHECK != 2) || rec_ready_free;
-  wire [S-1:0]         dir_req;
+  wire [C-1:0]         dir_req;
   wire [SM_DOP_W-1:0]  dir_op;
   wire                 col_dir_rvalid;
 
-  wire [S-1:0]           fv_dir_ready  = {{(S - 1) {1'b0}}, col_dir_ready} << SLOT;
-  wire [S-1:0]           fv_dir_rvalid = {{(S - 1) {1'b0}}, col_dir_rvalid} << SLOT;
-  wire [S*SM_DATA_W-1:0] fv_dir_rdata  = {{((S - 1) * SM_DATA_W) {1'b0}}, col_dir_rdata} << (SLOT * SM_DATA_W);
+  // No ROM is in the in-field list, so no ROM pass runs.
+  wire [C-1:0]           fv_dir_ready  = {{(C - 1) {1'b0}}, col_dir_ready} << SLOT;
+  wire [C-1:0]           fv_dir_rvalid = {{(C - 1) {1'b0}}, col_dir_rvalid} << SLOT;
+  wire [C*SM_DATA_W-1:0] fv_dir_rdata  = {{((C - 1) * SM_DATA_W) {1'b0}}, col_dir_rdata} << (SLOT * SM_DATA_W);
 
   sm_tengine u_engine (
       .clk           (clk),
@@ -94,6 +97,9 @@ module fv_bound #(
       .budget        (budget),
       .slot_weight   (slot_weight),
       .slot_enable   ({{(S - 1) {1'b0}}, slot_enable} << SLOT),
+      .rom_te_slots  ({R{1'b0}}),
+      .rom_enable    ({R{1'b0}}),
+      .rom_weight    ({(R * SM_WEIGHT_W) {1'b0}}),
       .sess_req      (sess_req),
       .sess_slot     (sess_slot),
       .sess_grant    (sess_grant),
@@ -110,10 +116,16 @@ module fv_bound #(
       .dir_ready     (fv_dir_ready),
       .dir_rvalid    (fv_dir_rvalid),
       .dir_rdata     (fv_dir_rdata),
+      .rom_sig_init  (),
+      .rom_sig_cmp   (),
+      .sig_done      ({R{1'b0}}),
+      .sig_fail      ({R{1'b0}}),
       .rec_valid     (rec_valid),
       .rec_data      (),
       .rec_ready     (fv_rec_ready),
       .busy          (busy),
+      .te_start      (),
+      .rom_qtimed    (),
       .done_event    (),
       .fail_event    (fail_event),
       .alarm         ()

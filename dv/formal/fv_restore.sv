@@ -48,6 +48,8 @@ module fv_restore #(
 `include "sm_config.vh"
 
   localparam S        = SM_SLOTS;
+  localparam R        = SM_ROMS;
+  localparam C        = SM_CANDS;
   localparam WIDTH    = sm_cfg_width(SLOT);
   localparam RD_LAT   = sm_cfg_rd_lat(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
@@ -202,10 +204,11 @@ module fv_restore #(
       // Registers, scheduler answers, logging and the START checks are free.
       // Only this slot's collar answers the direct port, so a session on any
       // other memory never takes an operation.
-      wire [S-1:0]           eng_dir_req;
-      wire [S-1:0]           eng_dir_ready  = {{(S - 1) {1'b0}}, col_dir_ready} << SLOT;
-      wire [S-1:0]           eng_dir_rvalid = {{(S - 1) {1'b0}}, col_dir_rvalid} << SLOT;
-      wire [S*SM_DATA_W-1:0] eng_dir_rdata  = {{((S - 1) * SM_DATA_W) {1'b0}}, col_dir_rdata} <<
+      // No ROM is in the in-field list, so no ROM pass runs.
+      wire [C-1:0]           eng_dir_req;
+      wire [C-1:0]           eng_dir_ready  = {{(C - 1) {1'b0}}, col_dir_ready} << SLOT;
+      wire [C-1:0]           eng_dir_rvalid = {{(C - 1) {1'b0}}, col_dir_rvalid} << SLOT;
+      wire [C*SM_DATA_W-1:0] eng_dir_rdata  = {{((C - 1) * SM_DATA_W) {1'b0}}, col_dir_rdata} <<
                                               (SLOT * SM_DATA_W);
 
       /* verilator lint_off PINCONNECTEMPTY */
@@ -230,6 +233,9 @@ module fv_restore #(
           .budget        (budget),
           .slot_weight   (slot_weight),
           .slot_enable   (slot_enable),
+          .rom_te_slots  ({R{1'b0}}),
+          .rom_enable    ({R{1'b0}}),
+          .rom_weight    ({(R * SM_WEIGHT_W) {1'b0}}),
           .sess_req      (),
           .sess_slot     (),
           .sess_grant    (sess_grant),
@@ -246,10 +252,16 @@ module fv_restore #(
           .dir_ready     (eng_dir_ready),
           .dir_rvalid    (eng_dir_rvalid),
           .dir_rdata     (eng_dir_rdata),
+          .rom_sig_init  (),
+          .rom_sig_cmp   (),
+          .sig_done      ({R{1'b0}}),
+          .sig_fail      ({R{1'b0}}),
           .rec_valid     (),
           .rec_data      (),
           .rec_ready     (rec_ready),
           .busy          (),
+          .te_start      (),
+          .rom_qtimed    (),
           .done_event    (),
           .fail_event    (),
           .alarm         ()

@@ -10,6 +10,8 @@ module tb;
 `include "sm_config.vh"
 
   localparam int  S      = SM_SLOTS;
+  localparam int  R      = SM_ROMS;
+  localparam int  C      = SM_CANDS;
   localparam real PERIOD = 15.625;
 
   // ==========================================================================
@@ -35,30 +37,39 @@ module tb;
   logic [7:0]            budget;
   logic [S*4-1:0]        slot_weight;
   logic [S-1:0]          slot_enable;
+  logic [R-1:0]          rom_te_slots;
+  logic [R-1:0]          rom_enable;
+  logic [R*4-1:0]        rom_weight;
   wire                   sess_req;
-  wire  [3:0]            sess_slot;
+  wire  [4:0]            sess_slot;
   logic                  sess_grant;
   logic                  sess_qtimed;
   logic                  sess_hold;
   wire                   word_idle;
   wire                   sess_done;
-  wire  [S-1:0]          dir_req;
+  wire  [C-1:0]          dir_req;
   wire  [2:0]            dir_op;
   wire                   dir_port;
   wire  [13:0]           dir_addr;
   wire  [71:0]           dir_wdata;
   wire  [8:0]            dir_be;
-  wire  [S-1:0]          dir_ready;
-  wire  [S-1:0]          dir_rvalid;
-  wire  [S*72-1:0]       dir_rdata;
+  wire  [C-1:0]          dir_ready;
+  wire  [C-1:0]          dir_rvalid;
+  wire  [C*72-1:0]       dir_rdata;
+  wire  [R-1:0]          rom_sig_init;
+  wire  [R-1:0]          rom_sig_cmp;
+  wire  [R-1:0]          sig_done;
+  wire  [R-1:0]          sig_fail;
   wire                   rec_valid;
   wire  [45:0]           rec_data;
   logic                  rec_ready;
   wire                   busy;
+  wire                   te_start;
+  wire  [R-1:0]          rom_qtimed;
   wire                   done_event;
   wire                   fail_event;
   wire                   alarm;
-  logic [S-1:0]          transparent;
+  logic [C-1:0]          transparent;
 
   sm_tb_clock #(
       .PERIOD    (PERIOD),
@@ -89,6 +100,9 @@ module tb;
       .budget        (budget),
       .slot_weight   (slot_weight),
       .slot_enable   (slot_enable),
+      .rom_te_slots  (rom_te_slots),
+      .rom_enable    (rom_enable),
+      .rom_weight    (rom_weight),
       .sess_req      (sess_req),
       .sess_slot     (sess_slot),
       .sess_grant    (sess_grant),
@@ -105,10 +119,16 @@ module tb;
       .dir_ready     (dir_ready),
       .dir_rvalid    (dir_rvalid),
       .dir_rdata     (dir_rdata),
+      .rom_sig_init  (rom_sig_init),
+      .rom_sig_cmp   (rom_sig_cmp),
+      .sig_done      (sig_done),
+      .sig_fail      (sig_fail),
       .rec_valid     (rec_valid),
       .rec_data      (rec_data),
       .rec_ready     (rec_ready),
       .busy          (busy),
+      .te_start      (te_start),
+      .rom_qtimed    (rom_qtimed),
       .done_event    (done_event),
       .fail_event    (fail_event),
       .alarm         (alarm)
@@ -117,17 +137,23 @@ module tb;
   te_collar_model #(.SLOTS(S)) u_collar (
       .clk        (clk),
       .rst_n      (rst_n),
-      .dir_req    (dir_req),
+      .dir_req    (dir_req[S-1:0]),
       .dir_op     (dir_op),
       .dir_port   (dir_port),
       .dir_addr   (dir_addr),
       .dir_wdata  (dir_wdata),
       .dir_be     (dir_be),
-      .dir_ready  (dir_ready),
-      .dir_rvalid (dir_rvalid),
-      .dir_rdata  (dir_rdata),
-      .transparent(transparent)
+      .dir_ready  (dir_ready[S-1:0]),
+      .dir_rvalid (dir_rvalid[S-1:0]),
+      .dir_rdata  (dir_rdata[S*72-1:0]),
+      .transparent(transparent[S-1:0])
   );
+
+  assign dir_ready[C-1:S]        = '0;
+  assign dir_rvalid[C-1:S]       = '0;
+  assign dir_rdata[C*72-1:S*72]  = '0;
+  assign sig_done                = '0;
+  assign sig_fail                = '0;
 
   // ==========================================================================
   // Errors and counters
@@ -567,6 +593,9 @@ module tb;
     fifo_clr        = 1'b0;
     budget          = 8'd16;
     slot_enable     = '1;
+    rom_te_slots    = '0;
+    rom_enable      = '1;
+    for (int r = 0; r < R; r++) rom_weight[r*4+:4] = 4'(1 + r % 3);
     for (int s = 0; s < S; s++) slot_weight[s*4+:4] = 4'(1 + s % 3);
     u_clock.pulse_low(rst_n, 4);
     repeat (2) @(negedge clk);
