@@ -269,9 +269,9 @@ module sm_top (
   wire [SM_ADDR_W-1:0]                 acc_dir_addr;
   wire [SM_DATA_W-1:0]                 acc_dir_wdata;
   wire [SM_BE_W-1:0]                   acc_dir_be;
-  wire [S-1:0]                         col_dir_ready;
-  wire [S-1:0]                         col_dir_rvalid;
-  wire [S*SM_DATA_W-1:0]               col_dir_rdata;
+  wire [C-1:0]                         col_dir_ready;
+  wire [C-1:0]                         col_dir_rvalid;
+  wire [C*SM_DATA_W-1:0]               col_dir_rdata;
   wire [S-1:0]                         col_dir_corr;
   wire [S-1:0]                         col_dir_uncorr;
 
@@ -409,9 +409,9 @@ module sm_top (
       .dir_addr     (acc_dir_addr),
       .dir_wdata    (acc_dir_wdata),
       .dir_be       (acc_dir_be),
-      .dir_ready    (col_dir_ready),
-      .dir_rvalid   (col_dir_rvalid),
-      .dir_rdata    (col_dir_rdata),
+      .dir_ready    (col_dir_ready[S-1:0]),
+      .dir_rvalid   (col_dir_rvalid[S-1:0]),
+      .dir_rdata    (col_dir_rdata[S*SM_DATA_W-1:0]),
       .dir_corr     (col_dir_corr),
       .dir_uncorr   (col_dir_uncorr)
   );
@@ -576,7 +576,7 @@ module sm_top (
   wire [S-1:0]                         sch_slot_sel;
   wire                                 fc_hold;
   wire                                 te_sess_req;
-  wire [SM_SLOT_W-1:0]                 te_sess_slot;
+  wire [SM_CAND_W-1:0]                 te_sess_slot;
   wire                                 te_sess_done;
   wire                                 te_word_idle;
   wire                                 sch_te_grant;
@@ -742,16 +742,17 @@ module sm_top (
 
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
-  // Direct-access port: the in-field engine while it is busy, otherwise the
-  // backdoor. They never meet, as the backdoor needs test mode.
-  wire [S-1:0]                         te_dir_req;
+  // Direct-access port of every candidate: the in-field engine while it is
+  // busy, otherwise the backdoor. They never meet, as the backdoor needs test
+  // mode. The ROM collars take the port at candidates S to C-1.
+  wire [C-1:0]                         te_dir_req;
   wire [SM_DOP_W-1:0]                  te_dir_op;
   wire                                 te_dir_port;
   wire [SM_ADDR_W-1:0]                 te_dir_addr;
   wire [SM_DATA_W-1:0]                 te_dir_wdata;
   wire [SM_BE_W-1:0]                   te_dir_be;
 
-  wire [S-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
+  wire [C-1:0]                         col_dir_req   = te_busy ? te_dir_req : {{R{1'b0}}, acc_dir_req};
   wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
   wire                                 col_dir_port  = te_busy ? te_dir_port : acc_dir_port;
   wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
@@ -877,15 +878,16 @@ module sm_top (
   wire [R-1:0]                         rc_sel;
   wire [R-1:0]                         rc_test_mode;
   wire [R-1:0]                         rc_transparent;
-  wire [R-1:0]                         rc_dir_req;
-  wire [R-1:0]                         rc_dir_ready;
-  wire [R-1:0]                         rc_dir_rvalid;
-  wire [R*SM_DATA_W-1:0]               rc_dir_rdata;
   wire [R-1:0]                         seq_rom_sig_init;
   wire [R-1:0]                         seq_rom_sig_cmp;
   wire [R-1:0]                         te_rom_sig_init;
   wire [R-1:0]                         te_rom_sig_cmp;
   wire [R*SM_SIG_W-1:0]                rr_rom_exp;
+  wire [R-1:0]                         rr_rom_enable;
+  wire [R*SM_WEIGHT_W-1:0]             rr_rom_weight;
+  wire [R-1:0]                         rr_rom_te_slots;
+  wire                                 te_start;
+  wire [R-1:0]                         te_rom_qtimed;
   wire [R-1:0]                         rc_sig_done;
   wire [R-1:0]                         rc_sig_fail;
   wire [R*SM_SIG_W-1:0]                rc_sig_result;
@@ -894,12 +896,12 @@ module sm_top (
   assign rc_sel           = {R{1'b0}};
   assign rc_test_mode     = {R{1'b0}};
   assign rc_transparent   = {R{1'b0}};
-  assign rc_dir_req       = {R{1'b0}};
   assign seq_rom_sig_init = {R{1'b0}};
   assign seq_rom_sig_cmp  = {R{1'b0}};
-  assign te_rom_sig_init  = {R{1'b0}};
-  assign te_rom_sig_cmp   = {R{1'b0}};
   assign rr_rom_exp       = {R * SM_SIG_W{1'b0}};
+  assign rr_rom_enable    = {R{1'b0}};
+  assign rr_rom_weight    = {R * SM_WEIGHT_W{1'b0}};
+  assign rr_rom_te_slots  = {R{1'b0}};
   assign rom_quiesce_req  = {R{1'b0}};
   assign rom_quiesce_mode = {R{1'b0}};
 
@@ -922,12 +924,12 @@ module sm_top (
       .rom_mem_en   (rom_mem_en),
       .rom_mem_addr (rom_mem_addr),
       .rom_mem_rdata(rom_mem_rdata),
-      .dir_req      (rc_dir_req),
+      .dir_req      (col_dir_req[C-1:S]),
       .dir_op       (col_dir_op),
       .dir_addr     (col_dir_addr),
-      .dir_ready    (rc_dir_ready),
-      .dir_rvalid   (rc_dir_rvalid),
-      .dir_rdata    (rc_dir_rdata),
+      .dir_ready    (col_dir_ready[C-1:S]),
+      .dir_rvalid   (col_dir_rvalid[C-1:S]),
+      .dir_rdata    (col_dir_rdata[C*SM_DATA_W-1:S*SM_DATA_W]),
       .seq_sig_init (seq_rom_sig_init),
       .seq_sig_cmp  (seq_rom_sig_cmp),
       .te_sig_init  (te_rom_sig_init),
@@ -1112,6 +1114,9 @@ module sm_top (
       .budget        (rf_budget),
       .slot_weight   (rf_slot_weight),
       .slot_enable   (rf_slot_enable),
+      .rom_te_slots  (rr_rom_te_slots),
+      .rom_enable    (rr_rom_enable),
+      .rom_weight    (rr_rom_weight),
       .sess_req      (te_sess_req),
       .sess_slot     (te_sess_slot),
       .sess_grant    (sch_te_grant),
@@ -1128,10 +1133,16 @@ module sm_top (
       .dir_ready     (col_dir_ready),
       .dir_rvalid    (col_dir_rvalid),
       .dir_rdata     (col_dir_rdata),
+      .rom_sig_init  (te_rom_sig_init),
+      .rom_sig_cmp   (te_rom_sig_cmp),
+      .sig_done      (rc_sig_done),
+      .sig_fail      (rc_sig_fail),
       .rec_valid     (te_rec_valid),
       .rec_data      (te_rec_data),
       .rec_ready     (fc_te_rec_ready),
       .busy          (te_busy),
+      .te_start      (te_start),
+      .rom_qtimed    (te_rom_qtimed),
       .done_event    (te_done_event),
       .fail_event    (te_fail_event),
       .alarm         (te_alarm)
