@@ -21,6 +21,7 @@ module sm_sched (
     loop_begin,
     sess_valid,
     sess_mask,
+    sess_rom,
     sess_words,
     sess_width,
     sess_fold,
@@ -63,8 +64,7 @@ module sm_sched (
 
   // verilog_format: off (constants and ports)
   localparam S         = SM_SLOTS;
-  localparam PARTS     = 4;
-  localparam PER_PART  = S / PARTS;
+  localparam C         = SM_CANDS;
 
   // ==========================================================================
   // Ports
@@ -79,11 +79,11 @@ module sm_sched (
   input  wire [23:0]             wait_limit;
   input  wire [23:0]             hold_limit;
   input  wire [15:0]             qtimeout;
-  input  wire [S*SM_WEIGHT_W-1:0] slot_weight;
-  input  wire [S*SM_GROUP_W-1:0] slot_group;
-  input  wire [S-1:0]            slot_enable;
+  input  wire [C*SM_WEIGHT_W-1:0] slot_weight;
+  input  wire [C*SM_GROUP_W-1:0] slot_group;
+  input  wire [C-1:0]            slot_enable;
   input  wire                    testmode_en;
-  input  wire [SM_SLOT_W-1:0]    testmode_slot;
+  input  wire [SM_CAND_W-1:0]    testmode_slot;
   input  wire                    prog_fast_row;
 
   // commands
@@ -93,7 +93,8 @@ module sm_sched (
   // sequencer handshake
   input  wire                    loop_begin;
   output wire                    sess_valid;
-  output wire [S-1:0]            sess_mask;
+  output wire [C-1:0]            sess_mask;
+  output wire                    sess_rom;
   output wire [SM_WORDS_W-1:0]   sess_words;
   output wire [SM_BIT_W-1:0]     sess_width;
   output wire [SM_FOLD_W-1:0]    sess_fold;
@@ -106,13 +107,13 @@ module sm_sched (
   input  wire                    seq_idle;
 
   // collar selects
-  output wire [S-1:0]            slot_sel;
-  output wire [S-1:0]            slot_test;
+  output wire [C-1:0]            slot_sel;
+  output wire [C-1:0]            slot_test;
 
   // quiesce
-  output wire [S-1:0]            quiesce_req;
-  output wire [S-1:0]            quiesce_mode;
-  input  wire [S-1:0]            quiesce_ack;
+  output wire [C-1:0]            quiesce_req;
+  output wire [C-1:0]            quiesce_mode;
+  input  wire [C-1:0]            quiesce_ack;
 
   // power manager
   output wire                    pwr_req;
@@ -125,40 +126,21 @@ module sm_sched (
   output wire                    tokens_held;
   output reg                     wait_over;
   output reg  [31:0]             wait_cycles;
-  output reg  [S-1:0]            unsched;
-  output reg  [S-1:0]            qtimed;
+  output reg  [C-1:0]            unsched;
+  output reg  [C-1:0]            qtimed;
   output reg  [S-1:0]            slot_done;
 
   // in-field engine
   input  wire                    te_busy;
   input  wire                    te_sess_req;
-  input  wire [SM_SLOT_W-1:0]    te_sess_slot;
+  input  wire [SM_CAND_W-1:0]    te_sess_slot;
   input  wire                    te_sess_done;
   input  wire                    te_word_idle;
   output wire                    te_grant;
   output wire                    te_qtimed;
   output wire                    te_hold;
-  output wire [S-1:0]            slot_transparent;
+  output wire [C-1:0]            slot_transparent;
   // verilog_format: on
-
-  // ==========================================================================
-  // Slot geometry
-  // ==========================================================================
-  wire [S*SM_WORDS_W-1:0]        sch_cfg_words;
-  wire [S*SM_BIT_W-1:0]          sch_cfg_phys_width;
-  wire [S-1:0]                   sch_cfg_two_port;
-
-  genvar cfg_slot;
-  generate
-    for (cfg_slot = 0; cfg_slot < S; cfg_slot = cfg_slot + 1) begin : g_cfg
-      localparam integer WORDS = sm_cfg_words(cfg_slot);
-      localparam integer PHYS = sm_cfg_width(cfg_slot) + 1;
-      localparam integer TWO = sm_cfg_two_port(cfg_slot);
-      assign sch_cfg_words[cfg_slot*SM_WORDS_W+:SM_WORDS_W] = WORDS[SM_WORDS_W-1:0];
-      assign sch_cfg_phys_width[cfg_slot*SM_BIT_W+:SM_BIT_W] = PHYS[SM_BIT_W-1:0];
-      assign sch_cfg_two_port[cfg_slot] = (TWO != 0);
-    end
-  endgenerate
 
   // ==========================================================================
   // States
@@ -176,23 +158,18 @@ module sm_sched (
   // verilog_format: on
 
   reg  [3:0]                     sch_state_q;
-  reg  [S-1:0]                   sch_cur_mask_q;
+  reg  [C-1:0]                   sch_cur_mask_q;
   reg  [SM_FOLD_W-1:0]           sch_cur_fold_q;
-  reg  [S-1:0]                   sch_req_mask_q;
-  reg  [S-1:0]                   sch_acked_q;
+  reg  [C-1:0]                   sch_req_mask_q;
+  reg  [C-1:0]                   sch_acked_q;
   reg  [15:0]                    sch_quiesce_count_q;
   reg                            sch_aborting_q;
   reg                            sch_next_valid_q;
   reg                            sch_next_empty_q;
-  reg  [S-1:0]                   sch_next_mask_q;
+  reg  [C-1:0]                   sch_next_mask_q;
   reg  [SM_FOLD_W-1:0]           sch_next_fold_q;
 
-  reg  [PARTS*6-1:0]             sch_part_weight_q;
-  reg  [PARTS*SM_WORDS_W-1:0]    sch_part_words_q;
-  reg  [PARTS*SM_BIT_W-1:0]      sch_part_width_q;
-  reg  [SM_TOK_W-1:0]            sch_sess_weight_q;
-  reg  [SM_WORDS_W-1:0]          sch_sess_words_q;
-  reg  [SM_BIT_W-1:0]            sch_sess_width_q;
+  wire [SM_TOK_W-1:0]            sch_sess_weight;
 
   reg  [23:0]                    sch_hold_count_q;
   reg                            sch_limit_pause_q;
@@ -204,23 +181,23 @@ module sm_sched (
   // ==========================================================================
   wire                           sch_form_done;
   wire                           sch_form_empty;
-  wire [S-1:0]                   sch_form_mask;
+  wire [C-1:0]                   sch_form_mask;
   wire [SM_FOLD_W-1:0]           sch_form_fold;
   wire                           sch_form_start;
   wire                           sch_form_cancel = cmd_abort;
 
-  wire [S-1:0]                   sch_too_heavy;
+  wire [C-1:0]                   sch_too_heavy;
   genvar heavy_slot;
   generate
-    for (heavy_slot = 0; heavy_slot < S; heavy_slot = heavy_slot + 1) begin : g_heavy
+    for (heavy_slot = 0; heavy_slot < C; heavy_slot = heavy_slot + 1) begin : g_heavy
       assign sch_too_heavy[heavy_slot] = {{(SM_TOK_W-SM_WEIGHT_W){1'b0}},
                                       slot_weight[heavy_slot*SM_WEIGHT_W+:SM_WEIGHT_W]} > budget;
     end
   endgenerate
 
-  wire [S-1:0]                   sch_qtimed_run   = cmd_start ? {S{1'b0}} : qtimed;
-  wire [S-1:0]                   sch_loop_unsched = slot_enable & sch_too_heavy;
-  wire [S-1:0]                   sch_loop_pending = slot_enable & ~sch_too_heavy & ~sch_qtimed_run;
+  wire [C-1:0]                   sch_qtimed_run   = cmd_start ? {C{1'b0}} : qtimed;
+  wire [C-1:0]                   sch_loop_unsched = slot_enable & sch_too_heavy;
+  wire [C-1:0]                   sch_loop_pending = slot_enable & ~sch_too_heavy & ~sch_qtimed_run;
 
   sm_sched_form u_form (
       .clk          (clk),
@@ -245,21 +222,21 @@ module sm_sched (
   // Quiesce
   // ==========================================================================
   wire                           sch_quiesce_timeout  = ({1'b0, sch_quiesce_count_q} + 17'd1) >= {1'b0, qtimeout};
-  wire [S-1:0]                   sch_ack_now  = sch_req_mask_q & quiesce_ack;
-  wire [S-1:0]                   sch_pre_busy = sch_cur_mask_q & quiesce_ack;
-  wire [S-1:0]                   sch_drop     = (sch_state_q == ST_QWAIT && sch_quiesce_timeout) ?
-                                              (sch_cur_mask_q & ~sch_acked_q & ~sch_ack_now) : {S{1'b0}};
-  wire [S-1:0]                   sch_pre_drop = (sch_state_q == ST_QPRE && sch_quiesce_timeout) ?
-                                              sch_pre_busy : {S{1'b0}};
-  wire [S-1:0]                   sch_left     = sch_cur_mask_q & ~sch_drop;
-  wire                           sch_settled  = (sch_left & ~sch_acked_q & ~sch_ack_now) == {S{1'b0}};
+  wire [C-1:0]                   sch_ack_now  = sch_req_mask_q & quiesce_ack;
+  wire [C-1:0]                   sch_pre_busy = sch_cur_mask_q & quiesce_ack;
+  wire [C-1:0]                   sch_drop     = (sch_state_q == ST_QWAIT && sch_quiesce_timeout) ?
+                                              (sch_cur_mask_q & ~sch_acked_q & ~sch_ack_now) : {C{1'b0}};
+  wire [C-1:0]                   sch_pre_drop = (sch_state_q == ST_QPRE && sch_quiesce_timeout) ?
+                                              sch_pre_busy : {C{1'b0}};
+  wire [C-1:0]                   sch_left     = sch_cur_mask_q & ~sch_drop;
+  wire                           sch_settled  = (sch_left & ~sch_acked_q & ~sch_ack_now) == {C{1'b0}};
 
   // ==========================================================================
   // In-field sessions and the test-mode slot
   // ==========================================================================
-  wire [S-1:0]                   sch_slot_req;
-  wire [S-1:0]                   sch_slot_test;
-  wire [S-1:0]                   sch_tm_qtimed;
+  wire [C-1:0]                   sch_slot_req;
+  wire [C-1:0]                   sch_slot_test;
+  wire [C-1:0]                   sch_tm_qtimed;
   wire                           sch_te_tok_active;
   wire                           sch_te_tok_want;
   wire [SM_TOK_W-1:0]            sch_te_tok_count;
@@ -326,7 +303,7 @@ module sm_sched (
       .clk          (clk),
       .por_n        (por_n),
       .want         (sch_tok_want || sch_te_tok_want),
-      .want_count   (sch_te_tok_active ? sch_te_tok_count : sch_sess_weight_q),
+      .want_count   (sch_te_tok_active ? sch_te_tok_count : sch_sess_weight),
       .granted      (sch_tok_granted),
       .waiting      (sch_tok_waiting),
       .held         (sch_tok_held),
@@ -345,74 +322,36 @@ module sm_sched (
   // ==========================================================================
   assign sess_valid = (sch_state_q == ST_OFFER);
   assign sess_mask  = sch_cur_mask_q;
-  assign sess_words = sch_sess_words_q;
-  assign sess_width = sch_sess_width_q;
   assign sess_fold  = sch_cur_fold_q;
-  assign sess_two_port = |(sch_cur_mask_q & sch_cfg_two_port);
   assign issue_ok   = (sch_state_q == ST_RUN) && sch_tok_granted && !sch_limit_pause_q && !sch_tok_paused_q && !sch_aborting_q;
-  assign slot_sel   = ((sch_state_q == ST_OFFER) || (sch_state_q == ST_RUN)) ? sch_cur_mask_q : {S{1'b0}};
+  assign slot_sel   = ((sch_state_q == ST_OFFER) || (sch_state_q == ST_RUN)) ? sch_cur_mask_q : {C{1'b0}};
 
   // The next session is formed while the current one runs.
-  wire sch_skip = (sch_state_q == ST_QWAIT) && sch_settled && (sch_left == {S{1'b0}});
+  wire sch_skip = (sch_state_q == ST_QWAIT) && sch_settled && (sch_left == {C{1'b0}});
   assign sch_form_start = !sch_form_cancel &&
                       ((loop_begin && (sch_state_q == ST_IDLE)) || sch_offer_ack || sch_skip);
 
   wire                           sch_next_take  = (sch_state_q == ST_FORM) && (sch_next_valid_q || sch_form_done);
   wire                           sch_take_empty = sch_next_valid_q ? sch_next_empty_q : sch_form_empty;
-  wire [S-1:0]                   sch_take_mask  = sch_next_valid_q ? sch_next_mask_q : sch_form_mask;
+  wire [C-1:0]                   sch_take_mask  = sch_next_valid_q ? sch_next_mask_q : sch_form_mask;
   wire [SM_FOLD_W-1:0]           sch_take_fold  = sch_next_valid_q ? sch_next_fold_q : sch_form_fold;
 
   // ==========================================================================
   // Session sums
   // ==========================================================================
-  reg  [PARTS*6-1:0]             sch_part_weight_d;
-  reg  [PARTS*SM_WORDS_W-1:0]    sch_part_words_d;
-  reg  [PARTS*SM_BIT_W-1:0]      sch_part_width_d;
-  reg  [SM_TOK_W-1:0]            sch_total_weight;
-  reg  [SM_WORDS_W-1:0]          sch_total_words;
-  reg  [SM_BIT_W-1:0]            sch_total_width;
-  reg  [5:0]                     sch_acc_weight;
-  reg  [SM_WORDS_W-1:0]          sch_acc_words;
-  reg  [SM_BIT_W-1:0]            sch_acc_width;
-  integer                        g;
-  integer                        k;
-  integer                        m;
-
-  always @* begin
-    for (g = 0; g < PARTS; g = g + 1) begin
-      sch_acc_weight = 6'd0;
-      sch_acc_words  = {SM_WORDS_W{1'b0}};
-      sch_acc_width  = {SM_BIT_W{1'b0}};
-      for (k = 0; k < PER_PART; k = k + 1) begin
-        m = g * PER_PART + k;
-        if (sch_cur_mask_q[m]) begin
-          sch_acc_weight = sch_acc_weight + {2'b00, slot_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]};
-          if (sch_cfg_words[m*SM_WORDS_W+:SM_WORDS_W] > sch_acc_words) begin
-            sch_acc_words = sch_cfg_words[m*SM_WORDS_W+:SM_WORDS_W];
-          end
-          if (sch_cfg_phys_width[m*SM_BIT_W+:SM_BIT_W] > sch_acc_width) begin
-            sch_acc_width = sch_cfg_phys_width[m*SM_BIT_W+:SM_BIT_W];
-          end
-        end
-      end
-      sch_part_weight_d[g*6+:6]                 = sch_acc_weight;
-      sch_part_words_d[g*SM_WORDS_W+:SM_WORDS_W] = sch_acc_words;
-      sch_part_width_d[g*SM_BIT_W+:SM_BIT_W]     = sch_acc_width;
-    end
-
-    sch_total_weight = {SM_TOK_W{1'b0}};
-    sch_total_words  = {SM_WORDS_W{1'b0}};
-    sch_total_width  = {SM_BIT_W{1'b0}};
-    for (g = 0; g < PARTS; g = g + 1) begin
-      sch_total_weight = sch_total_weight + {2'b00, sch_part_weight_q[g*6+:6]};
-      if (sch_part_words_q[g*SM_WORDS_W+:SM_WORDS_W] > sch_total_words) begin
-        sch_total_words = sch_part_words_q[g*SM_WORDS_W+:SM_WORDS_W];
-      end
-      if (sch_part_width_q[g*SM_BIT_W+:SM_BIT_W] > sch_total_width) begin
-        sch_total_width = sch_part_width_q[g*SM_BIT_W+:SM_BIT_W];
-      end
-    end
-  end
+  sm_sched_sum u_sum (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mask         (sch_cur_mask_q),
+      .slot_weight  (slot_weight),
+      .load_parts   (sch_state_q == ST_SUM1),
+      .load_total   (sch_state_q == ST_SUM2),
+      .sess_weight  (sch_sess_weight),
+      .sess_words   (sess_words),
+      .sess_width   (sess_width),
+      .sess_two_port(sess_two_port),
+      .sess_rom     (sess_rom)
+  );
 
   // ==========================================================================
   // Session control
@@ -420,22 +359,16 @@ module sm_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_state_q         <= ST_IDLE;
-      sch_cur_mask_q      <= {S{1'b0}};
+      sch_cur_mask_q      <= {C{1'b0}};
       sch_cur_fold_q      <= {SM_FOLD_W{1'b0}};
-      sch_req_mask_q      <= {S{1'b0}};
-      sch_acked_q         <= {S{1'b0}};
+      sch_req_mask_q      <= {C{1'b0}};
+      sch_acked_q         <= {C{1'b0}};
       sch_quiesce_count_q <= 16'd0;
       sch_aborting_q      <= 1'b0;
       sch_next_valid_q    <= 1'b0;
       sch_next_empty_q    <= 1'b0;
-      sch_next_mask_q     <= {S{1'b0}};
+      sch_next_mask_q     <= {C{1'b0}};
       sch_next_fold_q     <= {SM_FOLD_W{1'b0}};
-      sch_part_weight_q   <= {PARTS*6{1'b0}};
-      sch_part_words_q    <= {PARTS*SM_WORDS_W{1'b0}};
-      sch_part_width_q    <= {PARTS*SM_BIT_W{1'b0}};
-      sch_sess_weight_q   <= {SM_TOK_W{1'b0}};
-      sch_sess_words_q    <= {SM_WORDS_W{1'b0}};
-      sch_sess_width_q    <= {SM_BIT_W{1'b0}};
       loop_done           <= 1'b0;
     end else begin
       loop_done <= 1'b0;
@@ -478,7 +411,7 @@ module sm_sched (
         ST_QPRE: begin
           if (cmd_abort) begin
             sch_state_q <= ST_IDLE;
-          end else if (sch_pre_busy == {S{1'b0}}) begin
+          end else if (sch_pre_busy == {C{1'b0}}) begin
             sch_req_mask_q      <= sch_cur_mask_q;
             sch_quiesce_count_q <= 16'd0;
             sch_state_q         <= ST_QWAIT;
@@ -499,23 +432,18 @@ module sm_sched (
             sch_cur_mask_q      <= sch_left;
             sch_quiesce_count_q <= sch_quiesce_count_q + 16'd1;
             if (sch_settled) begin
-              sch_state_q <= (sch_left == {S{1'b0}}) ? ST_FORM : ST_SUM1;
+              sch_state_q <= (sch_left == {C{1'b0}}) ? ST_FORM : ST_SUM1;
             end
           end
         end
 
+        // the sums load in these two states
         ST_SUM1: begin
-          sch_part_weight_q <= sch_part_weight_d;
-          sch_part_words_q  <= sch_part_words_d;
-          sch_part_width_q  <= sch_part_width_d;
-          sch_state_q       <= cmd_abort ? ST_IDLE : ST_SUM2;
+          sch_state_q <= cmd_abort ? ST_IDLE : ST_SUM2;
         end
 
         ST_SUM2: begin
-          sch_sess_weight_q <= sch_total_weight;
-          sch_sess_words_q  <= sch_total_words;
-          sch_sess_width_q  <= sch_total_width;
-          sch_state_q       <= cmd_abort ? ST_IDLE : ST_TOKEN;
+          sch_state_q <= cmd_abort ? ST_IDLE : ST_TOKEN;
         end
 
         ST_TOKEN: begin
@@ -549,8 +477,8 @@ module sm_sched (
 
       // quiesce falls with the release at session end or abort
       if (sch_quiesce_release) begin
-        sch_req_mask_q <= {S{1'b0}};
-        sch_acked_q    <= {S{1'b0}};
+        sch_req_mask_q <= {C{1'b0}};
+        sch_acked_q    <= {C{1'b0}};
       end
     end
   end
@@ -618,26 +546,26 @@ module sm_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unsched             <= {S{1'b0}};
-      qtimed              <= {S{1'b0}};
+      unsched             <= {C{1'b0}};
+      qtimed              <= {C{1'b0}};
       slot_done           <= {S{1'b0}};
       sch_aborting_last_q <= 1'b0;
     end else begin
       sch_aborting_last_q <= sch_aborting_q;
       if (cmd_start) begin
-        unsched   <= {S{1'b0}};
-        qtimed    <= {S{1'b0}};
+        unsched   <= {C{1'b0}};
+        qtimed    <= {C{1'b0}};
         slot_done <= {S{1'b0}};
       end else begin
         if (sch_rel_end && !sch_aborting_last_q) begin
-          slot_done <= slot_done | sch_cur_mask_q;
+          slot_done <= slot_done | sch_cur_mask_q[S-1:0];
         end
         if (!cmd_abort) begin
           qtimed <= qtimed | sch_drop | sch_pre_drop | sch_tm_qtimed;
         end
       end
       if (loop_begin && (sch_state_q == ST_IDLE)) begin
-        unsched <= (cmd_start ? {S{1'b0}} : unsched) | sch_loop_unsched;
+        unsched <= (cmd_start ? {C{1'b0}} : unsched) | sch_loop_unsched;
       end
     end
   end

@@ -25,9 +25,12 @@ module sm_sched_form (
 
   // verilog_format: off (constants and ports)
   localparam S      = SM_SLOTS;
-  localparam CAND_W = 1 + SM_SLOT_W + SM_SLOT_W;
-  localparam PAD    = 1 << SM_SLOT_W;
+  localparam C      = SM_CANDS;
+  localparam REC_W  = 1 + SM_CAND_W + SM_CAND_W;
+  localparam PAD    = 1 << SM_CAND_W;
+  localparam QUADS  = PAD / 4;
   localparam GROUPS = 1 << SM_GROUP_W;
+  localparam [SM_CAND_W-1:0] LAST = C - 1;
 
   input  wire                     clk;
   input  wire                     rst_n;
@@ -35,36 +38,23 @@ module sm_sched_form (
   // configuration
   input  wire                     parallel;
   input  wire [SM_TOK_W-1:0]      budget;
-  input  wire [S*SM_WEIGHT_W-1:0] slot_weight;
-  input  wire [S*SM_GROUP_W-1:0]  slot_group;
+  input  wire [C*SM_WEIGHT_W-1:0] slot_weight;
+  input  wire [C*SM_GROUP_W-1:0]  slot_group;
   input  wire                     prog_fast_row;
 
   // run and loop control
   input  wire                     cmd_start;
   input  wire                     loop_begin;
-  input  wire [S-1:0]             loop_pending;
+  input  wire [C-1:0]             loop_pending;
 
   // forming request and result
   input  wire                     form_start;
   input  wire                     form_cancel;
   output reg                      form_done;
   output reg                      form_empty;
-  output reg  [S-1:0]             form_mask;
+  output reg  [C-1:0]             form_mask;
   output reg  [SM_FOLD_W-1:0]     form_fold;
   // verilog_format: on
-
-  // ==========================================================================
-  // Slot folds
-  // ==========================================================================
-  wire [S*SM_FOLD_W-1:0] sch_cfg_fold;
-
-  genvar cfg_slot;
-  generate
-    for (cfg_slot = 0; cfg_slot < S; cfg_slot = cfg_slot + 1) begin : g_cfg
-      localparam integer FOLD = sm_cfg_fold_log2(cfg_slot);
-      assign sch_cfg_fold[cfg_slot*SM_FOLD_W+:SM_FOLD_W] = FOLD[SM_FOLD_W-1:0];
-    end
-  endgenerate
 
   // ==========================================================================
   // States
@@ -78,81 +68,117 @@ module sm_sched_form (
   // verilog_format: on
 
   reg  [2:0]                      sch_state_q;
-  reg  [S-1:0]                    sch_pending_q;
-  reg  [SM_SLOT_W-1:0]            sch_rr_q;
+  reg  [C-1:0]                    sch_pending_q;
+  reg  [SM_CAND_W-1:0]            sch_rr_q;
 
-  reg  [4*CAND_W-1:0]             sch_pick_stage_q;
-  reg  [SM_SLOT_W-1:0]            sch_first_q;
-  reg  [SM_SLOT_W-1:0]            sch_step_q;
+  reg  [QUADS*REC_W-1:0]          sch_pick_stage_q;
+  reg  [SM_CAND_W-1:0]            sch_first_q;
+  reg  [SM_CAND_W-1:0]            sch_cand_q;
+  reg  [SM_CAND_W-1:0]            sch_step_q;
+  reg                             sch_rom_q;
   reg  [SM_TOK_W-1:0]             sch_remaining_q;
   reg  [GROUPS-1:0]               sch_group_used_q;
 
-  // A build with fewer slots than the slot field can name pads the pending
-  // set with zeros, so the pick and the scan never index past the table.
-  wire [PAD-1:0]                  sch_pending_pad = sch_pending_q;
+  // ==========================================================================
+  // Candidate folds and kinds
+  // ==========================================================================
+  // ROM candidates have no fold, and the fold rule never reaches them
+  // because a ROM session holds ROMs only. The candidate field can name more
+  // entries than the list holds, so the pending set is padded with zeros
+  // and the pick never takes an absent one.
+  wire [C*SM_FOLD_W-1:0] sch_cfg_fold;
+  wire [PAD-1:0]         sch_cfg_rom;
+  wire [PAD-1:0]         sch_pending_pad;
+
+  genvar cfg_cand;
+  generate
+    for (cfg_cand = 0; cfg_cand < PAD; cfg_cand = cfg_cand + 1) begin : g_cfg
+      if (cfg_cand < S) begin : g_ram
+        localparam integer FOLD = sm_cfg_fold_log2(cfg_cand);
+        assign sch_cfg_fold[cfg_cand*SM_FOLD_W+:SM_FOLD_W] = FOLD[SM_FOLD_W-1:0];
+        assign sch_cfg_rom[cfg_cand] = 1'b0;
+        assign sch_pending_pad[cfg_cand] = sch_pending_q[cfg_cand];
+      end else if (cfg_cand < C) begin : g_rom
+        assign sch_cfg_fold[cfg_cand*SM_FOLD_W+:SM_FOLD_W] = {SM_FOLD_W{1'b0}};
+        assign sch_cfg_rom[cfg_cand] = 1'b1;
+        assign sch_pending_pad[cfg_cand] = sch_pending_q[cfg_cand];
+      end else begin : g_none
+        assign sch_cfg_rom[cfg_cand] = 1'b0;
+        assign sch_pending_pad[cfg_cand] = 1'b0;
+      end
+    end
+  endgenerate
 
   // ==========================================================================
-  // First member: first pending memory at or after rr
+  // First member: first pending candidate at or after rr
   // ==========================================================================
-  // Candidate record {valid, priority, slot}. The priority is the inverted
+  // Candidate record {valid, priority, index}. The priority is the inverted
   // distance from rr, so two valid records never tie.
-  function [CAND_W-1:0] best_of_two;
-    input [CAND_W-1:0] a;
-    input [CAND_W-1:0] b;
+  function [REC_W-1:0] best_of_two;
+    input [REC_W-1:0] a;
+    input [REC_W-1:0] b;
     begin
-      if (b[CAND_W-1:SM_SLOT_W] > a[CAND_W-1:SM_SLOT_W]) best_of_two = b;
+      if (b[REC_W-1:SM_CAND_W] > a[REC_W-1:SM_CAND_W]) best_of_two = b;
       else best_of_two = a;
     end
   endfunction
 
-  function [CAND_W-1:0] best_of_four;
-    input [4*CAND_W-1:0] quad;
+  function [REC_W-1:0] best_of_four;
+    input [4*REC_W-1:0] quad;
     begin
       best_of_four = best_of_two(
           best_of_two(
-              quad[0*CAND_W+:CAND_W], quad[1*CAND_W+:CAND_W]
+              quad[0*REC_W+:REC_W], quad[1*REC_W+:REC_W]
           ),
           best_of_two(
-              quad[2*CAND_W+:CAND_W], quad[3*CAND_W+:CAND_W])
+              quad[2*REC_W+:REC_W], quad[3*REC_W+:REC_W])
       );
     end
   endfunction
 
-  reg  [PAD*CAND_W-1:0]           sch_cand;
-  reg  [4*CAND_W-1:0]             sch_pick_group;
-  reg  [CAND_W-1:0]               sch_pick_best;
-  reg  [SM_SLOT_W-1:0]            sch_rr_distance;
+  reg  [PAD*REC_W-1:0]            sch_cand;
+  reg  [QUADS*REC_W-1:0]          sch_pick_group;
+  reg  [REC_W-1:0]                sch_pick_best;
+  reg  [SM_CAND_W-1:0]            sch_rr_distance;
   integer                         i;
 
   always @* begin
     for (i = 0; i < PAD; i = i + 1) begin
-      sch_rr_distance            = i[SM_SLOT_W-1:0] - sch_rr_q;
-      sch_cand[i*CAND_W+:CAND_W] = {sch_pending_pad[i], ~sch_rr_distance, i[SM_SLOT_W-1:0]};
+      sch_rr_distance          = i[SM_CAND_W-1:0] - sch_rr_q;
+      sch_cand[i*REC_W+:REC_W] = {sch_pending_pad[i], ~sch_rr_distance, i[SM_CAND_W-1:0]};
     end
-    for (i = 0; i < 4; i = i + 1) begin
-      sch_pick_group[i*CAND_W+:CAND_W] = best_of_four(sch_cand[i*4*CAND_W+:4*CAND_W]);
+    for (i = 0; i < QUADS; i = i + 1) begin
+      sch_pick_group[i*REC_W+:REC_W] = best_of_four(sch_cand[i*4*REC_W+:4*REC_W]);
     end
-    sch_pick_best = best_of_four(sch_pick_stage_q);
+    sch_pick_best = best_of_four(sch_pick_stage_q[0+:4*REC_W]);
+    for (i = 1; i < QUADS / 4; i = i + 1) begin
+      sch_pick_best =
+          best_of_two(sch_pick_best, best_of_four(sch_pick_stage_q[i*4*REC_W+:4*REC_W]));
+    end
   end
 
   // ==========================================================================
   // Scan: one candidate per cycle, once around from the first member
   // ==========================================================================
-  wire [SM_SLOT_W-1:0]            sch_cand_slot     = sch_first_q + sch_step_q;
+  wire [SM_CAND_W-1:0]            sch_cand_slot     = sch_cand_q;
   wire [SM_WEIGHT_W-1:0]          sch_cand_weight   = slot_weight[sch_cand_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
   wire [SM_GROUP_W-1:0]           sch_cand_group    = slot_group[sch_cand_slot*SM_GROUP_W+:SM_GROUP_W];
   wire [SM_FOLD_W-1:0]            sch_cand_fold     = sch_cfg_fold[sch_cand_slot*SM_FOLD_W+:SM_FOLD_W];
-  wire                            sch_first_step    = (sch_step_q == {SM_SLOT_W{1'b0}});
-  wire                            sch_last_step     = !parallel || (&sch_step_q);
+  wire                            sch_cand_rom      = sch_cfg_rom[sch_cand_slot];
+  wire [C-1:0]                    sch_cand_onehot   = {{(C - 1) {1'b0}}, 1'b1} << sch_cand_slot;
+  wire                            sch_first_step    = (sch_step_q == {SM_CAND_W{1'b0}});
+  wire                            sch_last_step     = !parallel || (sch_step_q == LAST);
 
   wire                            sch_cand_fits     = {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight} <=
                                                       sch_remaining_q;
   wire                            sch_cand_group_ok = (sch_cand_group == {SM_GROUP_W{1'b0}}) ||
                                                       !sch_group_used_q[sch_cand_group];
-  wire                            sch_cand_fold_ok  = !prog_fast_row || (sch_cand_fold == form_fold);
+  wire                            sch_cand_kind_ok  = (sch_cand_rom == sch_rom_q);
+  wire                            sch_cand_fold_ok  = !prog_fast_row || sch_rom_q || (sch_cand_fold == form_fold);
   wire                            sch_cand_take     = sch_first_step ||
                                                       (sch_pending_pad[sch_cand_slot] && sch_cand_fits &&
-                                                       sch_cand_group_ok && sch_cand_fold_ok);
+                                                       sch_cand_group_ok && sch_cand_kind_ok &&
+                                                       sch_cand_fold_ok);
 
   // ==========================================================================
   // Sequencing
@@ -160,24 +186,26 @@ module sm_sched_form (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_state_q      <= F_IDLE;
-      sch_pending_q    <= {S{1'b0}};
-      sch_rr_q         <= {SM_SLOT_W{1'b0}};
-      sch_pick_stage_q <= {4*CAND_W{1'b0}};
-      sch_first_q      <= {SM_SLOT_W{1'b0}};
-      sch_step_q       <= {SM_SLOT_W{1'b0}};
+      sch_pending_q    <= {C{1'b0}};
+      sch_rr_q         <= {SM_CAND_W{1'b0}};
+      sch_pick_stage_q <= {QUADS*REC_W{1'b0}};
+      sch_first_q      <= {SM_CAND_W{1'b0}};
+      sch_cand_q       <= {SM_CAND_W{1'b0}};
+      sch_step_q       <= {SM_CAND_W{1'b0}};
+      sch_rom_q        <= 1'b0;
       sch_remaining_q  <= {SM_TOK_W{1'b0}};
       sch_group_used_q <= {GROUPS{1'b0}};
       form_done        <= 1'b0;
       form_empty       <= 1'b0;
-      form_mask        <= {S{1'b0}};
+      form_mask        <= {C{1'b0}};
       form_fold        <= {SM_FOLD_W{1'b0}};
     end else begin
       form_done <= 1'b0;
 
       // run and loop bookkeeping
       if (cmd_start) begin
-        sch_rr_q      <= {SM_SLOT_W{1'b0}};
-        sch_pending_q <= {S{1'b0}};
+        sch_rr_q      <= {SM_CAND_W{1'b0}};
+        sch_pending_q <= {C{1'b0}};
       end
       if (loop_begin) begin
         sch_pending_q <= loop_pending;
@@ -199,12 +227,13 @@ module sm_sched_form (
           end
 
           F_PICK2: begin
-            sch_first_q      <= sch_pick_best[SM_SLOT_W-1:0];
-            sch_step_q       <= {SM_SLOT_W{1'b0}};
+            sch_first_q      <= sch_pick_best[SM_CAND_W-1:0];
+            sch_cand_q       <= sch_pick_best[SM_CAND_W-1:0];
+            sch_step_q       <= {SM_CAND_W{1'b0}};
             sch_remaining_q  <= budget;
             sch_group_used_q <= {GROUPS{1'b0}};
-            form_mask        <= {S{1'b0}};
-            if (sch_pick_best[CAND_W-1]) begin
+            form_mask        <= {C{1'b0}};
+            if (sch_pick_best[REC_W-1]) begin
               sch_state_q <= F_SCAN;
             end else begin
               form_empty  <= 1'b1;
@@ -213,9 +242,10 @@ module sm_sched_form (
             end
           end
 
+          // The first member decides the kind of the session.
           F_SCAN: begin
             if (sch_cand_take) begin
-              form_mask[sch_cand_slot] <= 1'b1;
+              form_mask                <= form_mask | sch_cand_onehot;
               sch_remaining_q          <= sch_remaining_q -
                                           {{(SM_TOK_W-SM_WEIGHT_W){1'b0}}, sch_cand_weight};
               if (sch_cand_group != {SM_GROUP_W{1'b0}}) begin
@@ -224,18 +254,20 @@ module sm_sched_form (
             end
             if (sch_first_step) begin
               form_fold <= sch_cand_fold;
+              sch_rom_q <= sch_cand_rom;
             end
 
             if (sch_last_step) begin
               sch_state_q <= F_UPDATE;
             end else begin
               sch_step_q <= sch_step_q + 1'b1;
+              sch_cand_q <= (sch_cand_q == LAST) ? {SM_CAND_W{1'b0}} : sch_cand_q + 1'b1;
             end
           end
 
           F_UPDATE: begin
             sch_pending_q <= sch_pending_q & ~form_mask;
-            sch_rr_q      <= sch_first_q + 1'b1;
+            sch_rr_q      <= (sch_first_q == LAST) ? {SM_CAND_W{1'b0}} : sch_first_q + 1'b1;
             form_empty    <= 1'b0;
             form_done     <= 1'b1;
             sch_state_q   <= F_IDLE;

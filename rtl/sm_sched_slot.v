@@ -32,7 +32,7 @@ module sm_sched_slot (
 
   `include "sm_defs.vh"
 
-  localparam S = SM_SLOTS;
+  localparam C = SM_CANDS;
 
   // verilog_format: off (port table)
   input  wire                     clk;
@@ -41,18 +41,18 @@ module sm_sched_slot (
   // configuration
   input  wire [23:0]              hold_limit;
   input  wire [15:0]              qtimeout;
-  input  wire [S*SM_WEIGHT_W-1:0] slot_weight;
+  input  wire [C*SM_WEIGHT_W-1:0] slot_weight;
   input  wire                     testmode_en;
-  input  wire [SM_SLOT_W-1:0]     testmode_slot;
+  input  wire [SM_CAND_W-1:0]     testmode_slot;
 
   // March scheduler and owners
   input  wire                     march_idle;
-  input  wire [S-1:0]             quiesce_ack;
+  input  wire [C-1:0]             quiesce_ack;
 
   // in-field engine
   input  wire                     te_busy;
   input  wire                     te_sess_req;
-  input  wire [SM_SLOT_W-1:0]     te_sess_slot;
+  input  wire [SM_CAND_W-1:0]     te_sess_slot;
   input  wire                     te_sess_done;
   input  wire                     te_word_idle;
 
@@ -68,11 +68,11 @@ module sm_sched_slot (
   output reg                      te_hold;
 
   // quiesce
-  output wire [S-1:0]             quiesce_req;
-  output wire [S-1:0]             quiesce_mode;
-  output wire [S-1:0]             slot_test;
-  output wire [S-1:0]             slot_transparent;
-  output wire [S-1:0]             tm_qtimed;
+  output wire [C-1:0]             quiesce_req;
+  output wire [C-1:0]             quiesce_mode;
+  output wire [C-1:0]             slot_test;
+  output wire [C-1:0]             slot_transparent;
+  output wire [C-1:0]             tm_qtimed;
   // verilog_format: on
 
   // ==========================================================================
@@ -90,14 +90,14 @@ module sm_sched_slot (
   // verilog_format: on
 
   reg  [2:0]                      sch_te_state_q;
-  reg  [SM_SLOT_W-1:0]            sch_te_slot_q;
+  reg  [SM_CAND_W-1:0]            sch_te_slot_q;
   reg                             sch_te_req_q;
   reg  [15:0]                     sch_te_count_q;
   reg  [23:0]                     sch_te_held_q;
   reg                             sch_te_drop_q;
 
-  wire [S-1:0]                    sch_te_onehot    = {{(S - 1) {1'b0}}, 1'b1} << sch_te_slot_q;
-  wire                            sch_te_ack       = quiesce_ack[sch_te_slot_q];
+  wire [C-1:0]                    sch_te_onehot    = {{(C - 1) {1'b0}}, 1'b1} << sch_te_slot_q;
+  wire                            sch_te_ack       = |(sch_te_onehot & quiesce_ack);
   wire                            sch_te_timeout   = ({1'b0, sch_te_count_q} + 17'd1) >= {1'b0, qtimeout};
   wire                            sch_te_limit     = (hold_limit != 24'd0) &&
                                                      (({1'b0, sch_te_held_q} + 25'd1) >= {1'b0, hold_limit});
@@ -119,7 +119,7 @@ module sm_sched_slot (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_te_state_q <= T_IDLE;
-      sch_te_slot_q  <= {SM_SLOT_W{1'b0}};
+      sch_te_slot_q  <= {SM_CAND_W{1'b0}};
       sch_te_req_q   <= 1'b0;
       sch_te_count_q <= 16'd0;
       sch_te_held_q  <= 24'd0;
@@ -234,10 +234,11 @@ module sm_sched_slot (
   reg                             sch_tm_req_q;
   reg                             sch_tm_acked_q;
   reg                             sch_tm_blocked_q;
-  reg  [SM_SLOT_W-1:0]            sch_tm_slot_q;
+  reg  [SM_CAND_W-1:0]            sch_tm_slot_q;
   reg  [15:0]                     sch_tm_count_q;
 
-  wire [S-1:0]                    sch_tm_onehot  = {{(S - 1) {1'b0}}, 1'b1} << sch_tm_slot_q;
+  wire [C-1:0]                    sch_tm_onehot  = {{(C - 1) {1'b0}}, 1'b1} << sch_tm_slot_q;
+  wire [C-1:0]                    sch_tm_new_onehot = {{(C - 1) {1'b0}}, 1'b1} << testmode_slot;
   wire                            sch_tm_want    = testmode_en && march_idle && !te_busy;
   wire                            sch_tm_ack_now = |(sch_tm_onehot & quiesce_ack);
   wire                            sch_tm_timeout = ({1'b0, sch_tm_count_q} + 17'd1) >= {1'b0, qtimeout};
@@ -245,14 +246,14 @@ module sm_sched_slot (
                                                    sch_tm_timeout;
 
   assign tm_qtimed = (sch_tm_drop && sch_tm_want && (testmode_slot == sch_tm_slot_q)) ?
-                     sch_tm_onehot : {S{1'b0}};
+                     sch_tm_onehot : {C{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sch_tm_req_q     <= 1'b0;
       sch_tm_acked_q   <= 1'b0;
       sch_tm_blocked_q <= 1'b0;
-      sch_tm_slot_q    <= {SM_SLOT_W{1'b0}};
+      sch_tm_slot_q    <= {SM_CAND_W{1'b0}};
       sch_tm_count_q   <= 16'd0;
     end else begin
       if (!sch_tm_want || ((sch_tm_req_q || sch_tm_blocked_q) && (testmode_slot != sch_tm_slot_q))) begin
@@ -262,7 +263,7 @@ module sm_sched_slot (
       end else if (!sch_tm_req_q && !sch_tm_blocked_q) begin
         sch_tm_slot_q  <= testmode_slot;
         sch_tm_count_q <= 16'd0;
-        if (!quiesce_ack[testmode_slot]) begin
+        if ((sch_tm_new_onehot & quiesce_ack) == {C{1'b0}}) begin
           sch_tm_req_q <= 1'b1;
         end
       end else if (sch_tm_req_q && !sch_tm_acked_q) begin
@@ -280,10 +281,10 @@ module sm_sched_slot (
   // ==========================================================================
   // Outputs
   // ==========================================================================
-  assign quiesce_req      = (sch_te_req_q ? sch_te_onehot : {S{1'b0}}) |
-                            (sch_tm_req_q ? sch_tm_onehot : {S{1'b0}});
-  assign quiesce_mode     = sch_te_req_q ? sch_te_onehot : {S{1'b0}};
-  assign slot_test        = sch_tm_acked_q ? sch_tm_onehot : {S{1'b0}};
-  assign slot_transparent = sch_te_req_q ? (sch_te_onehot & quiesce_ack) : {S{1'b0}};
+  assign quiesce_req      = (sch_te_req_q ? sch_te_onehot : {C{1'b0}}) |
+                            (sch_tm_req_q ? sch_tm_onehot : {C{1'b0}});
+  assign quiesce_mode     = sch_te_req_q ? sch_te_onehot : {C{1'b0}};
+  assign slot_test        = sch_tm_acked_q ? sch_tm_onehot : {C{1'b0}};
+  assign slot_transparent = sch_te_req_q ? (sch_te_onehot & quiesce_ack) : {C{1'b0}};
 
 endmodule

@@ -10,9 +10,11 @@ module sm_sched_chk (
     cmd_abort,
     sess_valid,
     sess_mask,
+    sess_rom,
     sess_words,
     sess_width,
     sess_fold,
+    sess_two_port,
     sess_ack,
     loop_done,
     issue_ok,
@@ -36,28 +38,32 @@ module sm_sched_chk (
 );
 
 `include "sm_defs.vh"
+`include "sm_config.vh"
 
   localparam S = SM_SLOTS;
+  localparam C = SM_CANDS;
 
   input logic                      clk;
   input logic                      rst_n;
   input logic                      por_n;
   input logic [SM_TOK_W-1:0]       budget;
-  input logic [S*SM_WEIGHT_W-1:0]  slot_weight;
+  input logic [C*SM_WEIGHT_W-1:0]  slot_weight;
   input logic                      cmd_abort;
   input logic                      sess_valid;
-  input logic [S-1:0]              sess_mask;
+  input logic [C-1:0]              sess_mask;
+  input logic                      sess_rom;
   input logic [SM_WORDS_W-1:0]     sess_words;
   input logic [SM_BIT_W-1:0]       sess_width;
   input logic [SM_FOLD_W-1:0]      sess_fold;
+  input logic                      sess_two_port;
   input logic                      sess_ack;
   input logic                      loop_done;
   input logic                      issue_ok;
-  input logic [S-1:0]              slot_sel;
-  input logic [S-1:0]              slot_test;
-  input logic [S-1:0]              quiesce_req;
-  input logic [S-1:0]              quiesce_mode;
-  input logic [S-1:0]              quiesce_ack;
+  input logic [C-1:0]              slot_sel;
+  input logic [C-1:0]              slot_test;
+  input logic [C-1:0]              quiesce_req;
+  input logic [C-1:0]              quiesce_mode;
+  input logic [C-1:0]              quiesce_ack;
   input logic                      pwr_req;
   input logic [SM_TOK_W-1:0]       pwr_req_count;
   input logic                      pwr_grant;
@@ -69,7 +75,7 @@ module sm_sched_chk (
   input logic                      te_grant;
   input logic                      te_qtimed;
   input logic                      te_hold;
-  input logic [S-1:0]              slot_transparent;
+  input logic [C-1:0]              slot_transparent;
 
   // ==========================================================================
   // Weight of the running memories
@@ -78,7 +84,7 @@ module sm_sched_chk (
 
   always_comb begin
     running_weight = '0;
-    for (int m = 0; m < S; m++) begin
+    for (int m = 0; m < C; m++) begin
       if (slot_sel[m]) begin
         running_weight = running_weight + SM_TOK_W'(slot_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]);
       end
@@ -113,7 +119,7 @@ module sm_sched_chk (
 
   always_comb begin
     te_weight = '0;
-    for (int m = 0; m < S; m++) begin
+    for (int m = 0; m < C; m++) begin
       if (slot_transparent[m]) begin
         te_weight = te_weight + SM_TOK_W'(slot_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]);
       end
@@ -175,6 +181,39 @@ module sm_sched_chk (
       loop_done |=> !loop_done);
 
   // ==========================================================================
+  // Kind of a session
+  // ==========================================================================
+  // RAM candidates come first, so the ROM part of a vector is its top bits.
+  localparam logic [C-1:0] ROM_PART = ~((C)'((64'd1 << S) - 64'd1));
+
+  logic [SM_WORDS_W-1:0]           rom_words;
+
+  always_comb begin
+    rom_words = '0;
+    for (int r = 0; r < SM_ROMS; r++) begin
+      if (sess_mask[S+r] && SM_WORDS_W'(sm_cfg_rom_words(r)) > rom_words) begin
+        rom_words = SM_WORDS_W'(sm_cfg_rom_words(r));
+      end
+    end
+  end
+
+  a_sess_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
+      sess_valid |-> ((sess_mask & ROM_PART) == '0) || ((sess_mask & ~ROM_PART) == '0))
+    else $error("session mixes RAM and ROM members %b", sess_mask);
+
+  a_sess_rom_flag: assert property (@(posedge clk) disable iff (!rst_n)
+      sess_valid |-> (sess_rom == ((sess_mask & ROM_PART) != '0)));
+
+  a_rom_sess_shape: assert property (@(posedge clk) disable iff (!rst_n)
+      sess_valid && sess_rom |->
+        (sess_words == rom_words) && (sess_width == '0) && (sess_fold == '0) && !sess_two_port)
+    else $error("ROM session words %0d (largest %0d), width %0d, fold %0d, two-port %b", sess_words,
+                rom_words, sess_width, sess_fold, sess_two_port);
+
+  a_sel_one_kind: assert property (@(posedge clk) disable iff (!rst_n)
+      ((slot_sel & ROM_PART) == '0) || ((slot_sel & ~ROM_PART) == '0));
+
+  // ==========================================================================
   // In-field sessions
   // ==========================================================================
   a_te_grant_tokens: assert property (@(posedge clk) disable iff (!rst_n)
@@ -192,7 +231,7 @@ module sm_sched_chk (
   // ==========================================================================
   // Quiesce, per slot
   // ==========================================================================
-  for (genvar m = 0; m < S; m++) begin : g_slot
+  for (genvar m = 0; m < C; m++) begin : g_slot
     a_mode_stable: assert property (@(posedge clk) disable iff (!rst_n)
         quiesce_req[m] |=> !quiesce_req[m] || $stable(quiesce_mode[m]));
 
@@ -217,9 +256,11 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .cmd_abort     (cmd_abort),
     .sess_valid    (sess_valid),
     .sess_mask     (sess_mask),
+    .sess_rom      (sess_rom),
     .sess_words    (sess_words),
     .sess_width    (sess_width),
     .sess_fold     (sess_fold),
+    .sess_two_port (sess_two_port),
     .sess_ack      (sess_ack),
     .loop_done     (loop_done),
     .issue_ok      (issue_ok),

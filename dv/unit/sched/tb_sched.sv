@@ -82,6 +82,23 @@ module tb;
   wire                       te_hold;
   wire  [S-1:0]              slot_transparent;
 
+  // ROM candidates, idle in the RAM cases
+  localparam int R = SM_ROMS;
+  logic [R*SM_WEIGHT_W-1:0]  rom_weight = '0;
+  logic [R*SM_GROUP_W-1:0]   rom_group = '0;
+  logic [R-1:0]              rom_enable = '0;
+  logic [R-1:0]              rom_quiesce_ack = '0;
+  wire                       sess_rom;
+  wire  [R-1:0]              rom_sess_mask;
+  wire  [R-1:0]              rom_slot_sel;
+  wire  [R-1:0]              rom_slot_test;
+  wire  [R-1:0]              rom_quiesce_req;
+  wire  [R-1:0]              rom_quiesce_mode;
+  wire  [R-1:0]              rom_unsched;
+  wire  [R-1:0]              rom_qtimed;
+  wire  [R-1:0]              rom_slot_transparent;
+  wire  [R-1:0]              rom_form_mask;
+
   sm_sched dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -91,17 +108,18 @@ module tb;
       .wait_limit   (wait_limit),
       .hold_limit   (hold_limit),
       .qtimeout     (qtimeout),
-      .slot_weight  (slot_weight),
-      .slot_group   (slot_group),
-      .slot_enable  (slot_enable),
+      .slot_weight  ({rom_weight, slot_weight}),
+      .slot_group   ({rom_group, slot_group}),
+      .slot_enable  ({rom_enable, slot_enable}),
       .testmode_en  (testmode_en),
-      .testmode_slot(testmode_slot),
+      .testmode_slot({1'b0, testmode_slot}),
       .prog_fast_row(prog_fast_row),
       .cmd_start    (cmd_start),
       .cmd_abort    (cmd_abort),
       .loop_begin   (loop_begin),
       .sess_valid   (sess_valid),
-      .sess_mask    (sess_mask),
+      .sess_mask    ({rom_sess_mask, sess_mask}),
+      .sess_rom     (sess_rom),
       .sess_words   (sess_words),
       .sess_width   (sess_width),
       .sess_fold    (sess_fold),
@@ -112,11 +130,11 @@ module tb;
       .issue_ok     (issue_ok),
       .hold         (hold),
       .seq_idle     (seq_idle),
-      .slot_sel     (slot_sel),
-      .slot_test    (slot_test),
-      .quiesce_req  (quiesce_req),
-      .quiesce_mode (quiesce_mode),
-      .quiesce_ack  (quiesce_ack),
+      .slot_sel     ({rom_slot_sel, slot_sel}),
+      .slot_test    ({rom_slot_test, slot_test}),
+      .quiesce_req  ({rom_quiesce_req, quiesce_req}),
+      .quiesce_mode ({rom_quiesce_mode, quiesce_mode}),
+      .quiesce_ack  ({rom_quiesce_ack, quiesce_ack}),
       .pwr_req      (pwr_req),
       .pwr_req_count(pwr_req_count),
       .pwr_grant    (pwr_grant),
@@ -125,18 +143,18 @@ module tb;
       .tokens_held  (tokens_held),
       .wait_over    (wait_over),
       .wait_cycles  (wait_cycles),
-      .unsched      (unsched),
-      .qtimed       (qtimed),
+      .unsched      ({rom_unsched, unsched}),
+      .qtimed       ({rom_qtimed, qtimed}),
       .slot_done    (slot_done),
       .te_busy      (te_busy),
       .te_sess_req  (te_sess_req),
-      .te_sess_slot (te_sess_slot),
+      .te_sess_slot ({1'b0, te_sess_slot}),
       .te_sess_done (te_sess_done),
       .te_word_idle (te_word_idle),
       .te_grant     (te_grant),
       .te_qtimed    (te_qtimed),
       .te_hold      (te_hold),
-      .slot_transparent(slot_transparent)
+      .slot_transparent({rom_slot_transparent, slot_transparent})
   );
 
   // ==========================================================================
@@ -162,17 +180,17 @@ module tb;
       .rst_n        (form_rst_n),
       .parallel     (form_parallel),
       .budget       (form_budget),
-      .slot_weight  (form_weight),
-      .slot_group   (form_group),
+      .slot_weight  ({rom_weight, form_weight}),
+      .slot_group   ({rom_group, form_group}),
       .prog_fast_row(1'b0),
       .cmd_start    (form_cmd_start),
       .loop_begin   (form_loop_begin),
-      .loop_pending (form_pending),
+      .loop_pending ({R'(0), form_pending}),
       .form_start   (form_start),
       .form_cancel  (form_cancel),
       .form_done    (form_done),
       .form_empty   (form_empty),
-      .form_mask    (form_mask),
+      .form_mask    ({rom_form_mask, form_mask}),
       .form_fold    (form_fold)
   );
 
