@@ -59,7 +59,7 @@ module sm_rf_prog (
         end
       end
 
-      localparam [SM_ELEM_W-1:0] INDEX = n;
+      localparam [SM_ELEM_W:0] INDEX = n;
 
       sm_rom u_rom (
           .index  (INDEX),

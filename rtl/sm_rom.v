@@ -11,7 +11,7 @@ module sm_rom (
   // ==========================================================================
   // Ports
   // ==========================================================================
-  input wire [SM_ELEM_W-1:0] index;
+  input wire [SM_ELEM_W:0] index;
   output reg [31:0] element;
 
   // ==========================================================================
@@ -26,6 +26,7 @@ module sm_rom (
   localparam [SM_OPCODE_W-1:0] W1 = {SM_OPK_WRITE, 1'b1};
   localparam [SM_OPCODE_W-1:0] R0 = {SM_OPK_READ, 1'b0};
   localparam [SM_OPCODE_W-1:0] R1 = {SM_OPK_READ, 1'b1};
+  localparam [SM_OPCODE_W-1:0] RN = {SM_OPK_READNC, 1'b0};
 
   localparam [2:0] ONE_OP = 3'd0;
   localparam [2:0] TWO_OPS = 3'd1;
@@ -36,24 +37,37 @@ module sm_rom (
   // ==========================================================================
   // Table
   // ==========================================================================
-  // Entries 0..7 hold MATS+, entries 8..15 hold March C-.
+  // Entries 0..7 hold MATS+, entries 8..15 hold March C-. The signature
+  // program of ROM sessions sits in the upper half of the index, which the
+  // register window never reaches.
   always @* begin
-    case (index)
-      // MATS+
-      4'd0: element = {PORT_A, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
-      4'd1: element = {PORT_A, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
-      4'd2: element = {PORT_A, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
+    element = 32'd0;
+    if (!index[SM_ELEM_W]) begin
+      case (index[SM_ELEM_W-1:0])
+        // MATS+
+        4'd0: element = {PORT_A, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
+        4'd1: element = {PORT_A, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
+        4'd2: element = {PORT_A, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
 
-      // March C-
-      4'd8:  element = {PORT_A, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
-      4'd9:  element = {PORT_A, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
-      4'd10: element = {PORT_B, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W0, R1};
-      4'd11: element = {PORT_B, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W1, R0};
-      4'd12: element = {PORT_A, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
-      4'd13: element = {PORT_B, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, R0};
+        // March C-
+        4'd8:  element = {PORT_A, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, W0};
+        4'd9:  element = {PORT_A, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W1, R0};
+        4'd10: element = {PORT_B, SM_SWEEP_COL, UP, TWO_OPS, NO_OPS6, W0, R1};
+        4'd11: element = {PORT_B, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W1, R0};
+        4'd12: element = {PORT_A, SM_SWEEP_COL, DOWN, TWO_OPS, NO_OPS6, W0, R1};
+        4'd13: element = {PORT_B, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, R0};
 
-      default: element = 32'd0;
-    endcase
+        default: element = 32'd0;
+      endcase
+    end else begin
+      case (index[SM_ELEM_W-1:0])
+        // signature program
+        4'd0: element = {PORT_A, SM_SWEEP_COL, UP, ONE_OP, NO_OPS7, RN};
+        4'd1: element = {PORT_A, SM_SWEEP_COL, DOWN, ONE_OP, NO_OPS7, RN};
+
+        default: element = 32'd0;
+      endcase
+    end
   end
 
 endmodule

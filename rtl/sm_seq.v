@@ -18,6 +18,7 @@ module sm_seq (
     loop_begin,
     sess_valid,
     sess_mask,
+    sess_rom,
     sess_words,
     sess_width,
     sess_fold,
@@ -47,7 +48,9 @@ module sm_seq (
     sess_active,
     sess_cycles,
     run_cycles,
-    sess_count
+    sess_count,
+    rom_sig_init,
+    rom_sig_cmp
 );
 
   `include "sm_defs.vh"
@@ -76,10 +79,12 @@ module sm_seq (
   // scheduler
   output reg loop_begin;
   input wire sess_valid;
-  // The session mask steers the collars directly and is not needed here.
+  // The session mask steers the collars directly. Only its ROM members are
+  // needed here, for their signature pulses.
   /* verilator lint_off UNUSEDSIGNAL */
-  input wire [SM_SLOTS-1:0] sess_mask;
+  input wire [SM_CANDS-1:0] sess_mask;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire sess_rom;
   input wire [SM_WORDS_W-1:0] sess_words;
   input wire [SM_BIT_W-1:0] sess_width;
   input wire [SM_FOLD_W-1:0] sess_fold;
@@ -116,6 +121,10 @@ module sm_seq (
   output reg [31:0] sess_cycles;
   output reg [31:0] run_cycles;
   output reg [15:0] sess_count;
+
+  // ROM signatures
+  output wire [SM_ROMS-1:0] rom_sig_init;
+  output wire [SM_ROMS-1:0] rom_sig_cmp;
 
   // ==========================================================================
   // Run states
@@ -176,13 +185,52 @@ module sm_seq (
   wire [SM_BGIDX_W-1:0] seq_walk_idx;
   wire seq_walk_last;
 
+  // ROM sessions run the signature program with a fixed configuration
+  wire [SM_BG_KINDS-1:0] seq_bg_sel;
+  wire [SM_ADDR_W-1:0] seq_addr_lo;
+  wire [SM_ADDR_W-1:0] seq_addr_hi;
+  wire [31:0] seq_prog_elem;
+  wire [SM_ELEM_W:0] seq_prog_count;
+  wire seq_two_port;
+  wire seq_rom_sess;
+  wire seq_rom_compared;
+  wire seq_rom_cmp_busy;
+
+  sm_seq_rom u_seq_rom (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .sess_take     (seq_sess_take),
+      .sess_run      (!seq_abort_seen_q),
+      .sess_rom      (sess_rom),
+      .sess_members  (sess_mask[SM_CANDS-1:SM_SLOTS]),
+      .stream_end    ((seq_run_state_q == RUN_SESS) && seq_issue_done),
+      .bg_sel        (bg_sel),
+      .addr_lo       (addr_lo),
+      .addr_hi       (addr_hi),
+      .prog_idx      (seq_fetch_elem_q),
+      .prog_elem     (prog_elem),
+      .prog_count    (prog_count),
+      .sess_two_port (sess_two_port),
+      .run_bg_sel    (seq_bg_sel),
+      .run_addr_lo   (seq_addr_lo),
+      .run_addr_hi   (seq_addr_hi),
+      .run_prog_elem (seq_prog_elem),
+      .run_prog_count(seq_prog_count),
+      .run_two_port  (seq_two_port),
+      .rom_sess      (seq_rom_sess),
+      .compared      (seq_rom_compared),
+      .cmp_busy      (seq_rom_cmp_busy),
+      .rom_sig_init  (rom_sig_init),
+      .rom_sig_cmp   (rom_sig_cmp)
+  );
+
   wire [SM_ELEM_W:0] seq_fetch_next = {1'b0, seq_fetch_elem_q} + 1'b1;
-  wire seq_fetch_elem_last = (seq_fetch_next >= prog_count);
+  wire seq_fetch_elem_last = (seq_fetch_next >= seq_prog_count);
   wire seq_two_passes = (port_mode == SM_PORTM_A_B) && seq_sess_two_port_q;
   wire seq_fetch_pass_last = seq_fetch_pass_q || !seq_two_passes;
   wire seq_fetch_bg_next = seq_fetch_elem_last && seq_fetch_pass_last;
   wire seq_fetch_last = seq_fetch_bg_next && seq_walk_last;
-  wire seq_sess_has_work = (bg_sel != {SM_BG_KINDS{1'b0}}) && (prog_count != {(SM_ELEM_W + 1) {1'b0}});
+  wire seq_sess_has_work = (seq_bg_sel != {SM_BG_KINDS{1'b0}}) && (seq_prog_count != {(SM_ELEM_W + 1) {1'b0}});
 
   wire seq_prep_skip = seq_prep_pause_q ? seq_pause_zero_q : seq_addr_empty;
 
@@ -221,7 +269,7 @@ module sm_seq (
     end else begin
       if (seq_sess_take) begin
         seq_sess_width_q <= sess_width;
-        seq_sess_two_port_q <= sess_two_port;
+        seq_sess_two_port_q <= seq_two_port;
       end
       seq_pause_zero_q <= (pause_len == 24'd0);
     end
@@ -230,7 +278,7 @@ module sm_seq (
   sm_data_gen u_data_gen (
       .clk   (clk),
       .rst_n (rst_n),
-      .bg_sel(bg_sel),
+      .bg_sel(seq_bg_sel),
       .width (seq_sess_width_q),
       .first (seq_sess_take),
       .next  (seq_issuing && seq_fetch_step && seq_fetch_bg_next),
@@ -252,7 +300,7 @@ module sm_seq (
       seq_read_valid_q <= 1'b0;
     end else begin
       if (seq_read_load) begin
-        seq_read_word_q    <= prog_elem;
+        seq_read_word_q    <= seq_prog_elem;
         seq_read_elem_q    <= seq_fetch_elem_q;
         seq_read_bg_kind_q <= seq_walk_kind;
         seq_read_bg_idx_q  <= (seq_walk_kind == SM_BG_WALK) ? seq_walk_idx : {SM_BGIDX_W{1'b0}};
@@ -381,8 +429,8 @@ module sm_seq (
   sm_addr_gen u_addr_gen (
       .clk       (clk),
       .rst_n     (rst_n),
-      .addr_lo   (addr_lo),
-      .addr_hi   (addr_hi),
+      .addr_lo   (seq_addr_lo),
+      .addr_hi   (seq_addr_hi),
       .sess_load (seq_sess_take),
       .sess_words(sess_words),
       .sess_fold (sess_fold),
@@ -471,6 +519,9 @@ module sm_seq (
 
   assign idle = (seq_quiet_q == QUIET_FULL);
 
+  // a ROM session also waits for its signature verdict
+  wire seq_drain_end = (seq_run_state_q == RUN_DRAIN) && idle && !seq_rom_cmp_busy;
+
   // ==========================================================================
   // Run, loop and session control
   // ==========================================================================
@@ -548,7 +599,7 @@ module sm_seq (
         end
 
         RUN_DRAIN: begin
-          if (idle) begin
+          if (seq_drain_end) begin
             seq_run_state_q <= RUN_WAIT;
             sess_done <= 1'b1;
           end
@@ -590,7 +641,7 @@ module sm_seq (
         end else if (sess_active && !sess_done && (sess_cycles != 32'hFFFF_FFFF)) begin
           sess_cycles <= sess_cycles + 1'b1;
         end
-        if (seq_run_state_q == RUN_DRAIN && idle && !seq_abort_seen_q && (sess_count != 16'hFFFF)) begin
+        if (seq_drain_end && (seq_rom_sess ? seq_rom_compared : !seq_abort_seen_q) && (sess_count != 16'hFFFF)) begin
           sess_count <= sess_count + 1'b1;
         end
       end

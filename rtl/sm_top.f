@@ -19,6 +19,7 @@ rtl/sm_sched_slot.v
 rtl/sm_sched.v
 rtl/sm_addr_gen.v
 rtl/sm_data_gen.v
+rtl/sm_seq_rom.v
 rtl/sm_seq.v
 rtl/sm_addr_map.v
 rtl/sm_data_expand.v

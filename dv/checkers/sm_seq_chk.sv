@@ -234,7 +234,7 @@ bind sm_seq sm_seq_chk u_sm_seq_chk (
     .fire       (seq_fire),
     .step_addr  (seq_step_addr),
     .step_mirror(seq_step_mirror),
-    .sess_mask  (sess_mask),
+    .sess_mask  (sess_mask[SM_SLOTS-1:0]),
     .addr_lo    (addr_lo),
     .addr_hi    (addr_hi)
 );

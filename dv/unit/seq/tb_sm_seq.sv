@@ -33,7 +33,8 @@ module tb;
   logic [SM_ELEM_W:0]     prog_count = 5'd1;
   logic                   loop_begin;
   logic                   sess_valid = 1'b0;
-  logic [SM_SLOTS-1:0]    sess_mask = '0;
+  logic [SM_CANDS-1:0]    sess_mask = '0;
+  logic                   sess_rom = 1'b0;
   logic [SM_WORDS_W-1:0]  sess_words = '0;
   logic [SM_BIT_W-1:0]    sess_width = '0;
   logic [SM_FOLD_W-1:0]   sess_fold = '0;
@@ -64,6 +65,8 @@ module tb;
   logic [31:0]            sess_cycles;
   logic [31:0]            run_cycles;
   logic [15:0]            sess_count;
+  logic [SM_ROMS-1:0]     rom_sig_init;
+  logic [SM_ROMS-1:0]     rom_sig_cmp;
 
   logic [31:0]            prog_store[SM_ELEMS];
 
@@ -91,6 +94,7 @@ module tb;
       .loop_begin (loop_begin),
       .sess_valid (sess_valid),
       .sess_mask  (sess_mask),
+      .sess_rom   (sess_rom),
       .sess_words (sess_words),
       .sess_width (sess_width),
       .sess_fold  (sess_fold),
@@ -120,7 +124,9 @@ module tb;
       .sess_active(sess_active),
       .sess_cycles(sess_cycles),
       .run_cycles (run_cycles),
-      .sess_count (sess_count)
+      .sess_count (sess_count),
+      .rom_sig_init(rom_sig_init),
+      .rom_sig_cmp(rom_sig_cmp)
   );
 
   // ==========================================================================
@@ -399,7 +405,7 @@ module tb;
             sch_state <= SCH_IDLE;
           end else if (sch_delay == 0) begin
             sess_valid <= 1'b1;
-            sess_mask  <= 16'(1 << sch_sess);
+            sess_mask  <= SM_CANDS'(1) << sch_sess;
             sess_words <= 15'(cfg_words[sch_sess]);
             sess_width <= 7'(cfg_width[sch_sess]);
             sess_fold  <= 3'(cfg_fold[sch_sess]);
