@@ -54,6 +54,8 @@ module sm_access (
   // Ports
   // ==========================================================================
   localparam S = SM_SLOTS;
+  localparam R = SM_ROMS;
+  localparam C = SM_CANDS;
 
   input wire clk;
   input wire rst_n;
@@ -94,20 +96,20 @@ module sm_access (
 
   // run state
   input wire busy;
-  input wire [S-1:0] slot_test;
+  input wire [C-1:0] slot_test;
   input wire sess_active;
   input wire te_busy;
 
-  // collar direct-access port
-  output wire [S-1:0] dir_req;
+  // collar direct-access port, RAM slots then ROM slots
+  output wire [C-1:0] dir_req;
   output wire [SM_DOP_W-1:0] dir_op;
   output wire dir_port;
   output wire [SM_ADDR_W-1:0] dir_addr;
   output wire [SM_DATA_W-1:0] dir_wdata;
   output wire [SM_BE_W-1:0] dir_be;
-  input wire [S-1:0] dir_ready;
-  input wire [S-1:0] dir_rvalid;
-  input wire [S*SM_DATA_W-1:0] dir_rdata;
+  input wire [C-1:0] dir_ready;
+  input wire [C-1:0] dir_rvalid;
+  input wire [C*SM_DATA_W-1:0] dir_rdata;
   input wire [S-1:0] dir_corr;
   input wire [S-1:0] dir_uncorr;
 
@@ -125,6 +127,13 @@ module sm_access (
   localparam BD_SLOT_LSB = 16;
   localparam DATA2_W = SM_DATA_W - 64;
   localparam SLOT_N = 1 << SM_SLOT_W;
+  localparam CAND_N = 1 << SM_CAND_W;
+  localparam BD_ROM_BIT = SM_BD_ADDR_ROM;
+  localparam [0:0] HAS_ROM = (R > 0) ? 1'b1 : 1'b0;
+
+  localparam [SM_CAND_W-1:0] RAM_END = S;
+  localparam [SM_CAND_W-1:0] ROM_END = R;
+  localparam [SM_CAND_W-1:0] NO_CAND = CAND_N - 1;
 
   reg [1:0] acc_bd_state_q;
   reg acc_bd_tap_q;
@@ -137,6 +146,7 @@ module sm_access (
   reg [SM_BE_W-1:0] acc_bd_be_q;
   reg [SM_ADDR_W-1:0] acc_bd_addr_q;
   reg [SM_SLOT_W-1:0] acc_bd_slot_q;
+  reg acc_bd_rom_q;
   reg [31:0] acc_bd_data0_q;
   reg [31:0] acc_bd_data1_q;
   reg [DATA2_W-1:0] acc_bd_data2_q;
@@ -206,7 +216,9 @@ module sm_access (
   // Backdoor registers
   // ==========================================================================
   wire [31:0] acc_bd_addr_word = {
-    {(32 - BD_SLOT_LSB - SM_SLOT_W) {1'b0}},
+    {(31 - BD_ROM_BIT) {1'b0}},
+    acc_bd_rom_q,
+    {(BD_ROM_BIT - BD_SLOT_LSB - SM_SLOT_W) {1'b0}},
     acc_bd_slot_q,
     {(BD_SLOT_LSB - SM_ADDR_W) {1'b0}},
     acc_bd_addr_q
@@ -241,24 +253,44 @@ module sm_access (
   wire [SLOT_N-1:0] acc_two_port_slots = TWO_PORT_SLOTS;
 
   // ==========================================================================
+  // Backdoor target
+  // ==========================================================================
+  // A slot or ROM that is not built gets an index that matches no candidate,
+  // so that its command is refused as one whose memory is not in test mode.
+  wire [SM_CAND_W-1:0] acc_bd_ram = {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, acc_bd_slot_q};
+  wire [SM_CAND_W-1:0] acc_bd_rom = {{(SM_CAND_W - SM_ROM_W) {1'b0}}, acc_bd_slot_q[SM_ROM_W-1:0]};
+  wire                 acc_bd_rom_absent = (acc_bd_rom >= ROM_END);
+  wire [SM_CAND_W-1:0] acc_bd_cand = acc_bd_rom_q ?
+      (acc_bd_rom_absent ? NO_CAND : RAM_END + acc_bd_rom) :
+      ((acc_bd_ram < RAM_END) ? acc_bd_ram : NO_CAND);
+
+  wire [CAND_N-1:0] acc_test_all = {{(CAND_N - C) {1'b0}}, slot_test};
+  wire [CAND_N-1:0] acc_ready_all = {{(CAND_N - C) {1'b0}}, dir_ready};
+  wire [CAND_N-1:0] acc_rvalid_all = {{(CAND_N - C) {1'b0}}, dir_rvalid};
+  wire [CAND_N*SM_DATA_W-1:0] acc_rdata_all = {{((CAND_N - C) * SM_DATA_W) {1'b0}}, dir_rdata};
+
+  // ==========================================================================
   // Backdoor command
   // ==========================================================================
-  wire acc_bd_cmd_bad = (acc_bd_decode_q & acc_bd_we_q) |
+  // A ROM takes a raw read alone.
+  wire acc_bd_ram_bad = (acc_bd_decode_q & acc_bd_we_q) |
       (acc_bd_decode_q & ~acc_ecc_slots[acc_bd_slot_q]) | (acc_bd_port_q & ~acc_bd_decode_q) |
       (acc_bd_port_q & ~acc_two_port_slots[acc_bd_slot_q]);
+  wire acc_bd_rom_bad = acc_bd_we_q | acc_bd_decode_q | acc_bd_port_q | acc_bd_rom_absent;
+  wire acc_bd_cmd_bad = acc_bd_rom_q ? acc_bd_rom_bad : acc_bd_ram_bad;
 
   // Acceptance is checked the cycle after the command is taken, when a START
   // accepted just before it has already raised the run state.
-  wire                 acc_bd_slot_test = slot_test[acc_bd_slot_q];
-  wire                 acc_bd_slot_ready = dir_ready[acc_bd_slot_q];
-  wire                 acc_bd_slot_rvalid = dir_rvalid[acc_bd_slot_q];
+  wire                 acc_bd_slot_test = acc_test_all[acc_bd_cand];
+  wire                 acc_bd_slot_ready = acc_ready_all[acc_bd_cand];
+  wire                 acc_bd_slot_rvalid = acc_rvalid_all[acc_bd_cand];
   wire                 acc_bd_allowed = ~busy & ~sess_active & ~te_busy & acc_bd_slot_test &
       ~acc_bd_cmd_bad;
   wire                 acc_bd_refuse = (acc_bd_state_q == BD_CHECK) & ~acc_bd_allowed;
   wire                 acc_bd_asking = ((acc_bd_state_q == BD_CHECK) & acc_bd_allowed) | (acc_bd_state_q == BD_REQ);
   wire                 acc_bd_lost = (acc_bd_state_q == BD_REQ) & ~acc_bd_slot_ready & ~acc_bd_slot_test;
   wire                 acc_bd_finish = (acc_bd_state_q == BD_WAIT) & acc_bd_slot_rvalid;
-  wire [SM_DATA_W-1:0] acc_bd_rdata = dir_rdata[acc_bd_slot_q*SM_DATA_W+:SM_DATA_W];
+  wire [SM_DATA_W-1:0] acc_bd_rdata = acc_rdata_all[acc_bd_cand*SM_DATA_W+:SM_DATA_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,6 +333,7 @@ module sm_access (
     if (!rst_n) begin
       acc_bd_addr_q  <= {SM_ADDR_W{1'b0}};
       acc_bd_slot_q  <= {SM_SLOT_W{1'b0}};
+      acc_bd_rom_q   <= 1'b0;
       acc_bd_data0_q <= 32'd0;
       acc_bd_data1_q <= 32'd0;
       acc_bd_data2_q <= {DATA2_W{1'b0}};
@@ -312,6 +345,8 @@ module sm_access (
         acc_bd_addr_q <= (acc_bd_addr_q & ~acc_lane_mask[SM_ADDR_W-1:0]) | acc_wr_bits[SM_ADDR_W-1:0];
         acc_bd_slot_q <= (acc_bd_slot_q & ~acc_lane_mask[BD_SLOT_LSB+:SM_SLOT_W]) |
             acc_wr_bits[BD_SLOT_LSB+:SM_SLOT_W];
+        acc_bd_rom_q <= ((acc_bd_rom_q & ~acc_lane_mask[BD_ROM_BIT]) | acc_wr_bits[BD_ROM_BIT]) &
+            HAS_ROM;
       end
       if (acc_local_write & acc_hit_bd_data0)
         acc_bd_data0_q <= (acc_bd_data0_q & ~acc_lane_mask) | acc_wr_bits;
@@ -336,9 +371,9 @@ module sm_access (
   // ==========================================================================
   // Direct-access port
   // ==========================================================================
-  wire [S-1:0] acc_bd_slot_hot = {{(S - 1) {1'b0}}, 1'b1} << acc_bd_slot_q;
+  wire [C-1:0] acc_bd_cand_hot = {{(C - 1) {1'b0}}, 1'b1} << acc_bd_cand;
 
-  assign dir_req   = {S{acc_bd_asking}} & acc_bd_slot_hot;
+  assign dir_req   = {C{acc_bd_asking}} & acc_bd_cand_hot;
 
   assign dir_op    = acc_bd_we_q ? SM_DOP_WRITE : (acc_bd_decode_q ? SM_DOP_DREAD : SM_DOP_READ);
   assign dir_port  = acc_bd_port_q;

@@ -27,7 +27,12 @@ module sm_reg_decode (
     ecc_ready,
     ecc_rvalid,
     ecc_rdata,
-    ecc_err
+    ecc_err,
+    rom_valid,
+    rom_ready,
+    rom_rvalid,
+    rom_rdata,
+    rom_err
 );
 
   // Without the in-field engine its window goes to the register file, which
@@ -75,6 +80,13 @@ module sm_reg_decode (
   input  wire                  ecc_rvalid;
   input  wire [31:0]           ecc_rdata;
   input  wire                  ecc_err;
+
+  // ROM slot registers
+  output wire                  rom_valid;
+  input  wire                  rom_ready;
+  input  wire                  rom_rvalid;
+  input  wire [31:0]           rom_rdata;
+  input  wire                  rom_err;
   // verilog_format: on
 
   // ==========================================================================
@@ -84,20 +96,22 @@ module sm_reg_decode (
                       ((reg_addr >= SM_WIN_SLOT_LO) && (reg_addr <= SM_WIN_SLOT_HI));
   wire rd_in_te = (TE_PRESENT != 0) && (reg_addr >= SM_WIN_TE_LO) && (reg_addr <= SM_WIN_TE_HI);
   wire rd_in_ecc = (reg_addr >= SM_WIN_ECC_LO) && (reg_addr <= SM_WIN_ECC_HI);
+  wire rd_in_rom = (reg_addr >= SM_WIN_ROM_LO) && (reg_addr <= SM_WIN_ROM_HI);
 
   assign rep_valid = reg_valid && rd_in_repair;
   assign te_valid  = reg_valid && rd_in_te;
   assign ecc_valid = reg_valid && rd_in_ecc;
-  assign rf_valid  = reg_valid && !rd_in_repair && !rd_in_te && !rd_in_ecc;
+  assign rom_valid = reg_valid && rd_in_rom;
+  assign rf_valid  = reg_valid && !rd_in_repair && !rd_in_te && !rd_in_ecc && !rd_in_rom;
 
   // ==========================================================================
   // Responses
   // ==========================================================================
   // Every target answers only the access it took, one cycle later, and
   // returns zeros otherwise, so the answers are merged with an OR.
-  assign reg_ready  = rf_ready && rep_ready && te_ready && ecc_ready;
-  assign reg_rvalid = rf_rvalid || rep_rvalid || te_rvalid || ecc_rvalid;
-  assign reg_rdata  = rf_rdata | rep_rdata | te_rdata | ecc_rdata;
-  assign reg_err    = rf_err || rep_err || te_err || ecc_err;
+  assign reg_ready  = rf_ready && rep_ready && te_ready && ecc_ready && rom_ready;
+  assign reg_rvalid = rf_rvalid || rep_rvalid || te_rvalid || ecc_rvalid || rom_rvalid;
+  assign reg_rdata  = rf_rdata | rep_rdata | te_rdata | ecc_rdata | rom_rdata;
+  assign reg_err    = rf_err || rep_err || te_err || ecc_err || rom_err;
 
 endmodule

@@ -69,6 +69,8 @@ module sm_regfile (
     rep_event,
     rep_bira_en,
     ecc_event,
+    rr_rom_enable,
+    rr_rom_fail,
     run_busy,
     irq,
     run_done,
@@ -82,6 +84,8 @@ module sm_regfile (
   // Ports
   // ==========================================================================
   localparam S = SM_SLOTS;
+  localparam R = SM_ROMS;
+  localparam C = SM_CANDS;
 
   input wire clk;
   input wire rst_n;
@@ -113,7 +117,7 @@ module sm_regfile (
   output wire [23:0] hold_limit;
   output wire [15:0] qtimeout;
   output wire testmode_en;
-  output wire [SM_SLOT_W-1:0] testmode_slot;
+  output wire [SM_CAND_W-1:0] testmode_slot;
   output wire [S*SM_WEIGHT_W-1:0] slot_weight;
   output wire [S*SM_GROUP_W-1:0] slot_group;
   output wire [S-1:0] slot_enable;
@@ -155,10 +159,10 @@ module sm_regfile (
   input wire sch_tokens_held;
   input wire sch_wait_over;
   input wire [31:0] sch_wait_cycles;
-  input wire [S-1:0] sch_unsched;
-  input wire [S-1:0] sch_qtimed;
+  input wire [C-1:0] sch_unsched;
+  input wire [C-1:0] sch_qtimed;
   input wire [S-1:0] sch_slot_done;
-  input wire [S-1:0] sch_slot_test;
+  input wire [C-1:0] sch_slot_test;
 
   // in-field engine and repair status
   input wire te_busy;
@@ -169,6 +173,10 @@ module sm_regfile (
   input wire rep_event;
   input wire rep_bira_en;
   input wire ecc_event;
+
+  // ROM slot registers
+  input wire [R-1:0] rr_rom_enable;
+  input wire rr_rom_fail;
 
   // outputs
   output wire irq;
@@ -186,7 +194,6 @@ module sm_regfile (
   localparam REC1_W = SM_REC_W - 32;
   localparam SLOT_CFG_GROUP_LSB = 4;
   localparam SLOT_CFG_ENABLE = 8;
-  localparam TESTMODE_EN_BIT = 8;
   localparam FIFO_ST_EMPTY = 8;
   localparam FIFO_ST_OVERFLOW = 10;
 
@@ -221,8 +228,6 @@ module sm_regfile (
   reg [23:0] rf_wait_limit_q;
   reg [23:0] rf_hold_limit_q;
   reg [15:0] rf_qtimeout_q;
-  reg rf_tm_en_q;
-  reg [SM_SLOT_W-1:0] rf_tm_slot_q;
   reg [INT_W-1:0] rf_int_en_q;
   reg [INT_W-1:0] rf_int_st_q;
   reg [S*SM_WEIGHT_W-1:0] rf_weight_q;
@@ -241,7 +246,7 @@ module sm_regfile (
   reg rf_stopped_last_q;
   reg rf_full_last_q;
   reg rf_wait_over_last_q;
-  reg [S-1:0] rf_qtimed_last_q;
+  reg [C-1:0] rf_qtimed_last_q;
 
   // ==========================================================================
   // Access decode
@@ -253,6 +258,10 @@ module sm_regfile (
   wire [31:0] rf_lane_mask;
   wire [31:0] rf_wr_bits;
   wire rf_wr_ok;
+  wire rf_tm_en;
+  wire rf_tm_refused;
+  wire rf_tm_active;
+  wire [31:0] rf_tm_rd_val;
 
   wire rf_busy = rf_run_busy_q | seq_busy;
   wire rf_fifo_empty = (fc_fifo_level == {SM_FIFO_LVL_W{1'b0}});
@@ -308,9 +317,12 @@ module sm_regfile (
   wire rf_unit_busy = te_busy | rep_loading | rep_busy;
   wire rf_enc_path = rf_mode_q[SM_MODE_ENC_PATH];
   wire rf_enc_path_ok = ~rf_enc_path | (~rep_bira_en & rf_bgsel_q[SM_BG_WALK]);
-  wire rf_start_ok = ~rf_busy & ~rf_tm_en_q & ~rf_unit_busy & (|rf_bgsel_q) &
-                     (rf_addr_lo_q <= rf_addr_hi_q) & (|rf_enable_q) & (rf_algo != SM_ALGO_RSVD) &
-                     ((rf_algo != SM_ALGO_UCODE) | rf_ucode_ok) & rf_enc_path_ok;
+
+  // The pattern rules hold only for a run with RAM slots in it.
+  wire rf_ram_ok = (|rf_bgsel_q) & (rf_addr_lo_q <= rf_addr_hi_q) & (rf_algo != SM_ALGO_RSVD) &
+                   ((rf_algo != SM_ALGO_UCODE) | rf_ucode_ok) & rf_enc_path_ok;
+  wire rf_start_ok = ~rf_busy & ~rf_tm_en & ~rf_unit_busy & (~(|rf_enable_q) | rf_ram_ok) &
+                     ((|rf_enable_q) | (|rr_rom_enable));
 
   wire rf_ctrl_wr = rf_wr & (rf_word == SM_REG_CTRL);
   wire rf_go_start = rf_wr_bits[SM_CMD_START];
@@ -333,8 +345,8 @@ module sm_regfile (
   reg rf_te_locked;
   reg [31:0] rf_rd_val;
 
-  wire rf_tm_active = sch_slot_test[rf_tm_slot_q] & ~rf_busy & ~seq_sess_active;
-  wire rf_pass_now = rf_done_q & ~rf_aborted_q & ~(|fc_slot_fail) & ~(|sch_unsched) & ~(|sch_qtimed);
+  wire rf_pass_now = rf_done_q & ~rf_aborted_q & ~(|fc_slot_fail) & ~(|sch_unsched) & ~(|sch_qtimed) &
+                     ~rr_rom_fail;
 
   always @* begin
     rf_hit       = 1'b1;
@@ -400,7 +412,7 @@ module sm_regfile (
       end
       SM_REG_TESTMODE: begin
         rf_locked = 1'b1;
-        rf_rd_val = {23'd0, rf_tm_en_q, {(TESTMODE_EN_BIT - SM_SLOT_W) {1'b0}}, rf_tm_slot_q};
+        rf_rd_val = rf_tm_rd_val;
       end
       SM_REG_STATUS: begin
         rf_read_only = 1'b1;
@@ -427,11 +439,11 @@ module sm_regfile (
       end
       SM_REG_UNSCHED: begin
         rf_read_only = 1'b1;
-        rf_rd_val    = {{(32 - S) {1'b0}}, sch_unsched};
+        rf_rd_val    = {{(32 - S) {1'b0}}, sch_unsched[S-1:0]};
       end
       SM_REG_QTIMED: begin
         rf_read_only = 1'b1;
-        rf_rd_val    = {{(32 - S) {1'b0}}, sch_qtimed};
+        rf_rd_val    = {{(32 - S) {1'b0}}, sch_qtimed[S-1:0]};
       end
       SM_REG_INT_EN: rf_rd_val = {{(32 - INT_W) {1'b0}}, rf_int_en_q};
       SM_REG_INT_STATUS: rf_rd_val = {{(32 - INT_W) {1'b0}}, rf_int_st_q};
@@ -531,9 +543,26 @@ module sm_regfile (
       .read_only (rf_read_only),
       .locked    (rf_locked),
       .lock      (rf_lock),
-      .refused   (rf_cmd_refused),
+      .refused   (rf_cmd_refused | rf_tm_refused),
       .rd_val    (rf_rd_val),
       .wr_ok     (rf_wr_ok)
+  );
+
+  sm_rf_testmode u_testmode (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr           (rf_wr & (rf_word == SM_REG_TESTMODE)),
+      .wr_ok        (rf_wr_ok & (rf_word == SM_REG_TESTMODE)),
+      .lane_mask    (rf_lane_mask),
+      .wr_bits      (rf_wr_bits),
+      .refused      (rf_tm_refused),
+      .rd_val       (rf_tm_rd_val),
+      .busy         (rf_busy),
+      .sess_active  (seq_sess_active),
+      .slot_test    (sch_slot_test),
+      .testmode_en  (rf_tm_en),
+      .testmode_cand(testmode_slot),
+      .active       (rf_tm_active)
   );
 
   // ==========================================================================
@@ -553,8 +582,6 @@ module sm_regfile (
       rf_wait_limit_q <= RST_WAIT_LIMIT;
       rf_hold_limit_q <= 24'd0;
       rf_qtimeout_q   <= RST_QTIMEOUT;
-      rf_tm_en_q      <= 1'b0;
-      rf_tm_slot_q    <= {SM_SLOT_W{1'b0}};
       rf_int_en_q     <= {INT_W{1'b0}};
     end else if (rf_wr_ok) begin
       case (rf_word)
@@ -576,10 +603,6 @@ module sm_regfile (
         SM_REG_HOLD_LIMIT:
         rf_hold_limit_q <= (rf_hold_limit_q & ~rf_lane_mask[23:0]) | rf_wr_bits[23:0];
         SM_REG_QTIMEOUT: rf_qtimeout_q <= (rf_qtimeout_q & ~rf_lane_mask[15:0]) | rf_wr_bits[15:0];
-        SM_REG_TESTMODE: begin
-          rf_tm_en_q <= (rf_tm_en_q & ~rf_lane_mask[TESTMODE_EN_BIT]) | rf_wr_bits[TESTMODE_EN_BIT];
-          rf_tm_slot_q <= (rf_tm_slot_q & ~rf_lane_mask[SM_SLOT_W-1:0]) | rf_wr_bits[SM_SLOT_W-1:0];
-        end
         SM_REG_INT_EN:
         rf_int_en_q <= (rf_int_en_q & ~rf_lane_mask[INT_W-1:0]) | rf_wr_bits[INT_W-1:0];
         default: ;
@@ -668,7 +691,7 @@ module sm_regfile (
       rf_stopped_last_q   <= 1'b0;
       rf_full_last_q      <= 1'b0;
       rf_wait_over_last_q <= 1'b0;
-      rf_qtimed_last_q    <= {S{1'b0}};
+      rf_qtimed_last_q    <= {C{1'b0}};
       rf_int_st_q         <= {INT_W{1'b0}};
     end else begin
       if (rf_start_fire) begin
@@ -714,8 +737,7 @@ module sm_regfile (
   assign wait_limit    = rf_wait_limit_q;
   assign hold_limit    = rf_hold_limit_q;
   assign qtimeout      = rf_qtimeout_q;
-  assign testmode_en   = rf_tm_en_q;
-  assign testmode_slot = rf_tm_slot_q;
+  assign testmode_en   = rf_tm_en;
   assign slot_weight   = rf_weight_q;
   assign slot_group    = rf_group_q;
   assign slot_enable   = rf_enable_q;

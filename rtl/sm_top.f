@@ -11,8 +11,10 @@ rtl/sm_reg_decode.v
 rtl/sm_reg_target.v
 rtl/sm_rom.v
 rtl/sm_rf_prog.v
+rtl/sm_rf_testmode.v
 rtl/sm_regfile.v
 rtl/sm_ecc_regs.v
+rtl/sm_rom_regs.v
 rtl/sm_token.v
 rtl/sm_sched_form.v
 rtl/sm_sched_slot.v

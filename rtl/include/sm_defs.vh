@@ -365,6 +365,8 @@ localparam [11:0] SM_WIN_ECC_LO      = 12'h280;   // 0x280 .. 0x2FF
 localparam [11:0] SM_WIN_ECC_HI      = 12'h2FF;
 localparam [11:0] SM_WIN_SLOT_LO     = 12'h300;   // 0x300 .. 0x4FF, repair
 localparam [11:0] SM_WIN_SLOT_HI     = 12'h4FF;
+localparam [11:0] SM_WIN_ROM_LO      = 12'h500;   // 0x500 .. 0x56F, ROM slots
+localparam [11:0] SM_WIN_ROM_HI      = 12'h56F;
 
 localparam [31:0] SM_ID_VALUE        = 32'h534D_0300;
 
