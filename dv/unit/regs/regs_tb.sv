@@ -8,6 +8,8 @@ module tb;
 `include "sm_defs.vh"
 
   localparam int S = SM_SLOTS;
+  localparam int R = SM_ROMS;
+  localparam int C = SM_CANDS;
 
   // ==========================================================================
   // Clock, reset and bench state
@@ -67,10 +69,10 @@ module tb;
   logic                     sch_tokens_held = 0;
   logic                     sch_wait_over = 0;
   logic [31:0]              sch_wait_cycles = 0;
-  logic [S-1:0]             sch_unsched = 0;
-  logic [S-1:0]             sch_qtimed = 0;
+  logic [C-1:0]             sch_unsched = 0;
+  logic [C-1:0]             sch_qtimed = 0;
   logic [S-1:0]             sch_slot_done = 0;
-  logic [S-1:0]             sch_slot_test = 0;
+  logic [C-1:0]             sch_slot_test = 0;
   logic                     te_done_event = 0;
   logic                     te_fail_event = 0;
   logic                     rep_loading = 0;
@@ -117,6 +119,27 @@ module tb;
   wire                      ecc_err;
   wire                      ecc_event;
   wire                      enc_path;
+  wire                      rom_valid;
+  wire                      rom_ready;
+  wire                      rom_rvalid;
+  wire  [31:0]              rom_rdata;
+  wire                      rom_err;
+
+  // ROM compares and in-field events, one bit per ROM
+  logic                     te_start = 0;
+  logic [R-1:0]             te_rom_qtimed = 0;
+  logic [R-1:0]             seq_rom_sig_cmp = 0;
+  logic [R-1:0]             te_rom_sig_cmp = 0;
+  logic [R-1:0]             rc_sig_done = 0;
+  logic [R-1:0]             rc_sig_fail = 0;
+  logic [R*32-1:0]          rc_sig_result = 0;
+  wire  [R-1:0]             rr_rom_enable;
+  wire  [R*4-1:0]           rr_rom_weight;
+  wire  [R*4-1:0]           rr_rom_group;
+  wire  [R*32-1:0]          rr_rom_exp;
+  wire  [R-1:0]             rr_rom_te_slots;
+  wire                      rr_rom_fail;
+  wire                      rr_te_alarm;
 
   // collar ECC events, one bit per slot
   logic [S-1:0]             ev_corr_a = 0;
@@ -126,16 +149,16 @@ module tb;
   logic [S-1:0]             ev_partial = 0;
   logic [S-1:0]             ev_enc_fail = 0;
 
-  wire  [S-1:0]             dir_req;
+  wire  [C-1:0]             dir_req;
   wire  [SM_DOP_W-1:0]      dir_op;
   wire                      dir_port;
   wire  [SM_ADDR_W-1:0]     dir_addr;
   wire  [SM_DATA_W-1:0]     dir_wdata;
   wire  [SM_BE_W-1:0]       dir_be;
-  logic [S-1:0]             dir_stall = 0;
-  wire  [S-1:0]             dir_ready = sch_slot_test & ~dir_stall & {S{rst_n}};
-  logic [S-1:0]             dir_rvalid;
-  logic [S*SM_DATA_W-1:0]   dir_rdata;
+  logic [C-1:0]             dir_stall = 0;
+  wire  [C-1:0]             dir_ready = sch_slot_test & ~dir_stall & {C{rst_n}};
+  logic [C-1:0]             dir_rvalid;
+  logic [C*SM_DATA_W-1:0]   dir_rdata;
   logic [S-1:0]             dir_corr;
   logic [S-1:0]             dir_uncorr;
 
@@ -153,7 +176,7 @@ module tb;
   wire  [23:0]              hold_limit;
   wire  [15:0]              qtimeout;
   wire                      testmode_en;
-  wire  [SM_SLOT_W-1:0]     testmode_slot;
+  wire  [SM_CAND_W-1:0]     testmode_slot;
   wire  [S*SM_WEIGHT_W-1:0] slot_weight;
   wire  [S*SM_GROUP_W-1:0]  slot_group;
   wire  [S-1:0]             slot_enable;
@@ -271,7 +294,45 @@ module tb;
       .ecc_ready (ecc_ready),
       .ecc_rvalid(ecc_rvalid),
       .ecc_rdata (ecc_rdata),
-      .ecc_err   (ecc_err)
+      .ecc_err   (ecc_err),
+      .rom_valid (rom_valid),
+      .rom_ready (rom_ready),
+      .rom_rvalid(rom_rvalid),
+      .rom_rdata (rom_rdata),
+      .rom_err   (rom_err)
+  );
+
+  sm_rom_regs u_rom_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_valid   (rom_valid),
+      .reg_write   (reg_write),
+      .reg_addr    (reg_addr),
+      .reg_wdata   (reg_wdata),
+      .reg_strb    (reg_strb),
+      .reg_ready   (rom_ready),
+      .reg_rvalid  (rom_rvalid),
+      .reg_rdata   (rom_rdata),
+      .reg_err     (rom_err),
+      .busy        (run_busy),
+      .te_busy     (te_busy),
+      .start       (cmd_start),
+      .te_start    (te_start),
+      .unsched     (sch_unsched[C-1:S]),
+      .qtimed      (sch_qtimed[C-1:S]),
+      .te_qtimed   (te_rom_qtimed),
+      .seq_sig_cmp (seq_rom_sig_cmp),
+      .te_sig_cmp  (te_rom_sig_cmp),
+      .sig_done    (rc_sig_done),
+      .sig_fail    (rc_sig_fail),
+      .sig_result  (rc_sig_result),
+      .rom_enable  (rr_rom_enable),
+      .rom_weight  (rr_rom_weight),
+      .rom_group   (rr_rom_group),
+      .rom_exp     (rr_rom_exp),
+      .rom_te_slots(rr_rom_te_slots),
+      .rom_fail    (rr_rom_fail),
+      .te_alarm    (rr_te_alarm)
   );
 
   wire [SM_PADDR_W-1:0] rep_word;
@@ -395,6 +456,8 @@ module tb;
       .rep_event       (rep_event),
       .rep_bira_en     (rep_bira_en),
       .ecc_event       (ecc_event),
+      .rr_rom_enable   (rr_rom_enable),
+      .rr_rom_fail     (rr_rom_fail),
       .run_busy        (run_busy),
       .irq             (irq),
       .run_done        (run_done),
@@ -434,19 +497,19 @@ module tb;
   // ==========================================================================
   // A decoded read returns the decoded data bits and its two flags, which
   // are random in every other cycle.
-  logic [SM_DIR_LAT-1:0] dir_pipe  [S];
-  logic [SM_DIR_LAT-1:0] dir_dec_pipe [S];
-  logic [SM_DATA_W-1:0]  dir_words [S][SM_DIR_LAT];
-  logic [1:0]            dir_flags [S][SM_DIR_LAT];
+  logic [SM_DIR_LAT-1:0] dir_pipe  [C];
+  logic [SM_DIR_LAT-1:0] dir_dec_pipe [C];
+  logic [SM_DATA_W-1:0]  dir_words [C][SM_DIR_LAT];
+  logic [1:0]            dir_flags [C][SM_DIR_LAT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < S; s++) begin
+      for (int s = 0; s < C; s++) begin
         dir_pipe[s]     <= '0;
         dir_dec_pipe[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < S; s++) begin
+      for (int s = 0; s < C; s++) begin
         bit take;
         bit [71:0] word;
         bit corr;
@@ -481,10 +544,12 @@ module tb;
   end
 
   always @* begin
-    for (int s = 0; s < S; s++) begin
+    for (int s = 0; s < C; s++) begin
       dir_rvalid[s] = dir_pipe[s][SM_DIR_LAT-1];
       dir_rdata[s*SM_DATA_W+:SM_DATA_W] = dir_pipe[s][SM_DIR_LAT-1] ? dir_words[s][SM_DIR_LAT-1] :
                                           SM_DATA_W'({$urandom, $urandom, $urandom});
+    end
+    for (int s = 0; s < S; s++) begin
       if (dir_dec_pipe[s][SM_DIR_LAT-1]) {dir_uncorr[s], dir_corr[s]} = dir_flags[s][SM_DIR_LAT-1];
       else {dir_uncorr[s], dir_corr[s]} = 2'($urandom);
     end
@@ -493,7 +558,7 @@ module tb;
   // Blocking, like the writes of the stall tasks, because Verilator refuses
   // blocking and nonblocking writes to one variable. Only clk's rising edge
   // samples the stalls.
-  always @(negedge clk) if (stall_en) dir_stall = S'($urandom);
+  always @(negedge clk) if (stall_en) dir_stall = C'($urandom);
 
   // ==========================================================================
   // Command pulse and reset monitors
@@ -697,7 +762,19 @@ module tb;
     check(wait_limit == model.get(A_WAIT_LIMIT), "wait_limit output");
     check(hold_limit == model.get(A_HOLD_LIMIT), "hold_limit output");
     check(qtimeout == model.get(A_QTIMEOUT), "qtimeout output");
-    check(testmode_en == tm[8] && testmode_slot == tm[3:0], "testmode outputs");
+    check(testmode_en == tm[8] && testmode_slot == SM_CAND_W'(model.tm_cand()),
+          $sformatf("testmode outputs %0d/%0d, expected %0d/%0d", testmode_en, testmode_slot, tm[8],
+                    model.tm_cand()));
+    for (int r = 0; r < R; r++) begin
+      bit [31:0] cfg;
+      cfg = model.store[A_ROM_CFG+4*r];
+      check(rr_rom_weight[r*4+:4] == cfg[3:0] && rr_rom_group[r*4+:4] == cfg[7:4] &&
+            rr_rom_enable[r] == cfg[8] && rr_rom_exp[r*32+:32] == model.store[A_ROM_EXP+4*r] &&
+            rr_rom_te_slots[r] == model.store[A_ROM_TE_SLOTS][r],
+            $sformatf("ROM %0d setting outputs", r));
+    end
+    check(rr_rom_fail == (model.rom_fail != 0), "rom_fail output");
+    check(rr_te_alarm == (model.rom_te_fail != 0), "te_alarm output");
     for (int s = 0; s < S; s++) begin
       bit [31:0] cfg;
       cfg = model.store[A_SLOT_CFG+4*s];
@@ -746,10 +823,10 @@ module tb;
     sch_tokens_held = model.tokens_held;
     sch_wait_over   = model.wait_over_in;
     sch_wait_cycles = model.wait_cycles;
-    sch_unsched     = model.unsched;
-    sch_qtimed      = model.qtimed;
+    sch_unsched     = C'(model.unsched);
+    sch_qtimed      = C'(model.qtimed);
     sch_slot_done   = model.slot_done;
-    sch_slot_test   = model.slot_test;
+    sch_slot_test   = C'(model.slot_test);
     fifo.overflow   = model.overflow;
     rep_loading     = model.rep_loading;
     rep_busy        = model.rep_busy;
@@ -812,8 +889,8 @@ module tb;
       6: model.tokens_held = 1'($urandom);
       7: model.set_wait_over(1'($urandom));
       8: model.wait_cycles = $urandom;
-      9: model.unsched = 16'($urandom) & 16'($urandom) & 16'($urandom);
-      10: model.set_qtimed(model.qtimed | (16'(1) << $urandom_range(0, S - 1)));
+      9: model.unsched = C'($urandom) & C'($urandom) & C'($urandom);
+      10: model.set_qtimed(model.qtimed | (32'(1) << $urandom_range(0, C - 1)));
       11: begin
         model.te_busy     = ($urandom_range(0, 5) == 0);
         model.rep_loading = ($urandom_range(0, 7) == 0);
@@ -841,6 +918,7 @@ module tb;
 
   task automatic t_reset_values();
     for (int a = 0; a < MAP_END; a += 4) rd_check(12'(a));
+    for (int a = ROM_LO; a < ROM_END; a += 4) rd_check(12'(a));
     rd_check(12'h200);
     rd_check(12'h3FC);
     rd_check(12'hFFC);
@@ -855,7 +933,7 @@ module tb;
       bit [31:0] mask;
       bit [31:0] rst;
       reg_info(all_addrs[i], kind, mask, rst);
-      if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD) begin
+      if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD || kind == K_RWT) begin
         wr(all_addrs[i], 32'hFFFF_FFFF);
         rd_check(all_addrs[i]);
         wr(all_addrs[i], 32'h0);
@@ -1886,7 +1964,7 @@ module tb;
         model.seq_busy = $urandom_range(0, 3) == 0;
         model.sess_active = $urandom_range(0, 3) == 0;
         model.te_busy = $urandom_range(0, 3) == 0;
-        model.slot_test = $urandom_range(0, 1) ? 16'(1) << slot_pick() : 16'($urandom);
+        model.slot_test = $urandom_range(0, 1) ? 32'(1) << slot_pick() : C'($urandom);
         drive_status();
       end else if (choice < 88) push_records($urandom_range(1, 12));
       else if (choice < 90) begin
@@ -1921,12 +1999,17 @@ module tb;
     model = new();
     fifo  = new();
     mem   = new();
-    for (int a = 0; a < MAP_END; a += 4) begin
-      kind_e     kind;
-      bit [31:0] mask;
-      bit [31:0] rst;
-      reg_info(12'(a), kind, mask, rst);
-      if (kind != K_NONE) all_addrs.push_back(12'(a));
+    if (R != ROMS || S != SLOTS) $fatal(1, "the bench model is written for the delivered table");
+    begin
+      bit [11:0] words[$];
+      map_words(words);
+      foreach (words[i]) begin
+        kind_e     kind;
+        bit [31:0] mask;
+        bit [31:0] rst;
+        reg_info(words[i], kind, mask, rst);
+        if (kind != K_NONE) all_addrs.push_back(words[i]);
+      end
     end
     $display("regs unit testbench, %0d mapped words", all_addrs.size());
 

@@ -10,9 +10,13 @@ package regs_tb_pkg;
   // Constants typed from the register table
   // ==========================================================================
   localparam int SLOTS = 16;
+  localparam int ROMS = 3;
+  localparam int ROM_MAX = 4;
   localparam int DIR_LAT = 4;
   localparam int FIFO_DEPTH = 64;
   localparam int MAP_END = 12'h300;
+  localparam int ROM_LO = 12'h500;
+  localparam int ROM_END = 12'h570;
 
   localparam bit [11:0] A_ID         = 12'h000;
   localparam bit [11:0] A_CTRL       = 12'h004;
@@ -59,6 +63,18 @@ package regs_tb_pkg;
   localparam bit [11:0] A_ECC_PARTIAL = 12'h288;
   localparam bit [11:0] A_ECC_ENC_FAIL = 12'h28C;
   localparam bit [11:0] A_ECC_GEOM   = 12'h2C0;
+  localparam bit [11:0] A_ROM_DONE   = 12'h500;
+  localparam bit [11:0] A_ROM_FAIL   = 12'h504;
+  localparam bit [11:0] A_ROM_UNSCHED = 12'h508;
+  localparam bit [11:0] A_ROM_QTIMED = 12'h50C;
+  localparam bit [11:0] A_ROM_TE_SLOTS = 12'h510;
+  localparam bit [11:0] A_ROM_TE_FAIL = 12'h514;
+  localparam bit [11:0] A_ROM_TE_QTIMED = 12'h518;
+  localparam bit [11:0] A_ROM_GEOM   = 12'h520;
+  localparam bit [11:0] A_ROM_CFG    = 12'h530;
+  localparam bit [11:0] A_ROM_EXP    = 12'h540;
+  localparam bit [11:0] A_ROM_SIG    = 12'h550;
+  localparam bit [11:0] A_ROM_TE_SIG = 12'h560;
 
   // direct-port operations
   localparam bit [2:0] OP_READ  = 3'd0;
@@ -81,7 +97,8 @@ package regs_tb_pkg;
     K_W1C,
     K_BD,
     K_BDCMD,
-    K_STICKY
+    K_STICKY,
+    K_RWT
   } kind_e;
 
   typedef struct {
@@ -124,13 +141,13 @@ package regs_tb_pkg;
       A_WAIT_LIMIT: begin kind = K_RWL; mask = 32'h00FF_FFFF; rst = 32'hFF_FFFF; end
       A_HOLD_LIMIT: begin kind = K_RWLT; mask = 32'h00FF_FFFF; end
       A_QTIMEOUT:   begin kind = K_RWL; mask = 32'h0000_FFFF; rst = 32'd1024; end
-      A_TESTMODE:   begin kind = K_RWL; mask = 32'h0000_010F; end
+      A_TESTMODE:   begin kind = K_RWL; mask = 32'h0000_011F; end
       A_STATUS, A_SLOT_FAIL, A_SLOT_DONE, A_UNSCHED, A_QTIMED: kind = K_RO;
       A_INT_EN:     begin kind = K_RW; mask = 32'h1FF; end
       A_INT_STATUS: begin kind = K_W1C; mask = 32'h1FF; end
       A_SESS_CYC, A_RUN_CYC, A_WAIT_CYC, A_SESS_COUNT, A_FIFO_STAT, A_FIFO_DATA0, A_FIFO_DATA1:
       kind = K_RO;
-      A_BD_ADDR:    begin kind = K_BD; mask = 32'h000F_3FFF; end
+      A_BD_ADDR:    begin kind = K_BD; mask = 32'h001F_3FFF; end
       A_BD_CMD:     kind = K_BDCMD;
       A_BD_DATA0:   begin kind = K_BD; mask = 32'hFFFF_FFFF; end
       A_BD_DATA1:   begin kind = K_BD; mask = 32'hFFFF_FFFF; end
@@ -140,6 +157,9 @@ package regs_tb_pkg;
         kind = K_STICKY;
         mask = 32'h0000_FFFF;
       end
+      A_ROM_DONE, A_ROM_FAIL, A_ROM_UNSCHED, A_ROM_QTIMED, A_ROM_TE_FAIL, A_ROM_TE_QTIMED:
+      kind = K_RO;
+      A_ROM_TE_SLOTS: begin kind = K_RWT; mask = (32'd1 << ROMS) - 1; end
       default: begin
         if (w >= A_FAIL_CNT && w < A_SLOT_CFG) kind = K_RO;
         else if (w >= A_SLOT_CFG && w < A_UCODE) begin
@@ -151,6 +171,14 @@ package regs_tb_pkg;
           mask = 32'hFFFF_FFFF;
         end else if (w >= A_ROM && w < 12'h200) kind = K_RO;
         else if (w >= A_ECC_GEOM && w < MAP_END) kind = K_RO;
+        else if (w >= A_ROM_GEOM && w < ROM_END) begin
+          // settings of an absent ROM read 0 and refuse writes
+          if (w >= A_ROM_CFG && w < A_ROM_SIG && int'(w[3:2]) < ROMS) begin
+            kind = K_RWLT;
+            mask = (w < A_ROM_EXP) ? 32'h1FF : 32'hFFFF_FFFF;
+            rst  = (w < A_ROM_EXP) ? 32'h001 : 32'h0;
+          end else kind = K_RO;
+        end
       end
     endcase
   endfunction
@@ -212,11 +240,23 @@ package regs_tb_pkg;
     return {h[7:0] ^ 8'hC3, h ^ 32'hFFFF_0000, ~h};
   endfunction
 
+  // a candidate index: RAM slots, then ROM slots
+  function automatic int cand_width(int cand);
+    return (cand < SLOTS) ? sm_cfg_width(cand) : sm_cfg_rom_width(cand - SLOTS);
+  endfunction
+
   function automatic bit [71:0] width_mask(int slot);
     bit [71:0] m;
     m = 0;
-    for (int b = 0; b < sm_cfg_width(slot); b++) m[b] = 1'b1;
+    for (int b = 0; b < cand_width(slot); b++) m[b] = 1'b1;
     return m;
+  endfunction
+
+  // every mapped word of the register map
+  function automatic void map_words(output bit [11:0] words[$]);
+    words.delete();
+    for (int a = 0; a < MAP_END; a += 4) words.push_back(12'(a));
+    for (int a = ROM_LO; a < ROM_END; a += 4) words.push_back(12'(a));
   endfunction
 
   // ==========================================================================
@@ -361,10 +401,10 @@ package regs_tb_pkg;
     bit        tokens_held;
     bit        wait_over_in;
     bit [31:0] wait_cycles;
-    bit [15:0] unsched;
-    bit [15:0] qtimed;
+    bit [31:0] unsched;            // candidate vectors: RAM slots, then ROMs
+    bit [31:0] qtimed;
     bit [15:0] slot_done;
-    bit [15:0] slot_test;
+    bit [31:0] slot_test;
     bit        overflow;
     bit        rep_loading;
     bit        rep_busy;
@@ -395,6 +435,14 @@ package regs_tb_pkg;
 
     bit [31:0] rom_words[16];
 
+    // ROM slot verdicts
+    bit [3:0]  rom_done;
+    bit [3:0]  rom_fail;
+    bit [3:0]  rom_te_fail;
+    bit [3:0]  rom_te_qtimed;
+    bit [31:0] rom_sig[ROM_MAX];
+    bit [31:0] rom_te_sig[ROM_MAX];
+
     function new();
       bit [31:0] elems[$];
       foreach (rom_words[i]) rom_words[i] = 0;
@@ -412,10 +460,21 @@ package regs_tb_pkg;
       kind_e     kind;
       bit [31:0] mask;
       bit [31:0] rst;
+      bit [11:0] words[$];
       store.delete();
-      for (int a = 0; a < MAP_END; a += 4) begin
-        reg_info(12'(a), kind, mask, rst);
-        if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD) store[a] = rst;
+      map_words(words);
+      foreach (words[i]) begin
+        reg_info(words[i], kind, mask, rst);
+        if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD || kind == K_RWT)
+          store[int'(words[i])] = rst;
+      end
+      rom_done      = 0;
+      rom_fail      = 0;
+      rom_te_fail   = 0;
+      rom_te_qtimed = 0;
+      foreach (rom_sig[i]) begin
+        rom_sig[i]    = 0;
+        rom_te_sig[i] = 0;
       end
       run_busy  = 0;
       done      = 0;
@@ -446,7 +505,31 @@ package regs_tb_pkg;
     endfunction
 
     function bit pass();
-      return done && !aborted && slot_fail == 0 && unsched == 0 && qtimed == 0;
+      return done && !aborted && slot_fail == 0 && unsched == 0 && qtimed == 0 && rom_fail == 0;
+    endfunction
+
+    function bit [3:0] rom_enable();
+      bit [3:0] m;
+      m = 0;
+      for (int r = 0; r < ROMS; r++) m[r] = store[A_ROM_CFG+4*r][8];
+      return m;
+    endfunction
+
+    // TESTMODE as a candidate index, 31 where it names no built memory
+    function int tm_cand();
+      bit [31:0] tm;
+      tm = get(A_TESTMODE);
+      if (tm[4]) return (int'(tm[1:0]) < ROMS) ? SLOTS + int'(tm[1:0]) : 31;
+      return (int'(tm[3:0]) < SLOTS) ? int'(tm[3:0]) : 31;
+    endfunction
+
+    function bit [31:0] rom_geom(int rom);
+      bit [31:0] g;
+      g        = 0;
+      g[14:0]  = 15'(sm_cfg_rom_words(rom));
+      g[21:15] = 7'(sm_cfg_rom_width(rom));
+      g[24:23] = 2'(sm_cfg_rom_rd_lat(rom));
+      return g;
     endfunction
 
     function bit [31:0] get(bit [11:0] a);
@@ -484,7 +567,7 @@ package regs_tb_pkg;
     function bit tm_active();
       bit [31:0] tm;
       tm = get(A_TESTMODE);
-      return slot_test[tm[3:0]] && !busy() && !sess_active;
+      return slot_test[tm_cand()] && !busy() && !sess_active;
     endfunction
 
     function bit [31:0] status();
@@ -513,8 +596,14 @@ package regs_tb_pkg;
         A_STATUS:     return status();
         A_SLOT_FAIL:  return {16'd0, slot_fail};
         A_SLOT_DONE:  return {16'd0, slot_done};
-        A_UNSCHED:    return {16'd0, unsched};
-        A_QTIMED:     return {16'd0, qtimed};
+        A_UNSCHED:    return {16'd0, unsched[15:0]};
+        A_QTIMED:     return {16'd0, qtimed[15:0]};
+        A_ROM_DONE:   return {28'd0, rom_done};
+        A_ROM_FAIL:   return {28'd0, rom_fail};
+        A_ROM_UNSCHED: return 32'(unsched[SLOTS+:ROMS]);
+        A_ROM_QTIMED: return 32'(qtimed[SLOTS+:ROMS]);
+        A_ROM_TE_FAIL: return {28'd0, rom_te_fail};
+        A_ROM_TE_QTIMED: return {28'd0, rom_te_qtimed};
         A_SESS_CYC:   return sess_cycles;
         A_RUN_CYC:    return run_cycles;
         A_WAIT_CYC:   return wait_cycles;
@@ -531,6 +620,15 @@ package regs_tb_pkg;
         A_FIFO_DATA0: return fifo.size() ? {1'b1, fifo[0][30:0]} : 32'd0;
         A_FIFO_DATA1: return fifo.size() ? {18'd0, fifo[0][45:32]} : 32'd0;
         default: begin
+          if (w >= A_ROM_GEOM) begin
+            int r;
+            r = int'(w[3:2]);
+            if (r >= ROMS) return 0;
+            if (w < A_ROM_CFG) return rom_geom(r);
+            if (w >= A_ROM_TE_SIG) return rom_te_sig[r];
+            if (w >= A_ROM_SIG) return rom_sig[r];
+            return 0;
+          end
           if (w >= A_FAIL_CNT && w < A_GEOM) return {16'd0, fail_count[n]};
           if (w >= A_GEOM && w < A_SLOT_CFG) return geom(n);
           if (w >= A_ECC_GEOM) return ecc_geom(n);
@@ -552,14 +650,15 @@ package regs_tb_pkg;
       if (busy()) return 0;
       if (get(A_TESTMODE) & 32'h100) return 0;
       if (te_busy || rep_loading || rep_busy) return 0;
-      if (get(A_BGSEL) == 0) return 0;
-      if (get(A_ADDR_LO) > get(A_ADDR_HI)) return 0;
       begin
         bit any;
         any = 0;
         for (int s = 0; s < SLOTS; s++) if (store[A_SLOT_CFG+4*s] & 32'h100) any = 1;
-        if (!any) return 0;
+        // a run of ROM slots alone skips every pattern rule
+        if (!any) return rom_enable() != 0;
       end
+      if (get(A_BGSEL) == 0) return 0;
+      if (get(A_ADDR_LO) > get(A_ADDR_HI)) return 0;
       if (algo == 3) return 0;
       if (mode[6]) begin
         bit [31:0] bgsel;
@@ -632,7 +731,7 @@ package regs_tb_pkg;
       stopped = value;
     endfunction
 
-    function void set_qtimed(bit [15:0] value);
+    function void set_qtimed(bit [31:0] value);
       if ((value & ~qtimed) != 0) int_st[3] = 1;
       qtimed = value;
     endfunction
@@ -651,6 +750,24 @@ package regs_tb_pkg;
       seen = mask & ecc_slots();
       sticky[kind] |= seen;
       if (kind != EV_ENC_FAIL && seen != 0) int_st[8] = 1;
+    endfunction
+
+    // ROM compares: a key-on or in-field verdict of one ROM
+    function void rom_compare(int rom, bit in_field, bit fail, bit [31:0] sig);
+      if (in_field) begin
+        if (fail) rom_te_fail[rom] = 1;
+        rom_te_sig[rom] = sig;
+      end else begin
+        rom_done[rom] = 1;
+        if (!rom_fail[rom]) rom_sig[rom] = sig;
+        if (fail) rom_fail[rom] = 1;
+      end
+    endfunction
+
+    function void te_start();
+      rom_te_fail   = 0;
+      rom_te_qtimed = 0;
+      foreach (rom_te_sig[i]) rom_te_sig[i] = 0;
     endfunction
 
     function void fifo_changed();
@@ -709,7 +826,7 @@ package regs_tb_pkg;
               fifo_changed();
             end
           end
-          K_RW, K_RWL, K_RWLT, K_BD: r.data = store[w];
+          K_RW, K_RWL, K_RWLT, K_BD, K_RWT: r.data = store[w];
           K_W1C: r.data = {23'd0, int_st};
           K_STICKY: r.data = {16'd0, sticky[(w-A_ECC_CORR)/4]};
           default: r.data = 0;
@@ -726,7 +843,14 @@ package regs_tb_pkg;
       case (kind)
         K_NONE, K_RO: r.err = 1;
         K_RWL: begin
+          bit [31:0] next;
+          next = ((store[w] & ~lanes) | bits) & mask;
           if (busy()) r.err = 1;
+          else if (w == A_TESTMODE && next[8] && next[4] && int'(next[1:0]) >= ROMS) r.err = 1;
+          else store[w] = next;
+        end
+        K_RWT: begin
+          if (te_busy) r.err = 1;
           else store[w] = ((store[w] & ~lanes) | bits) & mask;
         end
         K_RWLT: begin
@@ -761,6 +885,9 @@ package regs_tb_pkg;
               abort_taken = 0;
               wait_over = 0;
               sticky[EV_ENC_FAIL] = 0;
+              rom_done = 0;
+              rom_fail = 0;
+              foreach (rom_sig[i]) rom_sig[i] = 0;
               fifo.delete();
               fifo_changed();
             end
@@ -773,13 +900,17 @@ package regs_tb_pkg;
             bit        we;
             bit        dec;
             bit        port;
+            bit        rom;
             r.bd_go = 1;
             bd_addr = store[A_BD_ADDR];
             slot    = int'(bd_addr[19:16]);
+            rom     = bd_addr[20];
             we      = bits[1];
             dec     = bits[2];
             port    = bits[3];
-            if (busy() || sess_active || te_busy || !slot_test[slot]) r.err = 1;
+            if (rom) slot = (int'(bd_addr[17:16]) < ROMS) ? SLOTS + int'(bd_addr[17:16]) : 31;
+            if (busy() || sess_active || te_busy || slot == 31 || !slot_test[slot]) r.err = 1;
+            else if (rom && (we || dec || port)) r.err = 1;
             else if (dec && we) r.err = 1;
             else if (dec && !slot_ecc(slot)) r.err = 1;
             else if (port && (!dec || !slot_two_port(slot))) r.err = 1;

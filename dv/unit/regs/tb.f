@@ -5,7 +5,9 @@ rtl/sm_apb.v
 rtl/sm_access.v
 rtl/sm_reg_decode.v
 rtl/sm_reg_target.v
+rtl/sm_rf_testmode.v
 rtl/sm_regfile.v
+rtl/sm_rom_regs.v
 rtl/sm_ecc_regs.v
 dv/checkers/sm_apb_chk.sv
 dv/checkers/sm_access_chk.sv
