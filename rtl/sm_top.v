@@ -56,6 +56,17 @@ module sm_top (
     quiesce_req,
     quiesce_mode,
     quiesce_ack,
+    rom_req,
+    rom_addr,
+    rom_ready,
+    rom_rvalid,
+    rom_rdata,
+    rom_mem_en,
+    rom_mem_addr,
+    rom_mem_rdata,
+    rom_quiesce_req,
+    rom_quiesce_mode,
+    rom_quiesce_ack,
     pwr_req,
     pwr_req_count,
     pwr_grant,
@@ -81,6 +92,8 @@ module sm_top (
   // Ports
   // ==========================================================================
   localparam S = SM_SLOTS;
+  localparam R = SM_ROMS;
+  localparam C = SM_CANDS;
 
   // verilog_format: off (port table)
   // clocks and resets
@@ -152,6 +165,23 @@ module sm_top (
   output wire [S-1:0]                  quiesce_req;
   output wire [S-1:0]                  quiesce_mode;
   input  wire [S-1:0]                  quiesce_ack;
+
+  // ROM functional read ports
+  input  wire [R-1:0]                  rom_req;
+  input  wire [R*SM_ADDR_W-1:0]        rom_addr;
+  output wire [R-1:0]                  rom_ready;
+  output wire [R-1:0]                  rom_rvalid;
+  output wire [R*SM_DATA_W-1:0]        rom_rdata;
+
+  // ROM macro ports
+  output wire [R-1:0]                  rom_mem_en;
+  output wire [R*SM_ADDR_W-1:0]        rom_mem_addr;
+  input  wire [R*SM_DATA_W-1:0]        rom_mem_rdata;
+
+  // ROM quiesce
+  output wire [R-1:0]                  rom_quiesce_req;
+  output wire [R-1:0]                  rom_quiesce_mode;
+  input  wire [R-1:0]                  rom_quiesce_ack;
 
   // power manager
   output wire                          pwr_req;
@@ -239,9 +269,9 @@ module sm_top (
   wire [SM_ADDR_W-1:0]                 acc_dir_addr;
   wire [SM_DATA_W-1:0]                 acc_dir_wdata;
   wire [SM_BE_W-1:0]                   acc_dir_be;
-  wire [S-1:0]                         col_dir_ready;
-  wire [S-1:0]                         col_dir_rvalid;
-  wire [S*SM_DATA_W-1:0]               col_dir_rdata;
+  wire [C-1:0]                         col_dir_ready;
+  wire [C-1:0]                         col_dir_rvalid;
+  wire [C*SM_DATA_W-1:0]               col_dir_rdata;
   wire [S-1:0]                         col_dir_corr;
   wire [S-1:0]                         col_dir_uncorr;
 
@@ -379,9 +409,9 @@ module sm_top (
       .dir_addr     (acc_dir_addr),
       .dir_wdata    (acc_dir_wdata),
       .dir_be       (acc_dir_be),
-      .dir_ready    (col_dir_ready),
-      .dir_rvalid   (col_dir_rvalid),
-      .dir_rdata    (col_dir_rdata),
+      .dir_ready    (col_dir_ready[S-1:0]),
+      .dir_rvalid   (col_dir_rvalid[S-1:0]),
+      .dir_rdata    (col_dir_rdata[S*SM_DATA_W-1:0]),
       .dir_corr     (col_dir_corr),
       .dir_uncorr   (col_dir_uncorr)
   );
@@ -546,7 +576,7 @@ module sm_top (
   wire [S-1:0]                         sch_slot_sel;
   wire                                 fc_hold;
   wire                                 te_sess_req;
-  wire [SM_SLOT_W-1:0]                 te_sess_slot;
+  wire [SM_CAND_W-1:0]                 te_sess_slot;
   wire                                 te_sess_done;
   wire                                 te_word_idle;
   wire                                 sch_te_grant;
@@ -712,16 +742,17 @@ module sm_top (
 
   localparam SPARE_ADDR_W = SM_SPARE_WORDS * SM_ADDR_W;
 
-  // Direct-access port: the in-field engine while it is busy, otherwise the
-  // backdoor. They never meet, as the backdoor needs test mode.
-  wire [S-1:0]                         te_dir_req;
+  // Direct-access port of every candidate: the in-field engine while it is
+  // busy, otherwise the backdoor. They never meet, as the backdoor needs test
+  // mode. The ROM collars take the port at candidates S to C-1.
+  wire [C-1:0]                         te_dir_req;
   wire [SM_DOP_W-1:0]                  te_dir_op;
   wire                                 te_dir_port;
   wire [SM_ADDR_W-1:0]                 te_dir_addr;
   wire [SM_DATA_W-1:0]                 te_dir_wdata;
   wire [SM_BE_W-1:0]                   te_dir_be;
 
-  wire [S-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
+  wire [C-1:0]                         col_dir_req   = te_busy ? te_dir_req : {{R{1'b0}}, acc_dir_req};
   wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
   wire                                 col_dir_port  = te_busy ? te_dir_port : acc_dir_port;
   wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
@@ -840,6 +871,74 @@ module sm_top (
       );
     end
   endgenerate
+
+  // ==========================================================================
+  // ROM slots
+  // ==========================================================================
+  wire [R-1:0]                         rc_sel;
+  wire [R-1:0]                         rc_test_mode;
+  wire [R-1:0]                         rc_transparent;
+  wire [R-1:0]                         seq_rom_sig_init;
+  wire [R-1:0]                         seq_rom_sig_cmp;
+  wire [R-1:0]                         te_rom_sig_init;
+  wire [R-1:0]                         te_rom_sig_cmp;
+  wire [R*SM_SIG_W-1:0]                rr_rom_exp;
+  wire [R-1:0]                         rr_rom_enable;
+  wire [R*SM_WEIGHT_W-1:0]             rr_rom_weight;
+  wire [R-1:0]                         rr_rom_te_slots;
+  wire                                 te_start;
+  wire [R-1:0]                         te_rom_qtimed;
+  wire [R-1:0]                         rc_sig_done;
+  wire [R-1:0]                         rc_sig_fail;
+  wire [R*SM_SIG_W-1:0]                rc_sig_result;
+
+  // Held in mission mode until the units take the candidate vectors
+  assign rc_sel           = {R{1'b0}};
+  assign rc_test_mode     = {R{1'b0}};
+  assign rc_transparent   = {R{1'b0}};
+  assign seq_rom_sig_init = {R{1'b0}};
+  assign seq_rom_sig_cmp  = {R{1'b0}};
+  assign rr_rom_exp       = {R * SM_SIG_W{1'b0}};
+  assign rr_rom_enable    = {R{1'b0}};
+  assign rr_rom_weight    = {R * SM_WEIGHT_W{1'b0}};
+  assign rr_rom_te_slots  = {R{1'b0}};
+  assign rom_quiesce_req  = {R{1'b0}};
+  assign rom_quiesce_mode = {R{1'b0}};
+
+  sm_rom_slots u_rom_slots (
+      .clk          (clk),
+      .por_n        (rst_por_n),
+      .rst_n        (rst_core_n),
+      .core_block   (rst_block),
+      .sel          (rc_sel),
+      .test_mode    (rc_test_mode),
+      .transparent  (rc_transparent),
+      .bus_valid    (seq_bus_valid_s0),
+      .bus_op       (seq_bus_op_s0),
+      .bus_addr     (seq_bus_addr_s0),
+      .rom_req      (rom_req),
+      .rom_addr     (rom_addr),
+      .rom_ready    (rom_ready),
+      .rom_rvalid   (rom_rvalid),
+      .rom_rdata    (rom_rdata),
+      .rom_mem_en   (rom_mem_en),
+      .rom_mem_addr (rom_mem_addr),
+      .rom_mem_rdata(rom_mem_rdata),
+      .dir_req      (col_dir_req[C-1:S]),
+      .dir_op       (col_dir_op),
+      .dir_addr     (col_dir_addr),
+      .dir_ready    (col_dir_ready[C-1:S]),
+      .dir_rvalid   (col_dir_rvalid[C-1:S]),
+      .dir_rdata    (col_dir_rdata[C*SM_DATA_W-1:S*SM_DATA_W]),
+      .seq_sig_init (seq_rom_sig_init),
+      .seq_sig_cmp  (seq_rom_sig_cmp),
+      .te_sig_init  (te_rom_sig_init),
+      .te_sig_cmp   (te_rom_sig_cmp),
+      .sig_expected (rr_rom_exp),
+      .sig_done     (rc_sig_done),
+      .sig_fail     (rc_sig_fail),
+      .sig_result   (rc_sig_result)
+  );
 
   // ==========================================================================
   // Repair registers and fuse interface
@@ -1015,6 +1114,9 @@ module sm_top (
       .budget        (rf_budget),
       .slot_weight   (rf_slot_weight),
       .slot_enable   (rf_slot_enable),
+      .rom_te_slots  (rr_rom_te_slots),
+      .rom_enable    (rr_rom_enable),
+      .rom_weight    (rr_rom_weight),
       .sess_req      (te_sess_req),
       .sess_slot     (te_sess_slot),
       .sess_grant    (sch_te_grant),
@@ -1031,10 +1133,16 @@ module sm_top (
       .dir_ready     (col_dir_ready),
       .dir_rvalid    (col_dir_rvalid),
       .dir_rdata     (col_dir_rdata),
+      .rom_sig_init  (te_rom_sig_init),
+      .rom_sig_cmp   (te_rom_sig_cmp),
+      .sig_done      (rc_sig_done),
+      .sig_fail      (rc_sig_fail),
       .rec_valid     (te_rec_valid),
       .rec_data      (te_rec_data),
       .rec_ready     (fc_te_rec_ready),
       .busy          (te_busy),
+      .te_start      (te_start),
+      .rom_qtimed    (te_rom_qtimed),
       .done_event    (te_done_event),
       .fail_event    (te_fail_event),
       .alarm         (te_alarm)

@@ -2,6 +2,135 @@
 // tests_rom.svh : key-on runs of the ROM slots
 // ============================================================================
 
+localparam int R = SM_ROMS;
+
+// ----------------------------------------------------------------------------
+// Register helpers
+// ----------------------------------------------------------------------------
+function automatic bit [31:0] rom_cfg_word(bit enable, int weight, int group);
+  return {23'd0, enable, 4'(group), 4'(weight)};
+endfunction
+
+task automatic rom_set(int r, bit enable, int weight = 1, int group = 0);
+  reg_write(slot_reg(SM_REG_ROM_CFG, r), rom_cfg_word(enable, weight, group));
+endtask
+
+// ROM_EXP of every ROM in roms with the signature of its fault-free image
+task automatic rom_write_good_exp(bit [3:0] roms);
+  for (int r = 0; r < R; r++)
+    if (roms[r]) reg_write(slot_reg(SM_REG_ROM_EXP, r), node.rom_stores[r].good_signature());
+endtask
+
+// Owners of the ROMs: mode expected, acknowledgement and traffic
+task automatic rom_owners_set(bit expect_mode, bit [3:0] never_ack = '0, bit [3:0] traffic = '0,
+                              int rate_pct = 100);
+  for (int r = 0; r < R; r++) begin
+    node.rom_owners[r].expect_mode = expect_mode;
+    node.rom_owners[r].never_ack   = never_ack[r];
+    node.rom_owners[r].traffic_en  = traffic[r];
+    node.rom_owners[r].rate_pct    = rate_pct;
+  end
+endtask
+
+// Wait until the ROM owners have nothing in flight
+task automatic rom_owners_drain(int max_cycles = 200);
+  int count = 0;
+  bit busy;
+  do begin
+    busy = 1'b0;
+    for (int r = 0; r < R; r++) if (!node.rom_owners[r].idle() || rom_req[r] === 1'b1) busy = 1'b1;
+    if (busy) @(posedge clk);
+    count++;
+  end while (busy && count < max_cycles);
+  if (busy) tb_error("ROM owners did not drain");
+endtask
+
+// ----------------------------------------------------------------------------
+// Expected ROM results of a run
+// ----------------------------------------------------------------------------
+typedef struct {
+  bit [3:0]  done;
+  bit [3:0]  fail;
+  bit [3:0]  unsched;
+  bit [3:0]  qtimed;
+  rom_sig_t  sig[SM_ROM_MAX];
+  bit        pass;
+} rom_expect_t;
+
+// ROM_SIG takes each compared pass's signature until the first mismatch,
+// which it then keeps. Pass numbers count the ROM's sessions of the run,
+// as the macro models count them from their restart.
+function automatic rom_expect_t rom_predict(const ref cand_plan_t plan, input rom_sig_t exp[SM_ROM_MAX],
+                                            input bit [15:0] ram_fail = '0);
+  rom_expect_t e;
+  int          passes[SM_ROM_MAX];
+  e.done    = plan.rom_done;
+  e.fail    = '0;
+  e.unsched = plan.rom_unsched;
+  e.qtimed  = plan.rom_qtimed;
+  foreach (e.sig[r]) begin
+    e.sig[r]  = '0;
+    passes[r] = 0;
+  end
+  foreach (plan.sessions[i]) begin
+    for (int r = 0; r < R; r++) begin
+      rom_sig_t sig;
+      if (!plan.sessions[i].roms[r]) continue;
+      passes[r]++;
+      if (plan.sessions[i].rom_dropped[r]) continue;
+      sig = node.rom_stores[r].session_signature(plan.sessions[i].sweep, passes[r]);
+      if (!e.fail[r]) begin
+        e.sig[r] = sig;
+        if (sig != exp[r]) e.fail[r] = 1'b1;
+      end
+    end
+  end
+  e.pass = (ram_fail == '0) && (plan.unsched == '0) && (plan.qtimed == '0) && (e.fail == '0) &&
+           (e.unsched == '0) && (e.qtimed == '0);
+  return e;
+endfunction
+
+// ROM registers and STATUS.PASS against the expectation
+task automatic rom_check_results(rom_expect_t e, string what);
+  bit [31:0] data;
+  reg_check(SM_REG_ROM_DONE, 32'(e.done), {what, ": ROM_DONE"});
+  reg_check(SM_REG_ROM_FAIL, 32'(e.fail), {what, ": ROM_FAIL"});
+  reg_check(SM_REG_ROM_UNSCHED, 32'(e.unsched), {what, ": ROM_UNSCHED"});
+  reg_check(SM_REG_ROM_QTIMED, 32'(e.qtimed), {what, ": ROM_QTIMED"});
+  for (int r = 0; r < R; r++)
+    reg_check(slot_reg(SM_REG_ROM_SIG, r), e.sig[r], $sformatf("%s: ROM_SIG[%0d]", what, r));
+  reg_read(SM_REG_STATUS, data);
+  tb_check(data[SM_ST_DONE] === 1'b1, $sformatf("%s: STATUS 0x%03h without DONE", what, data));
+  tb_check(data[SM_ST_PASS] === e.pass,
+           $sformatf("%s: STATUS.PASS %b, expected %b", what, data[SM_ST_PASS], e.pass));
+  tb_check(run_pass === e.pass, $sformatf("%s: run_pass %b, expected %b", what, run_pass,
+                                          e.pass));
+endtask
+
+// Sessions seen at the quiesce pins against the plan
+task automatic rom_check_sessions(const ref cand_plan_t plan, input string what);
+  if (node.rom_rises.size() != plan.sessions.size())
+    tb_error($sformatf("%s: %0d sessions seen, %0d expected", what, node.rom_rises.size(),
+                       plan.sessions.size()));
+  foreach (plan.sessions[i]) begin
+    cand_sess_t expected = plan.sessions[i];
+    if (i >= node.rom_rises.size()) begin
+      tb_error($sformatf("%s: session %0d missing, expected %s", what, i,
+                         cand_sess_text(expected)));
+      continue;
+    end
+    if (node.rom_rises[i].ram != expected.ram || node.rom_rises[i].roms != expected.roms ||
+        node.rom_rises[i].ram_dropped != expected.ram_dropped ||
+        node.rom_rises[i].rom_dropped != expected.rom_dropped ||
+        node.rom_rises[i].tokens != expected.tokens)
+      tb_error($sformatf("%s: session %0d seen ram %04h rom %01h dropped %04h/%01h tokens %0d, expected %s",
+                         what, i, node.rom_rises[i].ram, node.rom_rises[i].roms, node.rom_rises[i].ram_dropped,
+                         node.rom_rises[i].rom_dropped, node.rom_rises[i].tokens,
+                         cand_sess_text(expected)));
+  end
+endtask
+
+
 // ----------------------------------------------------------------------------
 // Run set-up
 // ----------------------------------------------------------------------------
@@ -25,8 +154,8 @@ task automatic rom_program(cand_cfg_t cfg, input bit log_en = 1'b0, input int st
   for (int r = 0; r < R; r++) begin
     rom_set(r, cfg.rom_enable[r], cfg.rom_weight[r], cfg.rom_group[r]);
     reg_write(slot_reg(SM_REG_ROM_EXP, r), rom_exp_model[r]);
-    rom_owner[r].never_ack   = cfg.rom_no_ack[r];
-    rom_owner[r].expect_mode = 1'b0;
+    node.rom_owners[r].never_ack   = cfg.rom_no_ack[r];
+    node.rom_owners[r].expect_mode = 1'b0;
   end
   reg_write(SM_REG_BUDGET, 32'(cfg.budget));
   reg_write(SM_REG_LOOPS, 32'(cfg.loops));
@@ -41,8 +170,8 @@ endtask
 // pass counts restarted for the run
 task automatic rom_arm(bit [3:0] good_exp = '1);
   for (int r = 0; r < R; r++) begin
-    if (good_exp[r]) rom_exp_model[r] = rom_store[r].good_signature();
-    rom_store[r].restart();
+    if (good_exp[r]) rom_exp_model[r] = node.rom_stores[r].good_signature();
+    node.rom_stores[r].restart();
   end
 endtask
 
@@ -56,7 +185,7 @@ task automatic rom_run(cand_cfg_t cfg, string what, output cand_plan_t plan,
   cand_plan(cfg, plan);
   rom_program(cfg, log_en, stop_n);
   pwr.reset_stats();
-  rom_monitor_clear();
+  node.rom_monitor_clear();
   start_run();
   wait_done(max_cycles, ok);
   expected = rom_predict(plan, rom_exp_model);
@@ -75,16 +204,16 @@ task automatic rom_run(cand_cfg_t cfg, string what, output cand_plan_t plan,
   reg_check(SM_REG_SESS_COUNT, 32'(plan.completed), {what, ": SESS_COUNT"});
   tb_check(pwr.held[0] == 0, {what, ": tokens still held after the run"});
   if (!expected.pass)
-    tb_check(rom_pass_high_cycles == 0,
+    tb_check(node.rom_pass_high_cycles == 0,
              $sformatf("%s: run_pass high for %0d cycles of a failing run", what,
-                       rom_pass_high_cycles));
+                       node.rom_pass_high_cycles));
   for (int r = 0; r < R; r++) begin
     int streams = 0;
     foreach (plan.sessions[i])
       if (plan.sessions[i].roms[r] && !plan.sessions[i].rom_dropped[r]) streams++;
-    tb_check(rom_complete_streams[r] == streams,
+    tb_check(node.rom_complete_streams[r] == streams,
              $sformatf("%s: rom%0d read %0d whole streams at its pins, %0d sessions", what, r,
-                       rom_complete_streams[r], streams));
+                       node.rom_complete_streams[r], streams));
   end
   tb_note($sformatf("%s: %0d sessions, ROM_DONE %01h ROM_FAIL %01h PASS %b", what,
                     plan.sessions.size(), expected.done, expected.fail, expected.pass));
@@ -120,19 +249,19 @@ task automatic test_rom_sig_good();
   rom_run(rom_only(all, 1'b1), "all ROMs parallel", plan, e);
   rom_check_no_records("all ROMs parallel");
   for (int r = 0; r < R; r++) begin
-    tb_check(rom_complete_streams[r] == 1,
+    tb_check(node.rom_complete_streams[r] == 1,
              $sformatf("rom%0d: %0d complete streams in the parallel session", r,
-                       rom_complete_streams[r]));
-    tb_check(rom_sessions_seen[r] == 1, $sformatf("rom%0d: %0d sessions", r,
-                                                  rom_sessions_seen[r]));
+                       node.rom_complete_streams[r]));
+    tb_check(node.rom_sessions_seen[r] == 1, $sformatf("rom%0d: %0d sessions", r,
+                                                  node.rom_sessions_seen[r]));
   end
   tb_check(e.pass && e.done == all, "model: the good run does not pass");
   rom_arm();
   rom_run(rom_only(all, 1'b0), "all ROMs sequential", plan, e);
   for (int r = 0; r < R; r++)
-    tb_check(rom_complete_streams[r] == 1,
+    tb_check(node.rom_complete_streams[r] == 1,
              $sformatf("rom%0d: %0d complete streams in the sequential run", r,
-                       rom_complete_streams[r]));
+                       node.rom_complete_streams[r]));
   // each small ROM alone
   for (int r = 1; r < R; r++) begin
     rom_arm();
@@ -172,13 +301,13 @@ endtask
 function automatic bit [3:0] rom_place_faults(rom_fault_kind_e kind, bit [3:0] roms);
   bit [3:0] active = '0;
   for (int r = 0; r < R; r++) begin
-    rom_store[r].clear_faults();
+    node.rom_stores[r].clear_faults();
     if (!roms[r]) continue;
     for (int draw = 0; draw < 32; draw++) begin
-      rom_fault_t f = rom_store[r].draw_fault(kind);
-      rom_store[r].clear_faults();
-      rom_store[r].add_fault(f);
-      if (rom_store[r].session_signature(rom_words(r), 1) != rom_store[r].good_signature()) begin
+      rom_fault_t f = node.rom_stores[r].draw_fault(kind);
+      node.rom_stores[r].clear_faults();
+      node.rom_stores[r].add_fault(f);
+      if (node.rom_stores[r].session_signature(rom_words(r), 1) != node.rom_stores[r].good_signature()) begin
         active[r] = 1'b1;
         tb_note($sformatf("rom%0d fault %s after %0d draws", r, rom_fault_name(f), draw + 1));
         break;
@@ -209,7 +338,7 @@ task automatic test_rom_faulty();
                                          active));
     rom_check_no_records($sformatf("class %0d", k));
   end
-  for (int r = 0; r < R; r++) rom_store[r].clear_faults();
+  for (int r = 0; r < R; r++) node.rom_stores[r].clear_faults();
 endtask
 
 // ----------------------------------------------------------------------------
@@ -340,20 +469,20 @@ task automatic test_rom_mission_beside_march();
   cfg.loops      = 2;
   rom_owners_set(1'b0, '0, '1, 100);
   for (int r = 0; r < R; r++) begin
-    rom_owner[r].reset_counters();
+    node.rom_owners[r].reset_counters();
   end
   rom_arm();
   rom_run(cfg, "RAM sessions with ROM traffic", plan, e);
   rom_owners_set(1'b0);
   rom_owners_drain();
   for (int r = 0; r < R; r++) begin
-    tb_check(rom_owner[r].reads > 200 && rom_owner[r].reads_checked + 2 >= rom_owner[r].reads,
-             $sformatf("rom%0d: %0d mission reads, %0d checked", r, rom_owner[r].reads,
-                       rom_owner[r].reads_checked));
-    tb_check(rom_owner[r].max_wait == 0, $sformatf("rom%0d: a mission read waited %0d cycles",
-                                                   r, rom_owner[r].max_wait));
-    tb_check(rom_test_reads_total[r] == 0, $sformatf("rom%0d: %0d test reads in mission mode", r,
-                                                     rom_test_reads_total[r]));
+    tb_check(node.rom_owners[r].reads > 200 && node.rom_owners[r].reads_checked + 2 >= node.rom_owners[r].reads,
+             $sformatf("rom%0d: %0d mission reads, %0d checked", r, node.rom_owners[r].reads,
+                       node.rom_owners[r].reads_checked));
+    tb_check(node.rom_owners[r].max_wait == 0, $sformatf("rom%0d: a mission read waited %0d cycles",
+                                                   r, node.rom_owners[r].max_wait));
+    tb_check(node.rom_test_reads_total[r] == 0, $sformatf("rom%0d: %0d test reads in mission mode", r,
+                                                     node.rom_test_reads_total[r]));
   end
 endtask
 
@@ -362,17 +491,17 @@ task automatic test_rom_not_ready_in_test();
   rom_expect_t e;
   rom_owners_set(1'b0);
   for (int r = 0; r < R; r++) begin
-    rom_owner[r].hold_in_test = 1'b1;
-    rom_owner[r].reset_counters();
+    node.rom_owners[r].hold_in_test = 1'b1;
+    node.rom_owners[r].reset_counters();
   end
   rom_arm();
   rom_run(rom_only(4'b0110, 1'b1), "requests held in test mode", plan, e);
   rom_owners_drain();
   for (int r = 1; r < R; r++) begin
-    rom_owner[r].hold_in_test = 1'b0;
-    tb_check(rom_owner[r].acks == 1 && rom_owner[r].reads == 1,
-             $sformatf("rom%0d: %0d acks, %0d reads after the session", r, rom_owner[r].acks,
-                       rom_owner[r].reads));
+    node.rom_owners[r].hold_in_test = 1'b0;
+    tb_check(node.rom_owners[r].acks == 1 && node.rom_owners[r].reads == 1,
+             $sformatf("rom%0d: %0d acks, %0d reads after the session", r, node.rom_owners[r].acks,
+                       node.rom_owners[r].reads));
   end
 endtask
 
@@ -393,8 +522,8 @@ task automatic test_rom_last_read();
     cfg.ram_enable = (v == 1) ? 16'h0000 : 16'h0009;
     cfg.parallel   = (v == 2);
     rom_arm();
-    rom_store[2].clear_faults();
-    rom_store[2].add_fault(f);
+    node.rom_stores[2].clear_faults();
+    node.rom_stores[2].add_fault(f);
     rom_run(cfg, $sformatf("last read faulty, set-up %0d", v), plan, e);
     tb_check(e.fail == 4'b0100 && !e.pass, "model: the last read fault is found");
     tb_check(plan.sessions[$].roms == 4'b0100, "model: ROM 2 is not last");
@@ -402,11 +531,11 @@ task automatic test_rom_last_read();
   // control: the first read of word 0
   f.count = 1;
   rom_arm();
-  rom_store[2].clear_faults();
-  rom_store[2].add_fault(f);
+  node.rom_stores[2].clear_faults();
+  node.rom_stores[2].add_fault(f);
   rom_run(cfg, "first read faulty", plan, e);
   tb_check(e.fail == 4'b0100, "model: the first read fault is found");
-  rom_store[2].clear_faults();
+  node.rom_stores[2].clear_faults();
 endtask
 
 // A fault in chosen loop passes, ROM_SIG keeps the first failing signature
@@ -422,16 +551,16 @@ task automatic test_rom_loops();
     cfg.loops      = loops[i];
     rom_arm();
     for (int r = 1; r < R; r++) begin
-      rom_store[r].clear_faults();
+      node.rom_stores[r].clear_faults();
       foreach (pass_sets[i][k])
-        rom_store[r].add_fault('{kind: RF_PASS, addr: (k * 37 + r) % rom_words(r),
+        node.rom_stores[r].add_fault('{kind: RF_PASS, addr: (k * 37 + r) % rom_words(r),
                                  bit_idx: (k + r) % rom_width(r), other: 0, value: 0,
                                  count: pass_sets[i][k]});
     end
     rom_run(cfg, $sformatf("LOOPS %0d, faults in passes %p", loops[i], pass_sets[i]), plan, e);
     tb_check(e.fail == 4'b0110, "model: the pass faults are found");
   end
-  for (int r = 0; r < R; r++) rom_store[r].clear_faults();
+  for (int r = 0; r < R; r++) node.rom_stores[r].clear_faults();
 endtask
 
 // ----------------------------------------------------------------------------
@@ -448,7 +577,7 @@ task automatic rom_wait_stage(int r, int stage);
     wait (pwr_req === 1'b1);
     @(posedge clk);
   end else
-    while (int'(rom_test_reads[r]) < stage && count < 100000) begin
+    while (int'(node.rom_test_reads[r]) < stage && count < 100000) begin
       @(posedge clk);
       count++;
     end
@@ -474,21 +603,21 @@ task automatic test_rom_abort();
     rom_sig_t  model_sig;
 
     rom_arm();
-    rom_store[r].clear_faults();
-    if (faulty) rom_store[r].add_fault('{kind: RF_FLIP, addr: 0, bit_idx: 0, other: 0, value: 0,
+    node.rom_stores[r].clear_faults();
+    if (faulty) node.rom_stores[r].add_fault('{kind: RF_FLIP, addr: 0, bit_idx: 0, other: 0, value: 0,
                                           count: 1});
-    model_sig = rom_store[r].session_signature(rom_words(r), 1);
-    if (stage_quiesce(stages[i])) rom_owner[r].ack_delay = 40;
+    model_sig = node.rom_stores[r].session_signature(rom_words(r), 1);
+    if (stage_quiesce(stages[i])) node.rom_owners[r].ack_delay = 40;
     if (stages[i] == -1) pwr.latency_min = 40;
     if (stages[i] == -1) pwr.latency_max = 40;
     rom_program(rom_only(mask, 1'b1));
-    rom_monitor_clear();
+    node.rom_monitor_clear();
     start_run();
     rom_wait_stage(r, stages[i]);
-    reads_then = int'(rom_test_reads[r]);
+    reads_then = int'(node.rom_test_reads[r]);
     reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
     wait_done(100000, ok);
-    rom_owner[r].ack_delay = 3;
+    node.rom_owners[r].ack_delay = 3;
     pwr.latency_min = 1;
     pwr.latency_max = 1;
     reg_read(SM_REG_STATUS, status);
@@ -521,7 +650,7 @@ task automatic test_rom_abort();
                $sformatf("stage %0d: uncompared stream FAIL %01h SIG %08h", stages[i], fail, sig));
     wait_clk(4);
   end
-  rom_store[r].clear_faults();
+  node.rom_stores[r].clear_faults();
   // the next run starts from the initial value
   rom_arm();
   rom_run(rom_only(mask, 1'b1), "good run after the aborts", plan, e);
@@ -541,18 +670,18 @@ task automatic test_rom_core_reset();
     bit [31:0] data;
     rom_owners_set(1'b0);
     rom_arm();
-    if (stage_quiesce(stages[i])) rom_owner[r].ack_delay = 40;
+    if (stage_quiesce(stages[i])) node.rom_owners[r].ack_delay = 40;
     if (stages[i] == -1) begin
       pwr.latency_min = 40;
       pwr.latency_max = 40;
     end
     rom_program(rom_only(4'b0100, 1'b1));
-    rom_monitor_clear();
+    node.rom_monitor_clear();
     start_run();
     rom_wait_stage(r, stages[i]);
     rom_owners_set(1'b0, '0, 4'b0100, 50);
     pulse_rst(3);
-    rom_owner[r].ack_delay = 3;
+    node.rom_owners[r].ack_delay = 3;
     pwr.latency_min = 1;
     pwr.latency_max = 1;
     wait_clk(8);
