@@ -552,7 +552,7 @@ task automatic test_rom_loops();
     rom_arm();
     for (int r = 1; r < R; r++) begin
       node.rom_stores[r].clear_faults();
-      foreach (pass_sets[i][k])
+      for (int k = 0; k < pass_sets[i].size(); k++)
         node.rom_stores[r].add_fault('{kind: RF_PASS, addr: (k * 37 + r) % rom_words(r),
                                  bit_idx: (k + r) % rom_width(r), other: 0, value: 0,
                                  count: pass_sets[i][k]});
