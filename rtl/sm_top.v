@@ -224,6 +224,31 @@ module sm_top (
   );
 
   // ==========================================================================
+  // ROM slot signals
+  // ==========================================================================
+  wire [R-1:0]                         rr_rom_enable;
+  wire [R*SM_WEIGHT_W-1:0]             rr_rom_weight;
+  wire [R*SM_GROUP_W-1:0]              rr_rom_group;
+  wire [R*SM_SIG_W-1:0]                rr_rom_exp;
+  wire [R-1:0]                         rr_rom_te_slots;
+  wire                                 rr_rom_fail;
+  wire                                 rr_te_alarm;
+  wire                                 rr_reg_ready;
+  wire                                 rr_reg_rvalid;
+  wire [31:0]                          rr_reg_rdata;
+  wire                                 rr_reg_err;
+  wire                                 rd_rom_valid;
+  wire [R-1:0]                         seq_rom_sig_init;
+  wire [R-1:0]                         seq_rom_sig_cmp;
+  wire [R-1:0]                         te_rom_sig_init;
+  wire [R-1:0]                         te_rom_sig_cmp;
+  wire                                 te_start;
+  wire [R-1:0]                         te_rom_qtimed;
+  wire [R-1:0]                         rc_sig_done;
+  wire [R-1:0]                         rc_sig_fail;
+  wire [R*SM_SIG_W-1:0]                rc_sig_result;
+
+  // ==========================================================================
   // APB slave, access manager, register file
   // ==========================================================================
   wire                                 apb_req_valid;
@@ -263,7 +288,7 @@ module sm_top (
   wire [31:0]                          rep_reg_rdata;
   wire                                 rep_reg_err;
 
-  wire [S-1:0]                         acc_dir_req;
+  wire [C-1:0]                         acc_dir_req;
   wire [SM_DOP_W-1:0]                  acc_dir_op;
   wire                                 acc_dir_port;
   wire [SM_ADDR_W-1:0]                 acc_dir_addr;
@@ -300,7 +325,7 @@ module sm_top (
   wire [23:0]                          rf_hold_limit;
   wire [15:0]                          rf_qtimeout;
   wire                                 rf_testmode_en;
-  wire [SM_SLOT_W-1:0]                 rf_testmode_slot;
+  wire [SM_CAND_W-1:0]                 rf_testmode_slot;
   wire [S*SM_WEIGHT_W-1:0]             rf_slot_weight;
   wire [S*SM_GROUP_W-1:0]              rf_slot_group;
   wire [S-1:0]                         rf_slot_enable;
@@ -335,10 +360,10 @@ module sm_top (
   wire                                 sch_tokens_held;
   wire                                 sch_wait_over;
   wire [31:0]                          sch_wait_cycles;
-  wire [S-1:0]                         sch_unsched;
-  wire [S-1:0]                         sch_qtimed;
+  wire [C-1:0]                         sch_unsched;
+  wire [C-1:0]                         sch_qtimed;
   wire [S-1:0]                         sch_slot_done;
-  wire [S-1:0]                         sch_slot_test;
+  wire [C-1:0]                         sch_slot_test;
   wire                                 te_done_event;
   wire                                 te_fail_event;
   wire                                 rep_loading;
@@ -409,9 +434,9 @@ module sm_top (
       .dir_addr     (acc_dir_addr),
       .dir_wdata    (acc_dir_wdata),
       .dir_be       (acc_dir_be),
-      .dir_ready    (col_dir_ready[S-1:0]),
-      .dir_rvalid   (col_dir_rvalid[S-1:0]),
-      .dir_rdata    (col_dir_rdata[S*SM_DATA_W-1:0]),
+      .dir_ready    (col_dir_ready),
+      .dir_rvalid   (col_dir_rvalid),
+      .dir_rdata    (col_dir_rdata),
       .dir_corr     (col_dir_corr),
       .dir_uncorr   (col_dir_uncorr)
   );
@@ -453,7 +478,12 @@ module sm_top (
       .ecc_ready    (ecc_reg_ready),
       .ecc_rvalid   (ecc_reg_rvalid),
       .ecc_rdata    (ecc_reg_rdata),
-      .ecc_err      (ecc_reg_err)
+      .ecc_err      (ecc_reg_err),
+      .rom_valid    (rd_rom_valid),
+      .rom_ready    (rr_reg_ready),
+      .rom_rvalid   (rr_reg_rvalid),
+      .rom_rdata    (rr_reg_rdata),
+      .rom_err      (rr_reg_err)
   );
 
   sm_regfile u_regfile (
@@ -524,6 +554,8 @@ module sm_top (
       .rep_event    (rep_event),
       .rep_bira_en  (rep_bira_en),
       .ecc_event    (ecc_event),
+      .rr_rom_enable(rr_rom_enable),
+      .rr_rom_fail  (rr_rom_fail),
       .run_busy     (rf_run_busy),
       .irq          (irq),
       .run_done     (run_done),
@@ -566,14 +598,15 @@ module sm_top (
   wire                                 seq_sess_done;
   wire                                 seq_idle;
   wire                                 sch_sess_valid;
-  wire [S-1:0]                         sch_sess_mask;
+  wire [C-1:0]                         sch_sess_mask;
+  wire                                 sch_sess_rom;
   wire [SM_WORDS_W-1:0]                sch_sess_words;
   wire [SM_BIT_W-1:0]                  sch_sess_width;
   wire [SM_FOLD_W-1:0]                 sch_sess_fold;
   wire                                 sch_sess_two_port;
   wire                                 sch_loop_done;
   wire                                 sch_issue_ok;
-  wire [S-1:0]                         sch_slot_sel;
+  wire [C-1:0]                         sch_slot_sel;
   wire                                 fc_hold;
   wire                                 te_sess_req;
   wire [SM_CAND_W-1:0]                 te_sess_slot;
@@ -582,7 +615,9 @@ module sm_top (
   wire                                 sch_te_grant;
   wire                                 sch_te_qtimed;
   wire                                 sch_te_hold;
-  wire [S-1:0]                         sch_slot_transparent;
+  wire [C-1:0]                         sch_slot_transparent;
+  wire [C-1:0]                         sch_quiesce_req;
+  wire [C-1:0]                         sch_quiesce_mode;
 
   sm_sched u_sched (
       .clk          (clk),
@@ -593,9 +628,9 @@ module sm_top (
       .wait_limit   (rf_wait_limit),
       .hold_limit   (rf_hold_limit),
       .qtimeout     (rf_qtimeout),
-      .slot_weight  (rf_slot_weight),
-      .slot_group   (rf_slot_group),
-      .slot_enable  (rf_slot_enable),
+      .slot_weight  ({rr_rom_weight, rf_slot_weight}),
+      .slot_group   ({rr_rom_group, rf_slot_group}),
+      .slot_enable  ({rr_rom_enable, rf_slot_enable}),
       .testmode_en  (rf_testmode_en),
       .testmode_slot(rf_testmode_slot),
       .prog_fast_row(rf_prog_fast_row),
@@ -604,6 +639,7 @@ module sm_top (
       .loop_begin   (seq_loop_begin),
       .sess_valid   (sch_sess_valid),
       .sess_mask    (sch_sess_mask),
+      .sess_rom     (sch_sess_rom),
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
@@ -616,9 +652,9 @@ module sm_top (
       .seq_idle     (seq_idle),
       .slot_sel     (sch_slot_sel),
       .slot_test    (sch_slot_test),
-      .quiesce_req  (quiesce_req),
-      .quiesce_mode (quiesce_mode),
-      .quiesce_ack  (quiesce_ack),
+      .quiesce_req  (sch_quiesce_req),
+      .quiesce_mode (sch_quiesce_mode),
+      .quiesce_ack  ({rom_quiesce_ack, quiesce_ack}),
       .pwr_req      (pwr_req),
       .pwr_req_count(pwr_req_count),
       .pwr_grant    (pwr_grant),
@@ -675,6 +711,7 @@ module sm_top (
       .loop_begin   (seq_loop_begin),
       .sess_valid   (sch_sess_valid),
       .sess_mask    (sch_sess_mask),
+      .sess_rom     (sch_sess_rom),
       .sess_words   (sch_sess_words),
       .sess_width   (sch_sess_width),
       .sess_fold    (sch_sess_fold),
@@ -704,7 +741,9 @@ module sm_top (
       .sess_active  (seq_sess_active),
       .sess_cycles  (seq_sess_cycles),
       .run_cycles   (seq_run_cycles),
-      .sess_count   (seq_sess_count)
+      .sess_count   (seq_sess_count),
+      .rom_sig_init (seq_rom_sig_init),
+      .rom_sig_cmp  (seq_rom_sig_cmp)
   );
 
   // ==========================================================================
@@ -752,7 +791,7 @@ module sm_top (
   wire [SM_DATA_W-1:0]                 te_dir_wdata;
   wire [SM_BE_W-1:0]                   te_dir_be;
 
-  wire [C-1:0]                         col_dir_req   = te_busy ? te_dir_req : {{R{1'b0}}, acc_dir_req};
+  wire [C-1:0]                         col_dir_req   = te_busy ? te_dir_req : acc_dir_req;
   wire [SM_DOP_W-1:0]                  col_dir_op    = te_busy ? te_dir_op : acc_dir_op;
   wire                                 col_dir_port  = te_busy ? te_dir_port : acc_dir_port;
   wire [SM_ADDR_W-1:0]                 col_dir_addr  = te_busy ? te_dir_addr : acc_dir_addr;
@@ -875,44 +914,54 @@ module sm_top (
   // ==========================================================================
   // ROM slots
   // ==========================================================================
-  wire [R-1:0]                         rc_sel;
-  wire [R-1:0]                         rc_test_mode;
-  wire [R-1:0]                         rc_transparent;
-  wire [R-1:0]                         seq_rom_sig_init;
-  wire [R-1:0]                         seq_rom_sig_cmp;
-  wire [R-1:0]                         te_rom_sig_init;
-  wire [R-1:0]                         te_rom_sig_cmp;
-  wire [R*SM_SIG_W-1:0]                rr_rom_exp;
-  wire [R-1:0]                         rr_rom_enable;
-  wire [R*SM_WEIGHT_W-1:0]             rr_rom_weight;
-  wire [R-1:0]                         rr_rom_te_slots;
-  wire                                 te_start;
-  wire [R-1:0]                         te_rom_qtimed;
-  wire [R-1:0]                         rc_sig_done;
-  wire [R-1:0]                         rc_sig_fail;
-  wire [R*SM_SIG_W-1:0]                rc_sig_result;
+  // Candidates S to C-1 of the scheduler's vectors are the ROM slots, and
+  // their quiesce handshakes go to the ROM pins.
+  assign quiesce_req      = sch_quiesce_req[S-1:0];
+  assign quiesce_mode     = sch_quiesce_mode[S-1:0];
+  assign rom_quiesce_req  = sch_quiesce_req[C-1:S];
+  assign rom_quiesce_mode = sch_quiesce_mode[C-1:S];
 
-  // Held in mission mode until the units take the candidate vectors
-  assign rc_sel           = {R{1'b0}};
-  assign rc_test_mode     = {R{1'b0}};
-  assign rc_transparent   = {R{1'b0}};
-  assign seq_rom_sig_init = {R{1'b0}};
-  assign seq_rom_sig_cmp  = {R{1'b0}};
-  assign rr_rom_exp       = {R * SM_SIG_W{1'b0}};
-  assign rr_rom_enable    = {R{1'b0}};
-  assign rr_rom_weight    = {R * SM_WEIGHT_W{1'b0}};
-  assign rr_rom_te_slots  = {R{1'b0}};
-  assign rom_quiesce_req  = {R{1'b0}};
-  assign rom_quiesce_mode = {R{1'b0}};
+  sm_rom_regs u_rom_regs (
+      .clk         (clk),
+      .rst_n       (rst_core_n),
+      .reg_valid   (rd_rom_valid),
+      .reg_write   (acc_reg_write),
+      .reg_addr    (acc_reg_addr),
+      .reg_wdata   (acc_reg_wdata),
+      .reg_strb    (acc_reg_strb),
+      .reg_ready   (rr_reg_ready),
+      .reg_rvalid  (rr_reg_rvalid),
+      .reg_rdata   (rr_reg_rdata),
+      .reg_err     (rr_reg_err),
+      .busy        (rf_run_busy),
+      .te_busy     (te_busy),
+      .start       (rf_cmd_start),
+      .te_start    (te_start),
+      .unsched     (sch_unsched[C-1:S]),
+      .qtimed      (sch_qtimed[C-1:S]),
+      .te_qtimed   (te_rom_qtimed),
+      .seq_sig_cmp (seq_rom_sig_cmp),
+      .te_sig_cmp  (te_rom_sig_cmp),
+      .sig_done    (rc_sig_done),
+      .sig_fail    (rc_sig_fail),
+      .sig_result  (rc_sig_result),
+      .rom_enable  (rr_rom_enable),
+      .rom_weight  (rr_rom_weight),
+      .rom_group   (rr_rom_group),
+      .rom_exp     (rr_rom_exp),
+      .rom_te_slots(rr_rom_te_slots),
+      .rom_fail    (rr_rom_fail),
+      .te_alarm    (rr_te_alarm)
+  );
 
   sm_rom_slots u_rom_slots (
       .clk          (clk),
       .por_n        (rst_por_n),
       .rst_n        (rst_core_n),
       .core_block   (rst_block),
-      .sel          (rc_sel),
-      .test_mode    (rc_test_mode),
-      .transparent  (rc_transparent),
+      .sel          (sch_slot_sel[C-1:S]),
+      .test_mode    (sch_slot_test[C-1:S]),
+      .transparent  (sch_slot_transparent[C-1:S]),
       .bus_valid    (seq_bus_valid_s0),
       .bus_op       (seq_bus_op_s0),
       .bus_addr     (seq_bus_addr_s0),
@@ -989,7 +1038,7 @@ module sm_top (
       .load_alarm     (rep_load_alarm)
   );
 
-  assign infield_alarm = rep_load_alarm | te_alarm;
+  assign infield_alarm = rep_load_alarm | te_alarm | rr_te_alarm;
 
   // ==========================================================================
   // Failure capture
