@@ -7,6 +7,8 @@ dv/tb/sm_ref_ecc_pkg.sv
 dv/tb/sm_ref_pkg.sv
 dv/tb/sm_ref_repair_pkg.sv
 dv/tb/sm_ref_te_pkg.sv
+dv/tb/sm_ref_rom_pkg.sv
+dv/tb/sm_ref_te_rom_pkg.sv
 dv/tb/sm_tb_mem.sv
 dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_jtag.sv
