@@ -95,7 +95,7 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.push_back(reg_entry(SM_REG_WAIT_LIMIT, "WAIT_LIMIT", R_RW, 32'hFF_FFFF, 32'hFF_FFFF, 1));
   regs.push_back(reg_entry(SM_REG_HOLD_LIMIT, "HOLD_LIMIT", R_RW, 0, 32'hFF_FFFF, 1));
   regs.push_back(reg_entry(SM_REG_QTIMEOUT, "QTIMEOUT", R_RW, 1024, 32'hFFFF, 1));
-  regs.push_back(reg_entry(SM_REG_TESTMODE, "TESTMODE", R_RW, 0, 32'h10F, 1));
+  regs.push_back(reg_entry(SM_REG_TESTMODE, "TESTMODE", R_RW, 0, 32'h11F, 1));
   regs.push_back(reg_entry(SM_REG_STATUS, "STATUS", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_SLOT_FAIL, "SLOT_FAIL", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_SLOT_DONE, "SLOT_DONE", R_RO, 0, 0, 0));
@@ -110,7 +110,7 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
   regs.push_back(reg_entry(SM_REG_FIFO_STAT, "FIFO_STAT", R_RO, 32'h100, 0, 0));
   regs.push_back(reg_entry(SM_REG_FIFO_DATA0, "FIFO_DATA0", R_RO, 0, 0, 0));
   regs.push_back(reg_entry(SM_REG_FIFO_DATA1, "FIFO_DATA1", R_RO, 0, 0, 0));
-  regs.push_back(reg_entry(SM_REG_BD_ADDR, "BD_ADDR", R_RW, 0, 32'hF_3FFF, 0));
+  regs.push_back(reg_entry(SM_REG_BD_ADDR, "BD_ADDR", R_RW, 0, 32'h1F_3FFF, 0));
   regs.push_back(reg_entry(SM_REG_BD_CMD, "BD_CMD", R_WO, 0, 0, 0));
   // no reset value is given for the backdoor data
   regs.push_back(reg_entry(SM_REG_BD_DATA0, "BD_DATA0", R_RW, 0, 32'hFFFF_FFFF, 0, 0));
@@ -136,16 +136,73 @@ task automatic build_reg_table(ref reg_info_t regs[$]);
     regs.push_back(reg_entry(slot_reg(SM_REG_ECC_GEOM, n), $sformatf("ECC_GEOM%0d", n), R_RO,
                               slot_ecc_geom_word(n), 0, 0));
   end
+  add_rom_window(regs);
 endtask
 
-// Registers at 0x200 and above: repair unit, in-field engine and ECC window
-// (interface section 4)
+// ----------------------------------------------------------------------------
+// ROM window
+// ----------------------------------------------------------------------------
+// Mask bits of ROMs that are built
+function automatic bit [31:0] rom_present_mask();
+  bit [31:0] mask = '0;
+  for (int r = 0; r < SM_ROMS; r++) mask[r] = 1'b1;
+  return mask;
+endfunction
+
+function automatic bit [31:0] rom_geom_word(int r);
+  bit [31:0] v = '0;
+  v[14:0]  = 15'(sm_cfg_rom_words(r));
+  v[21:15] = 7'(sm_cfg_rom_width(r));
+  v[24:23] = 2'(sm_cfg_rom_rd_lat(r));
+  return v;
+endfunction
+
+// The registers of an absent ROM read 0 and refuse writes, as a read-only
+// register of value 0 does. ROM_CFG and ROM_EXP are locked while BUSY,
+// ROM_TE_SLOTS only while the in-field engine is busy.
+task automatic add_rom_window(ref reg_info_t regs[$]);
+  regs.push_back(reg_entry(SM_REG_ROM_DONE, "ROM_DONE", R_RO, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ROM_FAIL, "ROM_FAIL", R_RO, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ROM_UNSCHED, "ROM_UNSCHED", R_RO, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ROM_QTIMED, "ROM_QTIMED", R_RO, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ROM_TE_SLOTS, "ROM_TE_SLOTS", R_RW, 0, rom_present_mask(), 0));
+  regs.push_back(reg_entry(SM_REG_ROM_TE_FAIL, "ROM_TE_FAIL", R_RO, 0, 0, 0));
+  regs.push_back(reg_entry(SM_REG_ROM_TE_QTIMED, "ROM_TE_QTIMED", R_RO, 0, 0, 0));
+  for (int r = 0; r < SM_ROM_MAX; r++) begin
+    bit present = r < SM_ROMS;
+    regs.push_back(reg_entry(slot_reg(SM_REG_ROM_GEOM, r), $sformatf("ROM_GEOM%0d", r), R_RO,
+                              present ? rom_geom_word(r) : 32'h0, 0, 0));
+    if (present) begin
+      regs.push_back(reg_entry(slot_reg(SM_REG_ROM_CFG, r), $sformatf("ROM_CFG%0d", r), R_RW,
+                                32'h001, 32'h1FF, 1));
+      regs.push_back(reg_entry(slot_reg(SM_REG_ROM_EXP, r), $sformatf("ROM_EXP%0d", r), R_RW,
+                                0, 32'hFFFF_FFFF, 1));
+    end else begin
+      regs.push_back(reg_entry(slot_reg(SM_REG_ROM_CFG, r), $sformatf("ROM_CFG%0d", r), R_RO, 0,
+                                0, 0));
+      regs.push_back(reg_entry(slot_reg(SM_REG_ROM_EXP, r), $sformatf("ROM_EXP%0d", r), R_RO, 0,
+                                0, 0));
+    end
+    regs.push_back(reg_entry(slot_reg(SM_REG_ROM_SIG, r), $sformatf("ROM_SIG%0d", r), R_RO, 0,
+                              0, 0));
+    regs.push_back(reg_entry(slot_reg(SM_REG_ROM_TE_SIG, r), $sformatf("ROM_TE_SIG%0d", r), R_RO,
+                              0, 0, 0));
+  end
+endtask
+
+function automatic bit is_rom_window(bit [11:0] addr);
+  return addr >= SM_REG_ROM_DONE && addr < SM_REG_ROM_TE_SIG + 12'h010;
+endfunction
+
+// Registers at 0x200 and above: repair unit, in-field engine, ECC and ROM
+// windows (interface sections 4 and 18.7)
 function automatic bit is_unit_reg(bit [11:0] addr);
   return (addr >= SM_REG_REPAIR_CTRL && addr <= SM_REG_FUSE_USED) ||
          (addr >= SM_REG_TE_CTRL && addr <= SM_REG_TE_QTIMED) ||
          (addr >= SM_REG_ECC_CORR && addr <= SM_REG_ECC_ENC_FAIL) ||
          (addr >= SM_REG_ECC_GEOM && addr < SM_REG_ECC_GEOM + 12'h040) ||
-         (addr >= SM_REG_REPAIR_SLOT && addr < SM_REG_REPAIR_SLOT + 12'h200);
+         (addr >= SM_REG_REPAIR_SLOT && addr < SM_REG_REPAIR_SLOT + 12'h200) ||
+         is_rom_window(addr);
 endfunction
 
 function automatic bit is_mapped(bit [11:0] addr, ref reg_info_t regs[$]);
@@ -251,7 +308,7 @@ task automatic test_regs_access();
   foreach (regs[i]) begin
     reg_info_t r = regs[i];
     // TESTMODE.EN would quiesce a slot, so it is exercised elsewhere
-    if (r.addr == SM_REG_TESTMODE) r.mask = 32'h00F;
+    if (r.addr == SM_REG_TESTMODE) r.mask = 32'h01F;
     case (r.access)
       R_RW: begin
         for (int pass = 0; pass < 4; pass++) begin
@@ -338,6 +395,8 @@ task automatic test_regs_pslverr();
   end
   holes.push_back(12'h290);
   holes.push_back(12'h2BC);
+  holes.push_back(12'h51C);
+  holes.push_back(12'h570);
   holes.push_back(12'hFFC);
   foreach (holes[i]) begin
     apb.write(holes[i], $urandom, 4'hF, PROT_PRIV, err);

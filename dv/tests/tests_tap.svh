@@ -167,7 +167,8 @@ task automatic tap_regs_offsets();
   // offsets the map leaves free answer ERROR as APB answers PSLVERR
   for (int k = 0; k < 24; k++) begin
     if ($urandom_range(1, 0)) addr = 12'h090 + 12'(4 * $urandom_range(11, 0));
-    else addr = 12'($urandom_range(12'hFFF, 12'h500));
+    else do addr = 12'($urandom_range(12'hFFF, 12'h500)); while (is_rom_window(addr));
+    if (k == 0) addr = 12'h51C;
     tap_read(addr, tap_data, status);
     apb_transfer(1'b0, addr, 32'd0, apb_data, err, waits);
     tb_check(status == TAP_ERROR && err, $sformatf("unmapped 0x%03h: TAP %s, APB pslverr=%b",
