@@ -10,6 +10,7 @@ dv/tb/sm_ref_te_pkg.sv
 dv/tb/sm_ref_rom_pkg.sv
 dv/tb/sm_ref_te_rom_pkg.sv
 dv/tb/sm_tb_mem.sv
+dv/tb/sm_tb_rom.sv
 dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_jtag.sv
 dv/tb/sm_tb_owner.sv
