@@ -22,6 +22,7 @@
 `include "tests_ecc_infield.svh"
 `include "tests_ecc_encfail.svh"
 `include "tests_ecc_tap.svh"
+`include "tests_rom_te.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -43,4 +44,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ecc_infield_test(name, found);
   if (!found) run_ecc_encfail_test(name, found);
   if (!found) run_ecc_tap_test(name, found);
+  if (!found) run_rom_te_test(name, found);
 endtask

@@ -35,6 +35,7 @@ function automatic void trm_add_flip(int r, int addr, int bit_idx);
   f.bit_idx = bit_idx;
   f.other   = addr;
   f.value   = 1'b0;
+  f.count   = 1;
   sm_tb_rom_pkg::rom_store[r].add_fault(f);
 endfunction
 
@@ -49,12 +50,11 @@ function automatic trm_sig_t trm_expected_sig(int r);
   return sm_ref_rom_pkg::image_signature(image, sm_ref_rom_pkg::rom_width(r));
 endfunction
 
-// Words a whole pass reads, as the macro returns them
+// Words a whole pass reads, as the macro returns them in its latest session
 function automatic void trm_pass_reads(int r, ref trm_word_t reads[$]);
   int stream[$];
   sm_ref_rom_pkg::pass_stream(sm_ref_rom_pkg::rom_words(r), stream);
-  reads.delete();
-  foreach (stream[i]) reads.push_back(trm_macro_word(r, stream[i]));
+  sm_tb_rom_pkg::rom_store[r].stream_words(stream, sm_tb_rom_pkg::rom_store[r].pass_index, reads);
 endfunction
 
 function automatic trm_cfg_t trm_new_cfg(bit [15:0] ram_slots, bit [3:0] rom_slots, int share_n,
@@ -320,13 +320,13 @@ endtask
 // A whole run of quiet memories: start, wait, model and every check
 task automatic trm_run(trm_cfg_t c, trm_model_t m, string what, bit exact = 1'b1);
   bit [31:0]  status;
-  bit [31:0]  before[3 + SM_ROM_MAX];
-  bit [31:0]  after[3 + SM_ROM_MAX];
+  bit [31:0]  keyon_before[3 + SM_ROM_MAX];
+  bit [31:0]  keyon_after[3 + SM_ROM_MAX];
   trm_word_t  reads[$];
   bit [3:0]   slot_seen;
   longint     t0;
 
-  trm_keyon_snapshot(before);
+  trm_keyon_snapshot(keyon_before);
   trm_program_run(c);
   trm_begin(c, exact);
   trm_start(c, {what, ": TE START"});
@@ -372,9 +372,9 @@ task automatic trm_run(trm_cfg_t c, trm_model_t m, string what, bit exact = 1'b1
   end
   trm_check_end(m, status, what);
   trm_check_order(m, what);
-  trm_keyon_snapshot(after);
-  foreach (before[i])
-    tb_check_eq(after[i], before[i], $sformatf("%s: key-on ROM register %0d changed", what, i));
+  trm_keyon_snapshot(keyon_after);
+  foreach (keyon_before[i])
+    tb_check_eq(keyon_after[i], keyon_before[i], $sformatf("%s: key-on ROM register %0d changed", what, i));
 endtask
 
 // ============================================================================
