@@ -90,6 +90,11 @@ int unsigned trm_func_takes[SM_ROM_MAX];
 int unsigned trm_func_after_take[SM_ROM_MAX];
 int unsigned trm_ready_low[SM_ROM_MAX];
 int unsigned trm_errors;
+longint      trm_now;              // edges seen by the monitor
+longint      trm_rel[$];           // edges with a token release
+longint      trm_irq_rise;         // first edge with irq high
+bit          trm_alarm_at_irq;
+bit          trm_irq_q;
 
 function automatic void trm_error(string msg);
   trm_errors++;
@@ -115,8 +120,12 @@ task automatic trm_begin(trm_cfg_t c, bit exact);
       sm_ref_rom_pkg::pass_stream(sm_ref_rom_pkg::rom_words(r), trm_stream[r]);
   end
   foreach (trm_ram_req_q[m]) trm_ram_req_q[m] = 1'b0;
-  trm_errors = 0;
-  trm_on     = 1'b1;
+  trm_rel.delete();
+  trm_irq_rise     = -1;
+  trm_alarm_at_irq = 1'b0;
+  trm_irq_q        = irq === 1'b1;
+  trm_errors       = 0;
+  trm_on           = 1'b1;
 endtask
 
 function automatic bit trm_in_pass(int r);
@@ -124,9 +133,23 @@ function automatic bit trm_in_pass(int r);
 endfunction
 
 always @(posedge clk) begin
+  trm_now++;
   if (trm_on && por_n === 1'b1 && rst_n === 1'b1) begin
     bit any_engine = 1'b0;
     bit in_pass    = 1'b0;
+
+    // ABORT accepted: the access phase of a TE_CTRL write with ABORT set
+    if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready === 1'b1 &&
+        apb_bus.pwrite === 1'b1 && apb_bus.pslverr !== 1'b1 &&
+        apb_bus.paddr[11:2] == SM_REG_TE_CTRL[11:2] && apb_bus.pwdata[SM_TE_CTRL_ABORT] &&
+        apb_bus.pstrb[0] && trm_abort_cycle < 0)
+      trm_abort_cycle = trm_now;
+    if (pwr_rel === 1'b1) trm_rel.push_back(trm_now);
+    if (irq === 1'b1 && !trm_irq_q && trm_irq_rise < 0) begin
+      trm_irq_rise     = trm_now;
+      trm_alarm_at_irq = infield_alarm === 1'b1;
+    end
+    trm_irq_q = irq === 1'b1;
 
     // RAM sessions, for the order of the run
     for (int m = 0; m < S; m++) begin
@@ -146,21 +169,21 @@ always @(posedge clk) begin
         if (rom_quiesce_mode[r] === 1'b1) begin
           trm_order.push_back('{1'b1, r});
           trm_takes[r].delete();
-          trm_rise[r] = longint'(cycle);
+          trm_rise[r] = trm_now;
         end
       end
       if (!req && trm_req_q[r] && trm_rise[r] >= 0) begin
-        trm_fall[r] = longint'(cycle);
+        trm_fall[r] = trm_now;
         if (trm_takes[r].size() > 0 &&
-            longint'(cycle) < trm_takes[r][$] + sm_ref_rom_pkg::rom_rd_lat(r))
+            trm_now < trm_takes[r][$] + sm_ref_rom_pkg::rom_rd_lat(r))
           trm_error($sformatf("rom%0d quiesce request fell in cycle %0d, %0d cycles after the last engine read at the pins",
-                              r, cycle, longint'(cycle) - trm_takes[r][$]));
+                              r, trm_now, trm_now - trm_takes[r][$]));
       end
       trm_req_q[r] = req;
 
       if (func) begin
         trm_func_takes[r]++;
-        if (trm_takes[r].size() > 0 && trm_takes[r][$] == longint'(cycle) - 1)
+        if (trm_takes[r].size() > 0 && trm_takes[r][$] == trm_now - 1)
           trm_func_after_take[r]++;
         if (en && maddr !== faddr)
           trm_error($sformatf("rom%0d macro address %0d in the cycle of a functional take of %0d",
@@ -174,21 +197,21 @@ always @(posedge clk) begin
           trm_error($sformatf("rom%0d engine read of word %0d without a quiesce request", r, maddr));
         else if (rom_quiesce_mode[r] !== 1'b1)
           trm_error($sformatf("rom%0d engine read of word %0d in a destructive session", r, maddr));
-        if (trm_abort_cycle >= 0 && longint'(cycle) > trm_abort_cycle + 1)
+        if (trm_abort_cycle >= 0 && trm_now > trm_abort_cycle + 1)
           trm_error($sformatf("rom%0d engine read at the pins in cycle %0d, ABORT accepted in %0d",
-                              r, cycle, trm_abort_cycle));
+                              r, trm_now, trm_abort_cycle));
         if (index >= trm_stream[r].size())
           trm_error($sformatf("rom%0d read %0d of a pass of %0d reads", r, index + 1,
                               trm_stream[r].size()));
         else if (int'(maddr) != trm_stream[r][index])
           trm_error($sformatf("rom%0d read %0d of the pass is word %0d, expected %0d", r,
                               index + 1, maddr, trm_stream[r][index]));
-        if (!trm_share.allowed(longint'(cycle)))
+        if (!trm_share.allowed(trm_now))
           trm_error($sformatf("rom%0d engine read in cycle %0d outside the share of %0d in %0d",
-                              r, cycle, trm_share.n, trm_share.w));
-        trm_share.take(longint'(cycle));
-        trm_takes[r].push_back(longint'(cycle));
-        trm_all_takes.push_back(longint'(cycle));
+                              r, trm_now, trm_share.n, trm_share.w));
+        trm_share.take(trm_now);
+        trm_takes[r].push_back(trm_now);
+        trm_all_takes.push_back(trm_now);
       end
 
       // in transparent mode the port is not ready only in an engine macro cycle
@@ -197,14 +220,14 @@ always @(posedge clk) begin
         trm_ready_low[r]++;
         if (!(en && !func))
           trm_error($sformatf("rom%0d not ready in cycle %0d of a transparent pass without an engine read",
-                              r, cycle));
+                              r, trm_now));
       end
       if (trm_in_pass(r)) in_pass = 1'b1;
     end
 
     if (trm_exact && in_pass && !any_engine && trm_abort_cycle < 0 &&
-        trm_share.allowed(longint'(cycle)))
-      trm_error($sformatf("engine read allowed by the share in cycle %0d not taken", cycle));
+        trm_share.allowed(trm_now))
+      trm_error($sformatf("engine read allowed by the share in cycle %0d not taken", trm_now));
   end
 end
 
@@ -317,64 +340,96 @@ task automatic trm_check_order(trm_model_t m, string what);
   end
 endtask
 
-// A whole run of quiet memories: start, wait, model and every check
-task automatic trm_run(trm_cfg_t c, trm_model_t m, string what, bit exact = 1'b1);
-  bit [31:0]  status;
-  bit [31:0]  keyon_before[3 + SM_ROM_MAX];
-  bit [31:0]  keyon_after[3 + SM_ROM_MAX];
-  trm_word_t  reads[$];
-  bit [3:0]   slot_seen;
-  longint     t0;
+// Model of a finished run from what the pins showed: a ROM pass is complete
+// when its whole stream was read, a timed-out ROM had no pass
+function automatic void trm_model_run(trm_cfg_t c, trm_model_t m, bit [3:0] qtimed,
+                                      bit [15:0] ram_fail = '0, bit [31:0] ram_addr = '0);
+  trm_word_t reads[$];
+  int        last_ram = -1;
+  m.start(c);
+  for (int s = 0; s < S; s++) if (c.ram_slots[s]) last_ram = s;
+  if (last_ram >= 0) m.ram_result(ram_fail, ram_addr, last_ram);
+  for (int r = 0; r < TRM_ROMS; r++) begin
+    if (!c.rom_slots[r]) continue;
+    if (qtimed[r]) begin
+      m.rom_timed_out(r);
+      continue;
+    end
+    trm_pass_reads(r, reads);
+    m.rom_pass(r, reads, trm_expected_sig(r), trm_takes[r].size() == reads.size());
+  end
+endfunction
 
-  trm_keyon_snapshot(keyon_before);
+// Start a run with the owners in transparent mode and the monitor on
+task automatic trm_launch(trm_cfg_t c, string what, bit exact = 1'b1);
+  rom_owners_set(1'b1, '0, '0);
+  for (int s = 0; s < S; s++) if (c.ram_slots[s]) owner[s].expect_mode = 1'b1;
   trm_program_run(c);
   trm_begin(c, exact);
   trm_start(c, {what, ": TE START"});
-  t0        = longint'(cycle);
+endtask
+
+// Wait for the end of a run, checking that TE_STATUS names each ROM while
+// its pass runs
+task automatic trm_follow(trm_cfg_t c, string what, output bit [31:0] status,
+                          output bit [3:0] slot_seen);
+  longint limit = trm_limit(c);
+  longint t0    = longint'(cycle);
+  bit     done  = 1'b0;
   slot_seen = '0;
-
-  // TE_STATUS names each ROM while its pass runs
-  begin
-    longint limit = trm_limit(c);
-    bit     done  = 1'b0;
-    do begin
-      wait_clk(16);
-      reg_read(SM_REG_TE_STATUS, status);
-      done = status[SM_TST_DONE] && !status[SM_TST_BUSY];
-      for (int r = 0; r < TRM_ROMS; r++)
-        if (rom_quiesce_ack[r] === 1'b1 && status[SM_TST_SESSION]) begin
-          if (status[11:8] != 4'(r) || !status[SM_TST_ROM])
-            tb_error($sformatf("%s: TE_STATUS %08h during the pass of rom%0d", what, status, r));
-          slot_seen[r] = 1'b1;
-        end
-    end while (!done && longint'(cycle) - t0 < limit);
-    if (!done) tb_error($sformatf("%s: in-field run not done after %0d cycles, TE_STATUS %08h",
-                                  what, limit, status));
-  end
+  do begin
+    wait_clk(16);
+    reg_read(SM_REG_TE_STATUS, status);
+    done = status[SM_TST_DONE] && !status[SM_TST_BUSY];
+    for (int r = 0; r < TRM_ROMS; r++)
+      if (rom_quiesce_ack[r] === 1'b1 && rom_quiesce_req[r] === 1'b1 && !done) begin
+        if (status[11:8] != 4'(r) || !status[SM_TST_ROM])
+          tb_error($sformatf("%s: TE_STATUS %08h during the pass of rom%0d", what, status, r));
+        slot_seen[r] = 1'b1;
+      end
+  end while (!done && longint'(cycle) - t0 < limit);
+  if (!done) tb_error($sformatf("%s: in-field run not done after %0d cycles, TE_STATUS %08h",
+                                what, limit, status));
   trm_on = 1'b0;
+endtask
 
-  m.start(c);
+task automatic trm_report_passes(trm_cfg_t c, string what);
   for (int r = 0; r < TRM_ROMS; r++) begin
-    if (!c.rom_slots[r]) continue;
-    trm_pass_reads(r, reads);
-    m.rom_pass(r, reads, trm_expected_sig(r));
-    tb_check(trm_takes[r].size() == reads.size(),
-             $sformatf("%s: rom%0d pass made %0d engine reads, expected %0d", what, r,
-                       trm_takes[r].size(), reads.size()));
-    tb_check(slot_seen[r], $sformatf("%s: TE_STATUS never named rom%0d", what, r));
-    if (trm_takes[r].size() > 1) begin
-      int n = reads.size();
-      tb_note($sformatf("%s: rom%0d pass of %0d reads took %0d cycles from first to last read, estimate 2*N_r*max(W/N, 2) = %0d, densest window %0d of %0d",
-                        what, r, n, trm_takes[r][$] - trm_takes[r][0],
-                        sm_ref_te_rom_pkg::pass_estimate(n / 2, c.share_n, c.share_w),
-                        trm_share.densest(trm_takes[r]), c.share_n));
-    end
+    int n = trm_takes[r].size();
+    if (!c.rom_slots[r] || n < 2) continue;
+    tb_note($sformatf("%s: rom%0d pass of %0d reads took %0d cycles from first to last read, 2*N_r*max(W/N, 2) = %0d, densest window %0d of %0d",
+                      what, r, n, trm_takes[r][n-1] - trm_takes[r][0],
+                      sm_ref_te_rom_pkg::pass_estimate(n / 2, c.share_n, c.share_w),
+                      trm_share.densest(trm_takes[r]), c.share_n));
   end
+endtask
+
+// A whole run: start, wait, model and every check
+task automatic trm_run(trm_cfg_t c, trm_model_t m, string what, bit exact = 1'b1,
+                       bit [3:0] qtimed = '0);
+  bit [31:0] status;
+  bit [31:0] keyon_before[3 + SM_ROM_MAX];
+  bit [31:0] keyon_after[3 + SM_ROM_MAX];
+  bit [3:0]  slot_seen;
+
+  trm_keyon_snapshot(keyon_before);
+  trm_launch(c, what, exact);
+  trm_follow(c, what, status, slot_seen);
+  trm_model_run(c, m, qtimed);
+  for (int r = 0; r < TRM_ROMS; r++)
+    if (c.rom_slots[r] && !qtimed[r]) begin
+      tb_check(trm_takes[r].size() == 2 * sm_ref_rom_pkg::rom_words(r),
+               $sformatf("%s: rom%0d pass made %0d engine reads, expected %0d", what, r,
+                         trm_takes[r].size(), 2 * sm_ref_rom_pkg::rom_words(r)));
+      tb_check(slot_seen[r], $sformatf("%s: TE_STATUS never seen naming rom%0d", what, r));
+    end
+  trm_report_passes(c, what);
   trm_check_end(m, status, what);
   trm_check_order(m, what);
   trm_keyon_snapshot(keyon_after);
   foreach (keyon_before[i])
-    tb_check_eq(keyon_after[i], keyon_before[i], $sformatf("%s: key-on ROM register %0d changed", what, i));
+    tb_check_eq(keyon_after[i], keyon_before[i],
+                $sformatf("%s: key-on ROM register %0d changed", what, i));
 endtask
 
 // ============================================================================
@@ -383,13 +438,13 @@ endtask
 
 // ROM lists with TE_SLOTS 0, at three shares
 task automatic test_rom_te_only();
-  bit [3:0] lists[3]  = '{4'h7, 4'h6, 4'h6};
-  int       shares[3] = '{16, 16, 8};
+  bit [3:0] lists[3]   = '{4'h7, 4'h6, 4'h6};
+  int       shares[3]  = '{16, 16, 8};
   int       windows[3] = '{16, 64, 64};
   for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
   foreach (lists[k]) begin
     trm_cfg_t   c = trm_new_cfg(16'h0, lists[k] & 4'((1 << TRM_ROMS) - 1), shares[k],
-                                    windows[k]);
+                                windows[k]);
     trm_model_t m = new();
     trm_program_roms(c);
     trm_run(c, m, $sformatf("ROM list %01h at %0d in %0d", lists[k], shares[k], windows[k]));
@@ -399,7 +454,6 @@ endtask
 // Refused TE STARTs and locked writes
 task automatic test_rom_te_refusals();
   trm_cfg_t  c;
-  bit [31:0] data;
   bit [31:0] status;
 
   // both lists empty
@@ -447,8 +501,7 @@ task automatic test_rom_te_refusals();
   // locks while the in-field engine is busy: a slow pass of ROM 0
   c = trm_new_cfg(16'h0, 4'h1, 1, 64);
   trm_program_roms(c);
-  trm_program_run(c);
-  trm_start(c, "TE START of a slow pass");
+  trm_launch(c, "slow pass", 1'b0);
   wait_status_te_busy();
   reg_write_expect(SM_REG_ROM_TE_SLOTS, 32'h0, 1'b1, "ROM_TE_SLOTS while TE_STATUS.BUSY");
   reg_check(SM_REG_ROM_TE_SLOTS, 32'h1, "ROM_TE_SLOTS after a refused write");
@@ -465,12 +518,14 @@ task automatic test_rom_te_refusals();
     reg_check(slot_reg(SM_REG_ROM_EXP, r), expected,
               $sformatf("ROM_EXP%0d after a refused write", r));
   end
+  c.te_busy = 1'b1;
   trm_start(c, "TE START while TE_STATUS.BUSY");
   reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b1, "START while TE_STATUS.BUSY");
 
-  // ABORT ends it, and the pass compares nothing
+  // ABORT ends it, and the cut pass compares nothing
   reg_write(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b0, 1'b1, 0));
   trm_wait_done(20000, status);
+  trm_on = 1'b0;
   tb_check(status[SM_TST_ABORTED] && !status[SM_TST_FAIL],
            $sformatf("TE_STATUS %08h after ABORT of the slow pass", status));
   reg_check(SM_REG_ROM_TE_FAIL, 32'h0, "ROM_TE_FAIL after an aborted pass");
@@ -488,14 +543,372 @@ task automatic wait_status_te_busy();
   tb_check(status[SM_TST_BUSY], $sformatf("TE_STATUS %08h: in-field run not busy", status));
 endtask
 
+// Mission reads on the ROM ports during passes, at read latency 1 and 2
+task automatic test_rom_te_traffic();
+  int rates[2] = '{100, 0};
+  rates[1] = $urandom_range(70, 20);
+  for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
+  foreach (rates[k]) begin
+    int         share = (k == 0) ? 16 : $urandom_range(12, 4);
+    int         window = (k == 0) ? 16 : $urandom_range(64, 16);
+    trm_cfg_t   c = trm_new_cfg(16'h0, 4'h6, share, window);
+    trm_model_t m = new();
+    string      what = $sformatf("traffic at %0d %% on ROMs 1 and 2, share %0d in %0d", rates[k],
+                                 share, window);
+    trm_program_roms(c);
+    for (int r = 0; r < TRM_ROMS; r++) rom_owner[r].reset_counters();
+    trm_launch(c, what);
+    for (int r = 1; r <= 2; r++) begin
+      rom_owner[r].rate_pct   = rates[k];
+      rom_owner[r].traffic_en = 1'b1;
+    end
+    begin
+      bit [31:0] status;
+      bit [3:0]  slot_seen;
+      trm_follow(c, what, status, slot_seen);
+      for (int r = 1; r <= 2; r++) rom_owner[r].traffic_en = 1'b0;
+      rom_owners_drain();
+      trm_model_run(c, m, '0);
+      trm_report_passes(c, what);
+      trm_check_end(m, status, what);
+      trm_check_order(m, what);
+    end
+    for (int r = 1; r <= 2; r++) begin
+      tb_check(rom_owner[r].reads_checked > 0 && rom_owner[r].mismatches == 0,
+               $sformatf("%s: rom%0d owner checked %0d reads, %0d mismatches", what, r,
+                         rom_owner[r].reads_checked, rom_owner[r].mismatches));
+      tb_check(rom_owner[r].max_wait <= 1,
+               $sformatf("%s: rom%0d request waited %0d cycles", what, r, rom_owner[r].max_wait));
+      tb_check(trm_func_after_take[r] > 0 && trm_ready_low[r] > 0,
+               $sformatf("%s: rom%0d no functional read met an engine read (%0d after a take, ready low %0d cycles)",
+                         what, r, trm_func_after_take[r], trm_ready_low[r]));
+      tb_note($sformatf("%s: rom%0d %0d functional reads, %0d waited, %0d taken in the cycle after an engine read",
+                        what, r, rom_owner[r].reads, rom_owner[r].waits, trm_func_after_take[r]));
+    end
+  end
+endtask
+
+// A fault on the last read of the last ROM: every fail indication before
+// the TE_DONE interrupt
+task automatic test_rom_te_last_read();
+  sm_tb_rom_pkg::rom_fault_t f;
+  trm_cfg_t   c = trm_new_cfg(16'h0020, 4'h6, 16, 16);
+  trm_model_t m = new();
+  bit [31:0]  status;
+  bit [3:0]   slot_seen;
+  string      what = "fault on the last read of rom2";
+
+  for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
+  f.kind    = sm_tb_rom_pkg::RF_READ;
+  f.addr    = 0;
+  f.other   = 0;
+  f.bit_idx = $urandom_range(sm_ref_rom_pkg::rom_width(2) - 1);
+  f.value   = 1'b0;
+  f.count   = 2;
+  sm_tb_rom_pkg::rom_store[2].add_fault(f);
+
+  trm_program_roms(c);
+  reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_TE_DONE);
+  trm_launch(c, what, 1'b0);
+  trm_follow(c, what, status, slot_seen);
+  trm_model_run(c, m, '0);
+  tb_check(m.rom_fail == 4'b0100, $sformatf("%s: model finds rom fails %b", what, m.rom_fail));
+  trm_check_end(m, status, what);
+  trm_check_order(m, what);
+  tb_check(trm_irq_rise >= 0 && trm_alarm_at_irq,
+           $sformatf("%s: infield_alarm %b in the cycle irq rose (%0d)", what, trm_alarm_at_irq,
+                     trm_irq_rise));
+  tb_check(trm_takes[2].size() == 2 * sm_ref_rom_pkg::rom_words(2),
+           $sformatf("%s: rom2 made %0d reads", what, trm_takes[2].size()));
+  if (trm_takes[2].size() > 0) begin
+    longint last = trm_takes[2][trm_takes[2].size()-1];
+    longint rel  = -1;
+    foreach (trm_rel[i]) if (trm_rel[i] > trm_rise[2]) rel = trm_rel[i];
+    tb_check(rel > last + sm_ref_rom_pkg::rom_rd_lat(2),
+             $sformatf("%s: tokens of the rom2 pass released in cycle %0d, last read at the pins in %0d",
+                       what, rel, last));
+    tb_check(trm_irq_rise > last, $sformatf("%s: irq rose in %0d, before the last read in %0d",
+                                            what, trm_irq_rise, last));
+  end
+  reg_write(SM_REG_INT_EN, 32'h0);
+  trm_clear_faults(2);
+
+  // the same fault on the first read instead
+  c = trm_new_cfg(16'h0, 4'h4, 16, 16);
+  f.count = 1;
+  sm_tb_rom_pkg::rom_store[2].add_fault(f);
+  m = new();
+  trm_run(c, m, "fault on the first read of rom2");
+  tb_check(m.rom_fail == 4'b0100, "fault on the first read not found by the model");
+  trm_clear_faults(2);
+endtask
+
+// Key-on run of the ROMs in roms, with the owners in destructive mode
+task automatic trm_keyon_run(bit [3:0] roms, string what, output bit [31:0] status);
+  bit ok;
+  rom_owners_set(1'b0, '0, '0);
+  set_slots(16'h0);
+  for (int r = 0; r < TRM_ROMS; r++) begin
+    reg_write(slot_reg(SM_REG_ROM_CFG, r), {23'd0, roms[r], 8'h01});
+    reg_write(slot_reg(SM_REG_ROM_EXP, r), trm_expected_sig(r));
+  end
+  reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_MATS, 1'b0));
+  start_run();
+  wait_done(200000, ok);
+  read_status(status);
+endtask
+
+// Alarm: in-field ROM fails only, held until the next accepted TE START
+task automatic test_rom_te_alarm();
+  trm_cfg_t   c = trm_new_cfg(16'h0, 4'h4, 16, 16);
+  trm_model_t m = new();
+  bit [31:0]  status;
+  bit [31:0]  te_fail;
+  bit [31:0]  rom_te_fail;
+  bit [31:0]  repair;
+  bit [31:0]  data;
+  int         addr = $urandom_range(sm_ref_rom_pkg::rom_words(2) - 1);
+  int         bit_idx = $urandom_range(sm_ref_rom_pkg::rom_width(2) - 1);
+  trm_sig_t   keyon_sig;
+  bit         alarm_seen;
+
+  for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
+  trm_add_flip(2, addr, bit_idx);
+
+  // a key-on fail leaves the alarm low
+  alarm_seen = 1'b0;
+  fork
+    begin
+      trm_keyon_run(4'h4, "key-on run of faulty rom2", status);
+    end
+    begin
+      while (run_done !== 1'b1) begin
+        @(posedge clk);
+        if (infield_alarm === 1'b1) alarm_seen = 1'b1;
+      end
+    end
+  join
+  tb_check(!alarm_seen, "infield_alarm rose in a key-on run with a ROM fail");
+  keyon_sig = sm_tb_rom_pkg::rom_store[2].session_signature(sm_ref_rom_pkg::rom_words(2),
+                                                             sm_tb_rom_pkg::rom_store[2].pass_index);
+  reg_check(SM_REG_ROM_FAIL, 32'h4, "ROM_FAIL after the key-on run");
+  reg_check(slot_reg(SM_REG_ROM_SIG, 2), keyon_sig, "ROM_SIG2 after the key-on run");
+
+  // an in-field fail raises it
+  trm_program_roms(c);
+  trm_run(c, m, "in-field pass of faulty rom2");
+  tb_check(m.rom_fail == 4'b0100, "model finds no in-field fail");
+
+  // it stays high through reads, interrupt clears and a key-on fail
+  for (int k = 0; k < 3; k++) begin
+    reg_read(SM_REG_ROM_TE_FAIL, rom_te_fail);
+    reg_read(SM_REG_TE_FAIL, te_fail);
+    reg_read(SM_REG_REPAIR_STATUS, repair);
+    tb_check(infield_alarm === ((rom_te_fail != 0) || (te_fail != 0) || repair[SM_RSTAT_LOAD_ERR]),
+             $sformatf("infield_alarm %b against ROM_TE_FAIL %h, TE_FAIL %h, LOAD_ERR %b",
+                       infield_alarm, rom_te_fail, te_fail, repair[SM_RSTAT_LOAD_ERR]));
+    reg_write(SM_REG_INT_STATUS, 32'h1FF);
+  end
+  tb_check(infield_alarm === 1'b1, "infield_alarm low after the in-field fail");
+  alarm_seen = 1'b1;
+  fork
+    begin
+      trm_keyon_run(4'h4, "second key-on run of faulty rom2", status);
+    end
+    begin
+      while (run_done !== 1'b1) begin
+        @(posedge clk);
+        if (infield_alarm !== 1'b1) alarm_seen = 1'b0;
+      end
+    end
+  join
+  tb_check(alarm_seen && infield_alarm === 1'b1, "infield_alarm fell during a key-on run");
+  keyon_sig = sm_tb_rom_pkg::rom_store[2].session_signature(sm_ref_rom_pkg::rom_words(2),
+                                                             sm_tb_rom_pkg::rom_store[2].pass_index);
+  reg_check(SM_REG_ROM_FAIL, 32'h4, "ROM_FAIL after the second key-on run");
+  reg_check(slot_reg(SM_REG_ROM_SIG, 2), keyon_sig, "ROM_SIG2 after the second key-on run");
+  reg_check(SM_REG_ROM_TE_FAIL, 32'h4, "ROM_TE_FAIL after the second key-on run");
+
+  // a good pass: the accepted TE START clears the alarm, and it stays low
+  trm_clear_faults(2);
+  m = new();
+  trm_launch(c, "good pass of rom2");
+  wait_clk(4);
+  tb_check(infield_alarm === 1'b0, "infield_alarm still high 4 cycles after an accepted TE START");
+  alarm_seen = 1'b0;
+  fork
+    begin
+      bit [3:0] slot_seen;
+      trm_follow(c, "good pass of rom2", status, slot_seen);
+    end
+    begin
+      while (trm_on) begin
+        @(posedge clk);
+        if (infield_alarm === 1'b1) alarm_seen = 1'b1;
+      end
+    end
+  join
+  tb_check(!alarm_seen, "infield_alarm rose during a good in-field pass");
+  trm_model_run(c, m, '0);
+  trm_check_end(m, status, "good pass of rom2");
+  reg_check(SM_REG_ROM_FAIL, 32'h4, "ROM_FAIL after the good in-field pass");
+  reg_check(slot_reg(SM_REG_ROM_SIG, 2), keyon_sig, "ROM_SIG2 after the good in-field pass");
+  reg_read(slot_reg(SM_REG_ROM_TE_SIG, 2), data);
+  tb_check_eq(data, trm_expected_sig(2), "ROM_TE_SIG2 of the good pass");
+endtask
+
+// A ROM owner that never acknowledges
+task automatic test_rom_te_qtimeout();
+  struct {
+    bit [15:0] ram;
+    bit [3:0]  roms;
+    bit [3:0]  never;
+  } cases[3] = '{'{16'h0, 4'h6, 4'h4}, '{16'h0, 4'h6, 4'h2}, '{16'h0020, 4'h2, 4'h2}};
+  reg_write(SM_REG_QTIMEOUT, 32'd48);
+  for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
+  foreach (cases[k]) begin
+    trm_cfg_t   c = trm_new_cfg(cases[k].ram, cases[k].roms, 16, 16);
+    trm_model_t m = new();
+    bit [31:0]  status;
+    bit [31:0]  keyon_qtimed;
+    bit [3:0]   slot_seen;
+    string      what = $sformatf("RAM list %04h, ROM list %01h, rom owners %01h never acknowledge",
+                                 cases[k].ram, cases[k].roms, cases[k].never);
+    trm_program_roms(c);
+    reg_read(SM_REG_ROM_QTIMED, keyon_qtimed);
+    trm_launch(c, what, 1'b0);
+    rom_owners_set(1'b1, cases[k].never, '0);
+    trm_follow(c, what, status, slot_seen);
+    trm_model_run(c, m, cases[k].never);
+    trm_check_end(m, status, what);
+    trm_check_order(m, what);
+    reg_check(SM_REG_ROM_QTIMED, keyon_qtimed, {what, ": key-on ROM_QTIMED"});
+    rom_owners_set(1'b1, '0, '0);
+  end
+  reg_write(SM_REG_QTIMEOUT, 32'd1024);
+endtask
+
+// ABORT in each stage of a pass, on good and faulty ROMs
+task automatic test_rom_te_abort();
+  // stages: engine reads at the pins before the ABORT, -1 before the grant,
+  // -2 at the rise of the second ROM's request
+  int stages[7];
+  int n = sm_ref_rom_pkg::rom_words(2);
+  stages = '{-1, 1, n, 2 * n - 2, 2 * n - 1, 2 * n, -2};
+  for (int faulty = 0; faulty < 2; faulty++)
+    foreach (stages[k]) begin
+      trm_cfg_t   c = trm_new_cfg(16'h0, (stages[k] == -2) ? 4'h6 : 4'h4, 16, 16);
+      trm_model_t m = new();
+      bit [31:0]  status;
+      string      what = $sformatf("ABORT at stage %0d of a %s rom2 pass", stages[k],
+                                   faulty ? "faulty" : "good");
+      bit         complete;
+      for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
+      if (faulty) trm_add_flip(2, 0, 0);
+      trm_program_roms(c);
+      rom_owner[2].ack_delay = (stages[k] < 0) ? 60 : 3;
+      trm_launch(c, what, 1'b0);
+      if (stages[k] == -2) wait (rom_quiesce_req[2] === 1'b1);
+      else if (stages[k] > 0) wait (trm_takes[2].size() >= stages[k]);
+      reg_write(SM_REG_TE_CTRL, sm_ref_te_pkg::te_ctrl_word(1'b0, 1'b1, 0));
+      trm_wait_done(20000, status);
+      wait_clk(8);
+      trm_on = 1'b0;
+      rom_owner[2].ack_delay = 3;
+
+      complete = trm_takes[2].size() == 2 * n;
+      trm_model_run(c, m, '0);
+      m.aborted = 1'b1;
+      tb_note($sformatf("%s: ABORT accepted in cycle %0d, %0d reads at the pins, pass %s", what,
+                        trm_abort_cycle, trm_takes[2].size(), complete ? "complete" : "cut"));
+      if (!(rom_quiesce_req[2] === 1'b0 || trm_takes[2].size() == 0))
+        tb_error({what, ": rom2 still requested"});
+      // the request of the last session, which a session ended before its
+      // request leaves unknown to the bench
+      if (stages[k] == -1 && trm_order.size() == 0) begin
+        status[11:8]          = m.status_word() >> 8;
+        status[SM_TST_ROM]    = m.status_word() >> SM_TST_ROM;
+      end
+      trm_check_end(m, status, what);
+      tb_check(trm_abort_cycle >= 0, {what, ": ABORT write not seen at the APB pins"});
+      if (stages[k] == -1) tb_check(trm_takes[2].size() == 0, {what, ": reads after the ABORT"});
+      if (stages[k] == -2) tb_check(trm_takes[2].size() == 0 && m.sig_valid[1],
+                                    {what, ": rom1 not compared or rom2 read"});
+    end
+endtask
+
+// Core reset in the middle of a pass, with mission reads
+task automatic test_rom_te_core_reset();
+  trm_cfg_t   c = trm_new_cfg(16'h0, 4'h4, 16, 16);
+  trm_model_t m = new();
+  bit [31:0]  status;
+  bit [3:0]   slot_seen;
+  reg_info_t  regs[$];
+  int         first_ready = -1;
+  int         ram_ready = -1;
+
+  for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
+  trm_program_roms(c);
+  trm_launch(c, "pass cut by rst_n", 1'b0);
+  rom_owner[2].rate_pct   = 100;
+  rom_owner[2].traffic_en = 1'b1;
+  wait (trm_takes[2].size() >= 200);
+  trm_on = 1'b0;
+
+  // reset, and the cycle the ROM port and an idle RAM port are ready again
+  fork
+    pulse_rst(3);
+    begin
+      int count = 0;
+      @(negedge rst_n);
+      @(posedge rst_n);
+      while (count < 64 && (first_ready < 0 || ram_ready < 0)) begin
+        @(posedge clk);
+        if (first_ready < 0 && rom_ready[2] === 1'b1) first_ready = count;
+        if (ram_ready < 0 && func_ready[15] === 1'b1) ram_ready = count;
+        count++;
+      end
+    end
+  join
+  tb_check(first_ready >= 0 && first_ready == ram_ready,
+           $sformatf("rom_ready rose %0d cycles after rst_n, func_ready of slot 15 %0d",
+                     first_ready, ram_ready));
+  wait_clk(8);
+  tb_check(rom_quiesce_req === '0, "ROM quiesce request held through the core reset");
+  tb_check(pwr.held[0] == 0, "tokens held after the core reset");
+  tb_check(infield_alarm === 1'b0, "infield_alarm after the core reset");
+  rom_owner[2].traffic_en = 1'b0;
+  rom_owners_drain();
+  tb_check(rom_owner[2].mismatches == 0, "mission reads around the core reset gave wrong data");
+
+  // every TE and ROM register back at reset
+  reg_check(SM_REG_TE_STATUS, 32'h0, "TE_STATUS after the core reset");
+  reg_check(SM_REG_TE_SHARE, SM_TE_SHARE_RESET, "TE_SHARE after the core reset");
+  reg_check(SM_REG_TE_FAIL_ADDR, 32'h0, "TE_FAIL_ADDR after the core reset");
+  regs.delete();
+  add_rom_window(regs);
+  foreach (regs[i])
+    reg_check(regs[i].addr, regs[i].reset, $sformatf("%s after the core reset", regs[i].name));
+
+  // the next pass starts from 0xFFFFFFFF
+  trm_program_roms(c);
+  trm_run(c, m, "pass after the core reset");
+endtask
+
 // ============================================================================
 // Dispatcher
 // ============================================================================
 task automatic run_rom_te_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "rom_te_only":      test_rom_te_only();
-    "rom_te_refusals":  test_rom_te_refusals();
-    default:            found = 1'b0;
+    "rom_te_only":        test_rom_te_only();
+    "rom_te_refusals":    test_rom_te_refusals();
+    "rom_te_traffic":     test_rom_te_traffic();
+    "rom_te_last_read":   test_rom_te_last_read();
+    "rom_te_alarm":       test_rom_te_alarm();
+    "rom_te_qtimeout":    test_rom_te_qtimeout();
+    "rom_te_abort":       test_rom_te_abort();
+    "rom_te_core_reset":  test_rom_te_core_reset();
+    default:              found = 1'b0;
   endcase
 endtask
