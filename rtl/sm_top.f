@@ -11,14 +11,17 @@ rtl/sm_reg_decode.v
 rtl/sm_reg_target.v
 rtl/sm_rom.v
 rtl/sm_rf_prog.v
+rtl/sm_rf_testmode.v
 rtl/sm_regfile.v
 rtl/sm_ecc_regs.v
+rtl/sm_rom_regs.v
 rtl/sm_token.v
 rtl/sm_sched_form.v
 rtl/sm_sched_slot.v
 rtl/sm_sched.v
 rtl/sm_addr_gen.v
 rtl/sm_data_gen.v
+rtl/sm_seq_rom.v
 rtl/sm_seq.v
 rtl/sm_addr_map.v
 rtl/sm_data_expand.v
