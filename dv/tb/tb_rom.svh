@@ -1,23 +1,75 @@
 // ============================================================================
-// tb_rom.svh : ROM slots of the top-level bench
+// tb_rom.svh : ROM macros, owners and monitors of one node
 // ============================================================================
-
-  // ==========================================================================
-  // ROM nets of the node
-  // ==========================================================================
   localparam int R = SM_ROMS;
 
-  wire  [R-1:0]             rom_req          = node.rom_req;
-  wire  [R*SM_ADDR_W-1:0]   rom_addr         = node.rom_addr;
-  wire  [R-1:0]             rom_ready        = node.rom_ready;
-  wire  [R-1:0]             rom_rvalid       = node.rom_rvalid;
-  wire  [R*SM_DATA_W-1:0]   rom_rdata        = node.rom_rdata;
-  wire  [R-1:0]             rom_mem_en       = node.rom_mem_en;
-  wire  [R*SM_ADDR_W-1:0]   rom_mem_addr     = node.rom_mem_addr;
-  wire  [R*SM_DATA_W-1:0]   rom_mem_rdata    = node.rom_mem_rdata;
-  wire  [R-1:0]             rom_quiesce_req  = node.rom_quiesce_req;
-  wire  [R-1:0]             rom_quiesce_mode = node.rom_quiesce_mode;
-  wire  [R-1:0]             rom_quiesce_ack  = node.rom_quiesce_ack;
+  // ==========================================================================
+  // ROM nets
+  // ==========================================================================
+  wire  [R-1:0]             rom_req;
+  wire  [R*SM_ADDR_W-1:0]   rom_addr;
+  wire  [R-1:0]             rom_ready;
+  wire  [R-1:0]             rom_rvalid;
+  wire  [R*SM_DATA_W-1:0]   rom_rdata;
+  wire  [R-1:0]             rom_mem_en;
+  wire  [R*SM_ADDR_W-1:0]   rom_mem_addr;
+  wire  [R*SM_DATA_W-1:0]   rom_mem_rdata;
+  wire  [R-1:0]             rom_quiesce_req;
+  wire  [R-1:0]             rom_quiesce_mode;
+  wire  [R-1:0]             rom_quiesce_ack;
+
+  // ==========================================================================
+  // Macro models and owners
+  // ==========================================================================
+  // The models also register in package arrays indexed by ROM, which both
+  // nodes of the two-instance bench write, so tests take the handles below.
+  sm_tb_rom_pkg::sm_rom_store       rom_stores[R];
+  sm_tb_rom_owner_pkg::sm_rom_owner rom_owners[R];
+
+  for (genvar r = 0; r < R; r++) begin : g_rom
+    bit qreq_prev;
+
+    sm_tb_rom #(
+        .ROM(r)
+    ) u_rom (
+        .clk      (clk),
+        .mem_en   (rom_mem_en[r]),
+        .mem_addr (rom_mem_addr[r*SM_ADDR_W +: SM_ADDR_W]),
+        .mem_rdata(rom_mem_rdata[r*SM_DATA_W +: SM_DATA_W])
+    );
+
+    sm_tb_rom_owner #(
+        .ROM(r)
+    ) u_owner (
+        .clk             (clk),
+        .por_n           (por_n),
+        .rst_n           (rst_n),
+        .rom_req         (rom_req[r]),
+        .rom_addr        (rom_addr[r*SM_ADDR_W +: SM_ADDR_W]),
+        .rom_ready       (rom_ready[r]),
+        .rom_rvalid      (rom_rvalid[r]),
+        .rom_rdata       (rom_rdata[r*SM_DATA_W +: SM_DATA_W]),
+        .rom_quiesce_req (rom_quiesce_req[r]),
+        .rom_quiesce_mode(rom_quiesce_mode[r]),
+        .rom_quiesce_ack (rom_quiesce_ack[r])
+    );
+
+    // A rising quiesce request starts a session or pass of the ROM, which
+    // the indexed fault classes count from
+    always @(posedge clk) begin
+      if (rom_quiesce_req[r] === 1'b1 && !qreq_prev && rom_stores[r] != null)
+        rom_stores[r].session_start();
+      qreq_prev = (rom_quiesce_req[r] === 1'b1);
+    end
+
+    initial begin
+      @(posedge clk);
+      rom_stores[r] = u_rom.store;
+      rom_owners[r] = u_owner.h;
+      if (rom_stores[r] == null || rom_owners[r] == null)
+        tb_error($sformatf("%m ROM %0d models have no handle at the first clk edge", r));
+    end
+  end
 
   // ==========================================================================
   // Monitor settings and counts
@@ -74,7 +126,7 @@
 
   // Address of read k (from 0) of the stream of ROM r, -1 beyond its end
   function automatic int rom_stream_addr(int r, int unsigned k);
-    int n = rom_words(r);
+    int n = sm_ref_rom_pkg::rom_words(r);
     if (k < n) return int'(k);
     if (k < 2 * n) return 2 * n - 1 - int'(k);
     return -1;
@@ -119,7 +171,7 @@
           if (addr != expected)
             rom_monitor_error($sformatf("rom%0d test read %0d of the session at %0d, stream gives %0d",
                                         r, rom_test_reads[r], addr, expected));
-          else if (int'(rom_test_reads[r]) == 2 * rom_words(r) - 1) rom_complete_streams[r]++;
+          else if (int'(rom_test_reads[r]) == 2 * sm_ref_rom_pkg::rom_words(r) - 1) rom_complete_streams[r]++;
         end
         rom_test_reads[r]++;
 
@@ -194,131 +246,6 @@
     rom_pwr_req_prev = (pwr_req === 1'b1);
   end
 
-  // ==========================================================================
-  // Register helpers
-  // ==========================================================================
-  function automatic bit [31:0] rom_cfg_word(bit enable, int weight, int group);
-    return {23'd0, enable, 4'(group), 4'(weight)};
-  endfunction
-
-  task automatic rom_set(int r, bit enable, int weight = 1, int group = 0);
-    reg_write(slot_reg(SM_REG_ROM_CFG, r), rom_cfg_word(enable, weight, group));
-  endtask
-
-  // ROM_EXP of every ROM in roms with the signature of its fault-free image
-  task automatic rom_write_good_exp(bit [3:0] roms);
-    for (int r = 0; r < R; r++)
-      if (roms[r]) reg_write(slot_reg(SM_REG_ROM_EXP, r), rom_store[r].good_signature());
-  endtask
-
-  // Owners of the ROMs: mode expected, acknowledgement and traffic
-  task automatic rom_owners_set(bit expect_mode, bit [3:0] never_ack = '0, bit [3:0] traffic = '0,
-                                int rate_pct = 100);
-    for (int r = 0; r < R; r++) begin
-      rom_owner[r].expect_mode = expect_mode;
-      rom_owner[r].never_ack   = never_ack[r];
-      rom_owner[r].traffic_en  = traffic[r];
-      rom_owner[r].rate_pct    = rate_pct;
-    end
-  endtask
-
-  // Wait until the ROM owners have nothing in flight
-  task automatic rom_owners_drain(int max_cycles = 200);
-    int count = 0;
-    bit busy;
-    do begin
-      busy = 1'b0;
-      for (int r = 0; r < R; r++) if (!rom_owner[r].idle() || rom_req[r] === 1'b1) busy = 1'b1;
-      if (busy) @(posedge clk);
-      count++;
-    end while (busy && count < max_cycles);
-    if (busy) tb_error("ROM owners did not drain");
-  endtask
-
-  // ==========================================================================
-  // Expected ROM results of a run
-  // ==========================================================================
-  typedef struct {
-    bit [3:0]  done;
-    bit [3:0]  fail;
-    bit [3:0]  unsched;
-    bit [3:0]  qtimed;
-    rom_sig_t  sig[SM_ROM_MAX];
-    bit        pass;
-  } rom_expect_t;
-
-  // ROM_SIG takes each compared pass's signature until the first mismatch,
-  // which it then keeps. Pass numbers count the ROM's sessions of the run,
-  // as the macro models count them from their restart.
-  function automatic rom_expect_t rom_predict(const ref cand_plan_t plan, input rom_sig_t exp[SM_ROM_MAX],
-                                              input bit [15:0] ram_fail = '0);
-    rom_expect_t e;
-    int          passes[SM_ROM_MAX];
-    e.done    = plan.rom_done;
-    e.fail    = '0;
-    e.unsched = plan.rom_unsched;
-    e.qtimed  = plan.rom_qtimed;
-    foreach (e.sig[r]) begin
-      e.sig[r]  = '0;
-      passes[r] = 0;
-    end
-    foreach (plan.sessions[i]) begin
-      for (int r = 0; r < R; r++) begin
-        rom_sig_t sig;
-        if (!plan.sessions[i].roms[r]) continue;
-        passes[r]++;
-        if (plan.sessions[i].rom_dropped[r]) continue;
-        sig = rom_store[r].session_signature(plan.sessions[i].sweep, passes[r]);
-        if (!e.fail[r]) begin
-          e.sig[r] = sig;
-          if (sig != exp[r]) e.fail[r] = 1'b1;
-        end
-      end
-    end
-    e.pass = (ram_fail == '0) && (plan.unsched == '0) && (plan.qtimed == '0) && (e.fail == '0) &&
-             (e.unsched == '0) && (e.qtimed == '0);
-    return e;
-  endfunction
-
-  // ROM registers and STATUS.PASS against the expectation
-  task automatic rom_check_results(rom_expect_t e, string what);
-    bit [31:0] data;
-    reg_check(SM_REG_ROM_DONE, 32'(e.done), {what, ": ROM_DONE"});
-    reg_check(SM_REG_ROM_FAIL, 32'(e.fail), {what, ": ROM_FAIL"});
-    reg_check(SM_REG_ROM_UNSCHED, 32'(e.unsched), {what, ": ROM_UNSCHED"});
-    reg_check(SM_REG_ROM_QTIMED, 32'(e.qtimed), {what, ": ROM_QTIMED"});
-    for (int r = 0; r < R; r++)
-      reg_check(slot_reg(SM_REG_ROM_SIG, r), e.sig[r], $sformatf("%s: ROM_SIG[%0d]", what, r));
-    reg_read(SM_REG_STATUS, data);
-    tb_check(data[SM_ST_DONE] === 1'b1, $sformatf("%s: STATUS 0x%03h without DONE", what, data));
-    tb_check(data[SM_ST_PASS] === e.pass,
-             $sformatf("%s: STATUS.PASS %b, expected %b", what, data[SM_ST_PASS], e.pass));
-    tb_check(run_pass === e.pass, $sformatf("%s: run_pass %b, expected %b", what, run_pass,
-                                            e.pass));
-  endtask
-
-  // Sessions seen at the quiesce pins against the plan
-  task automatic rom_check_sessions(const ref cand_plan_t plan, input string what);
-    if (rom_rises.size() != plan.sessions.size())
-      tb_error($sformatf("%s: %0d sessions seen, %0d expected", what, rom_rises.size(),
-                         plan.sessions.size()));
-    foreach (plan.sessions[i]) begin
-      cand_sess_t expected = plan.sessions[i];
-      if (i >= rom_rises.size()) begin
-        tb_error($sformatf("%s: session %0d missing, expected %s", what, i,
-                           cand_sess_text(expected)));
-        continue;
-      end
-      if (rom_rises[i].ram != expected.ram || rom_rises[i].roms != expected.roms ||
-          rom_rises[i].ram_dropped != expected.ram_dropped ||
-          rom_rises[i].rom_dropped != expected.rom_dropped ||
-          rom_rises[i].tokens != expected.tokens)
-        tb_error($sformatf("%s: session %0d seen ram %04h rom %01h dropped %04h/%01h tokens %0d, expected %s",
-                           what, i, rom_rises[i].ram, rom_rises[i].roms, rom_rises[i].ram_dropped,
-                           rom_rises[i].rom_dropped, rom_rises[i].tokens,
-                           cand_sess_text(expected)));
-    end
-  endtask
 
   initial begin
     if (sm_ref_rom_pkg::self_check() != 0) tb_error("ROM reference model fails its self-check");

@@ -16,16 +16,16 @@ localparam int TRM_ROMS = SM_ROMS;
 // Every use of the ROM macro models and owners goes through these, so that
 // the tests name the bench's handles in one place.
 function automatic trm_word_t trm_image_word(int r, int addr);
-  return sm_tb_rom_pkg::rom_store[r].image[addr];
+  return node.rom_stores[r].image[addr];
 endfunction
 
 // Word as the macro returns it, persistent faults included
 function automatic trm_word_t trm_macro_word(int r, int addr);
-  return sm_tb_rom_pkg::rom_store[r].value(addr);
+  return node.rom_stores[r].value(addr);
 endfunction
 
 function automatic void trm_clear_faults(int r);
-  sm_tb_rom_pkg::rom_store[r].clear_faults();
+  node.rom_stores[r].clear_faults();
 endfunction
 
 function automatic void trm_add_flip(int r, int addr, int bit_idx);
@@ -36,7 +36,7 @@ function automatic void trm_add_flip(int r, int addr, int bit_idx);
   f.other   = addr;
   f.value   = 1'b0;
   f.count   = 1;
-  sm_tb_rom_pkg::rom_store[r].add_fault(f);
+  node.rom_stores[r].add_fault(f);
 endfunction
 
 // ============================================================================
@@ -54,7 +54,7 @@ endfunction
 function automatic void trm_pass_reads(int r, ref trm_word_t reads[$]);
   int stream[$];
   sm_ref_rom_pkg::pass_stream(sm_ref_rom_pkg::rom_words(r), stream);
-  sm_tb_rom_pkg::rom_store[r].stream_words(stream, sm_tb_rom_pkg::rom_store[r].pass_index, reads);
+  node.rom_stores[r].stream_words(stream, node.rom_stores[r].pass_index, reads);
 endfunction
 
 function automatic trm_cfg_t trm_new_cfg(bit [15:0] ram_slots, bit [3:0] rom_slots, int share_n,
@@ -556,17 +556,17 @@ task automatic test_rom_te_traffic();
     string      what = $sformatf("traffic at %0d %% on ROMs 1 and 2, share %0d in %0d", rates[k],
                                  share, window);
     trm_program_roms(c);
-    for (int r = 0; r < TRM_ROMS; r++) rom_owner[r].reset_counters();
+    for (int r = 0; r < TRM_ROMS; r++) node.rom_owners[r].reset_counters();
     trm_launch(c, what);
     for (int r = 1; r <= 2; r++) begin
-      rom_owner[r].rate_pct   = rates[k];
-      rom_owner[r].traffic_en = 1'b1;
+      node.rom_owners[r].rate_pct   = rates[k];
+      node.rom_owners[r].traffic_en = 1'b1;
     end
     begin
       bit [31:0] status;
       bit [3:0]  slot_seen;
       trm_follow(c, what, status, slot_seen);
-      for (int r = 1; r <= 2; r++) rom_owner[r].traffic_en = 1'b0;
+      for (int r = 1; r <= 2; r++) node.rom_owners[r].traffic_en = 1'b0;
       rom_owners_drain();
       trm_model_run(c, m, '0);
       trm_report_passes(c, what);
@@ -574,16 +574,16 @@ task automatic test_rom_te_traffic();
       trm_check_order(m, what);
     end
     for (int r = 1; r <= 2; r++) begin
-      tb_check(rom_owner[r].reads_checked > 0 && rom_owner[r].mismatches == 0,
+      tb_check(node.rom_owners[r].reads_checked > 0 && node.rom_owners[r].mismatches == 0,
                $sformatf("%s: rom%0d owner checked %0d reads, %0d mismatches", what, r,
-                         rom_owner[r].reads_checked, rom_owner[r].mismatches));
-      tb_check(rom_owner[r].max_wait <= 1,
-               $sformatf("%s: rom%0d request waited %0d cycles", what, r, rom_owner[r].max_wait));
+                         node.rom_owners[r].reads_checked, node.rom_owners[r].mismatches));
+      tb_check(node.rom_owners[r].max_wait <= 1,
+               $sformatf("%s: rom%0d request waited %0d cycles", what, r, node.rom_owners[r].max_wait));
       tb_check(trm_func_after_take[r] > 0 && trm_ready_low[r] > 0,
                $sformatf("%s: rom%0d no functional read met an engine read (%0d after a take, ready low %0d cycles)",
                          what, r, trm_func_after_take[r], trm_ready_low[r]));
       tb_note($sformatf("%s: rom%0d %0d functional reads, %0d waited, %0d taken in the cycle after an engine read",
-                        what, r, rom_owner[r].reads, rom_owner[r].waits, trm_func_after_take[r]));
+                        what, r, node.rom_owners[r].reads, node.rom_owners[r].waits, trm_func_after_take[r]));
     end
   end
 endtask
@@ -605,7 +605,7 @@ task automatic test_rom_te_last_read();
   f.bit_idx = $urandom_range(sm_ref_rom_pkg::rom_width(2) - 1);
   f.value   = 1'b0;
   f.count   = 2;
-  sm_tb_rom_pkg::rom_store[2].add_fault(f);
+  node.rom_stores[2].add_fault(f);
 
   trm_program_roms(c);
   reg_write(SM_REG_INT_EN, 32'h1 << SM_INT_TE_DONE);
@@ -636,7 +636,7 @@ task automatic test_rom_te_last_read();
   // the same fault on the first read instead
   c = trm_new_cfg(16'h0, 4'h4, 16, 16);
   f.count = 1;
-  sm_tb_rom_pkg::rom_store[2].add_fault(f);
+  node.rom_stores[2].add_fault(f);
   m = new();
   trm_run(c, m, "fault on the first read of rom2");
   tb_check(m.rom_fail == 4'b0100, "fault on the first read not found by the model");
@@ -689,8 +689,8 @@ task automatic test_rom_te_alarm();
     end
   join
   tb_check(!alarm_seen, "infield_alarm rose in a key-on run with a ROM fail");
-  keyon_sig = sm_tb_rom_pkg::rom_store[2].session_signature(sm_ref_rom_pkg::rom_words(2),
-                                                             sm_tb_rom_pkg::rom_store[2].pass_index);
+  keyon_sig = node.rom_stores[2].session_signature(sm_ref_rom_pkg::rom_words(2),
+                                                             node.rom_stores[2].pass_index);
   reg_check(SM_REG_ROM_FAIL, 32'h4, "ROM_FAIL after the key-on run");
   reg_check(slot_reg(SM_REG_ROM_SIG, 2), keyon_sig, "ROM_SIG2 after the key-on run");
 
@@ -723,8 +723,8 @@ task automatic test_rom_te_alarm();
     end
   join
   tb_check(alarm_seen && infield_alarm === 1'b1, "infield_alarm fell during a key-on run");
-  keyon_sig = sm_tb_rom_pkg::rom_store[2].session_signature(sm_ref_rom_pkg::rom_words(2),
-                                                             sm_tb_rom_pkg::rom_store[2].pass_index);
+  keyon_sig = node.rom_stores[2].session_signature(sm_ref_rom_pkg::rom_words(2),
+                                                             node.rom_stores[2].pass_index);
   reg_check(SM_REG_ROM_FAIL, 32'h4, "ROM_FAIL after the second key-on run");
   reg_check(slot_reg(SM_REG_ROM_SIG, 2), keyon_sig, "ROM_SIG2 after the second key-on run");
   reg_check(SM_REG_ROM_TE_FAIL, 32'h4, "ROM_TE_FAIL after the second key-on run");
@@ -806,7 +806,7 @@ task automatic test_rom_te_abort();
       for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
       if (faulty) trm_add_flip(2, 0, 0);
       trm_program_roms(c);
-      rom_owner[2].ack_delay = (stages[k] < 0) ? 60 : 3;
+      node.rom_owners[2].ack_delay = (stages[k] < 0) ? 60 : 3;
       trm_launch(c, what, 1'b0);
       if (stages[k] == -2) wait (rom_quiesce_req[2] === 1'b1);
       else if (stages[k] > 0) wait (trm_takes[2].size() >= stages[k]);
@@ -814,7 +814,7 @@ task automatic test_rom_te_abort();
       trm_wait_done(20000, status);
       wait_clk(8);
       trm_on = 1'b0;
-      rom_owner[2].ack_delay = 3;
+      node.rom_owners[2].ack_delay = 3;
 
       complete = trm_takes[2].size() == 2 * n;
       trm_model_run(c, m, '0);
@@ -850,8 +850,8 @@ task automatic test_rom_te_core_reset();
   for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
   trm_program_roms(c);
   trm_launch(c, "pass cut by rst_n", 1'b0);
-  rom_owner[2].rate_pct   = 100;
-  rom_owner[2].traffic_en = 1'b1;
+  node.rom_owners[2].rate_pct   = 100;
+  node.rom_owners[2].traffic_en = 1'b1;
   wait (trm_takes[2].size() >= 200);
   trm_on = 1'b0;
 
@@ -877,9 +877,9 @@ task automatic test_rom_te_core_reset();
   tb_check(rom_quiesce_req === '0, "ROM quiesce request held through the core reset");
   tb_check(pwr.held[0] == 0, "tokens held after the core reset");
   tb_check(infield_alarm === 1'b0, "infield_alarm after the core reset");
-  rom_owner[2].traffic_en = 1'b0;
+  node.rom_owners[2].traffic_en = 1'b0;
   rom_owners_drain();
-  tb_check(rom_owner[2].mismatches == 0, "mission reads around the core reset gave wrong data");
+  tb_check(node.rom_owners[2].mismatches == 0, "mission reads around the core reset gave wrong data");
 
   // every TE and ROM register back at reset
   reg_check(SM_REG_TE_STATUS, 32'h0, "TE_STATUS after the core reset");
