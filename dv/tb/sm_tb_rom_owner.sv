@@ -254,7 +254,9 @@ module sm_tb_rom_owner
 
     // next request, a waiting one stays as it is
     if (!(req === 1'b1 && !taken)) begin
-      if (h.hold_in_test && h.in_test) begin
+      // A request driven with the acknowledgement could still be taken,
+      // because rom_ready follows state, so a held one starts an edge later
+      if (h.hold_in_test && h.in_test && edge_index > ack_edge) begin
         req        <= 1'b1;
         addr       <= 14'($urandom_range(h.addr_hi, h.addr_lo));
         wait_count  = 0;

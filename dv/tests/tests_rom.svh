@@ -576,17 +576,24 @@ task automatic rom_wait_stage(int r, int stage);
   end else if (stage == -1) begin
     wait (pwr_req === 1'b1);
     @(posedge clk);
-  end else
-    while (int'(node.rom_test_reads[r]) < stage && count < 100000) begin
+  end else if (stage == -3) begin
+    // between loop passes: the first session's request has fallen
+    wait (rom_quiesce_req[r] === 1'b1);
+    wait (rom_quiesce_req[r] === 1'b0);
+  end else begin
+    int n = 2 * rom_words(r);
+    while (int'(node.rom_test_reads[r]) < (stage < n ? stage : n) && count < 100000) begin
       @(posedge clk);
       count++;
     end
+    if (stage > n) wait_clk(stage - n);
+  end
 endtask
 
 task automatic test_rom_abort();
   int          r = (rom_part() % 2 == 1) ? 2 : 1;
   int          n = 2 * rom_words(r);
-  int          stages[$] = '{-2, -1, 1, n / 4, n / 2, n - 2, n - 1, n, n + 1, n + 4};
+  int          stages[$] = '{-2, -1, 1, n / 4, n / 2, n - 2, n - 1, n, n + 1, n + 4, -3};
   bit [3:0]    mask = 4'(1 << r);
   rom_expect_t e;
   cand_plan_t  plan;
@@ -601,6 +608,7 @@ task automatic test_rom_abort();
     bit [31:0] count;
     int        reads_then;
     rom_sig_t  model_sig;
+    cand_cfg_t cfg;
 
     rom_arm();
     node.rom_stores[r].clear_faults();
@@ -610,7 +618,9 @@ task automatic test_rom_abort();
     if (stage_quiesce(stages[i])) node.rom_owners[r].ack_delay = 40;
     if (stages[i] == -1) pwr.latency_min = 40;
     if (stages[i] == -1) pwr.latency_max = 40;
-    rom_program(rom_only(mask, 1'b1));
+    cfg       = rom_only(mask, 1'b1);
+    cfg.loops = (stages[i] == -3) ? 2 : 1;
+    rom_program(cfg);
     node.rom_monitor_clear();
     start_run();
     rom_wait_stage(r, stages[i]);
@@ -636,8 +646,10 @@ task automatic test_rom_abort();
     // A stream read whole at the pins before the write was issued whole;
     // one three or more reads short was not, as the pins lag the issue by
     // at most two cycles
-    if (reads_then >= n) tb_check(done == 32'(mask), $sformatf("stage %0d: not compared", stages[i]));
-    if (reads_then <= n - 4 || stages[i] < 0)
+    if (reads_then >= n || stages[i] == -3)
+      tb_check(done == 32'(mask), $sformatf("stage %0d: not compared", stages[i]));
+    if (stages[i] == -3) tb_check(status[SM_ST_ABORTED], "between passes: not ABORTED");
+    if ((reads_then <= n - 4 || stages[i] < 0) && stages[i] != -3)
       tb_check(done == 0 && fail == 0 && sig == 0 && count == 0,
                $sformatf("stage %0d: a cut stream gave DONE %01h FAIL %01h SIG %08h COUNT %0d",
                          stages[i], done, fail, sig, count));
