@@ -1005,6 +1005,8 @@ task automatic march_fault_detect();
                     total, found, agree);
   end
 
+  rom_fault_detect(runs + check_runs + retention_runs, parts, part, total, found, agree, misses);
+
   for (int n = 0; n < sm_ref_pkg::FC_ALL_CLASSES; n++)
     $display("fault class %s detected %3d of %3d", march_pad(sm_ref_pkg::fault_class_name(n), 38),
              det_class[n], tot_class[n]);

@@ -742,3 +742,114 @@ task automatic run_rom_test(input string name, output bit found);
     default:                    found = 1'b0;
   endcase
 endtask
+
+// ----------------------------------------------------------------------------
+// ROM runs of the fault detection campaign
+// ----------------------------------------------------------------------------
+// Nine classes: the seven kinds of the macro model, with the bit line and
+// word line kinds taken at each stuck value.
+localparam int ROM_FD_CLASSES = 9;
+
+function automatic string rom_fd_class_name(int cls);
+  case (cls)
+    0:       return "ROM cell flip";
+    1:       return "ROM bit line stuck at 0";
+    2:       return "ROM bit line stuck at 1";
+    3:       return "ROM word line reads 0";
+    4:       return "ROM word line reads 1";
+    5:       return "ROM decoder, a reads word b";
+    6:       return "ROM decoder, a reads a AND b";
+    7:       return "ROM decoder, a reads a OR b";
+    default: return "ROM decoder, a selects no word";
+  endcase
+endfunction
+
+function automatic rom_fault_t rom_fd_draw(int r, int cls);
+  rom_fault_t f;
+  case (cls)
+    0:       f = node.rom_stores[r].draw_fault(RF_FLIP);
+    1, 2:    f = node.rom_stores[r].draw_fault(RF_BITLINE);
+    3, 4:    f = node.rom_stores[r].draw_fault(RF_WORDLINE);
+    5:       f = node.rom_stores[r].draw_fault(RF_AF_OTHER);
+    6:       f = node.rom_stores[r].draw_fault(RF_AF_AND);
+    7:       f = node.rom_stores[r].draw_fault(RF_AF_OR);
+    default: f = node.rom_stores[r].draw_fault(RF_AF_NONE);
+  endcase
+  if (cls inside {1, 3}) f.value = 1'b0;
+  if (cls inside {2, 4}) f.value = 1'b1;
+  return f;
+endfunction
+
+// Run k of the campaign places one fault of class k mod 9 in each ROM, ROM 0
+// only in the first nine runs because its session alone is 32,800 cycles.
+// Placement draws again until the fault changes the stream, and the draws
+// are reported. A fault counts as found when ROM_FAIL is set, and design
+// and model agree when ROM_SIG equals the model's faulty signature.
+task automatic rom_fault_detect(int first_index, int parts, int part, ref int total,
+                                ref int found, ref int agree, ref string misses[$]);
+  int rom_runs;
+  int tot_class[ROM_FD_CLASSES];
+  int det_class[ROM_FD_CLASSES];
+  int inactive_draws;
+
+  if (!$value$plusargs("ROM_RUNS=%d", rom_runs)) rom_runs = 36;
+  foreach (tot_class[n]) begin
+    tot_class[n] = 0;
+    det_class[n] = 0;
+  end
+  inactive_draws = 0;
+  node.rom_stream_check = 1'b1;
+  rom_owners_set(1'b0);
+  for (int run = 0; run < rom_runs; run++) begin
+    int         cls = run % ROM_FD_CLASSES;
+    bit [3:0]   roms = 4'((1 << R) - 1);
+    rom_fault_t placed[SM_ROM_MAX];
+    rom_sig_t   model_sig[SM_ROM_MAX];
+    bit         ok;
+    bit [31:0]  fail;
+
+    if (!march_in_part(first_index + run, parts, part)) continue;
+    if (run >= ROM_FD_CLASSES && R > 1) roms[0] = 1'b0;
+    rom_arm();
+    for (int r = 0; r < R; r++) begin
+      node.rom_stores[r].clear_faults();
+      if (!roms[r]) continue;
+      for (int draw = 0; draw < 64; draw++) begin
+        node.rom_stores[r].clear_faults();
+        placed[r] = rom_fd_draw(r, cls);
+        node.rom_stores[r].add_fault(placed[r]);
+        model_sig[r] = node.rom_stores[r].session_signature(rom_words(r), 1);
+        if (model_sig[r] != rom_exp_model[r]) break;
+        inactive_draws++;
+      end
+      if (model_sig[r] == rom_exp_model[r])
+        tb_error($sformatf("rom%0d %s: no active fault in 64 draws", r, rom_fd_class_name(cls)));
+    end
+    rom_program(rom_only(roms, 1'b1));
+    node.rom_monitor_clear();
+    start_run();
+    wait_done(100000, ok);
+    reg_read(SM_REG_ROM_FAIL, fail);
+    for (int r = 0; r < R; r++) begin
+      bit [31:0] sig;
+      if (!roms[r]) continue;
+      reg_read(slot_reg(SM_REG_ROM_SIG, r), sig);
+      total++;
+      tot_class[cls]++;
+      if (fail[r]) begin
+        found++;
+        det_class[cls]++;
+      end else
+        misses.push_back($sformatf("rom%0d %s", r, rom_fault_name(placed[r])));
+      if (sig == model_sig[r] && fail[r] == (model_sig[r] != rom_exp_model[r])) agree++;
+      else
+        tb_error($sformatf("rom%0d %s: ROM_SIG %08h FAIL %b, model %08h", r,
+                           rom_fault_name(placed[r]), sig, fail[r], model_sig[r]));
+    end
+    for (int r = 0; r < R; r++) node.rom_stores[r].clear_faults();
+  end
+  for (int n = 0; n < ROM_FD_CLASSES; n++)
+    $display("fault class %s detected %3d of %3d", march_pad(rom_fd_class_name(n), 38),
+             det_class[n], tot_class[n]);
+  $display("ROM fault placement: %0d inactive draws taken again", inactive_draws);
+endtask
