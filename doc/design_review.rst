@@ -344,20 +344,25 @@ the feature above the ROM collar was written. The session bound of 2N + 48
 cycles, the CRC claim (a primitive polynomial and streams of at most
 2,359,296 bits), the XOR network of 61 inputs at most at 72 bits and the
 in-field time of 262,144 cycles for the largest ROM at 8 in 64 were
-recomputed and held. The ROM slots are not built above the collar yet, so
-every row below names the test that will cover it and says whether it
-exists.
+recomputed and held. A row that says "Not yet" names the test that will
+cover it.
 
 ===== ============================================== ======== ============================================== ==========================================
 Row   Failing case                                   Severity Fix                                            Covered by
 ===== ============================================== ======== ============================================== ==========================================
-G1    A ROM read in an in-field pass takes no ARM,   serious  Each ROM read is a word in flight until its    Not yet: a ROM last in a key-on and in an
-      so word idle never falls. The session ends in           data has entered the signature, and a ROM      in-field run with a fault on its last
-      the cycle after the last take, quiesce falls            session ends only after its compare, which     read, DONE sampled every cycle. The
-      while that read is on its way to the macro,             joins the drain (interface 18.6, 18.8).        collar's side (reads at the pins only in
-      and DONE rises with FAIL clear before the last                                                         test or transparent mode) is proved by
-      word has entered the signature.                                                                        ``p1_rom0`` to ``p1_rom2`` and checked in
-                                                                                                             ``rom_collar`` (``rom_infield``).
+G1    A ROM read in an in-field pass takes no ARM,   serious  Each ROM read is a word in flight until its    Key-on: ``rom_last_read`` (a read-indexed
+      so word idle never falls. The session ends in           data has entered the signature, and a ROM      fault on the last read of ROM 2, last in a
+      the cycle after the last take, quiesce falls            session ends only after its compare, which     mixed sequential, a ROM-only and a mixed
+      while that read is on its way to the macro,             joins the drain (interface 18.6, 18.8).        parallel run, STATUS read in the first
+      and DONE rises with FAIL clear before the last                                                         cycle of ``run_done``, ``run_pass``
+      word has entered the signature.                                                                        sampled every cycle) and the top bench's
+                                                                                                             monitor of test reads at the ROM pins,
+                                                                                                             which fails on any test read without the
+                                                                                                             ROM's quiesce request and acknowledgement.
+                                                                                                             The collar's side is proved by ``p1_rom0``
+                                                                                                             to ``p1_rom2`` and checked in
+                                                                                                             ``rom_collar`` (``rom_infield``). The
+                                                                                                             in-field side is not listed here yet.
 G2    An in-field ROM mismatch sits in the ROM       serious  The mismatch raises ``infield_alarm`` like a   Not yet: the alarm pin on an in-field ROM
       window, and the alarm pin is the OR of TE_FAIL          RAM check mismatch (interface 18.8).           fail.
       and LOAD_ERR, so a corrupt boot ROM never
@@ -369,21 +374,29 @@ G3    Test mode and the backdoor address select a    minor    A ROM select besid
 G4    An in-field START with TE_SLOTS 0 and one ROM  minor    Refused only when neither list names a         Not yet: a ROM-only in-field run and a ROM
       listed is refused, and the status cannot name           memory, and the status names ROMs (interface   owner that never acknowledges.
       a ROM session or a timed-out ROM.                       18.8).
-G5    ABORT in a ROM session compares the partial    minor    Only a complete stream is compared, and the    Not yet: ABORT and core reset in mid ROM
-      stream and sets a fail bit on a good ROM.               done bit follows SLOT_DONE (interface 18.6).   session in both engines. The collar's side
-                                                                                                             (a cut stream restarted from all ones) is
-                                                                                                             checked in ``rom_collar``
-                                                                                                             (``rom_cut_streams``).
-G6    With LOOPS 2 and a fault in the first pass     minor    ROM_SIG keeps the first failing signature of   Not yet: two loops with a fault in the
-      only, the measured register shows the good              the run (interface 18.6).                      first only.
-      second signature beside a set fail bit.
+G5    ABORT in a ROM session compares the partial    minor    Only a complete stream is compared, and the    Key-on: ``rom_abort`` (ABORT in the
+      stream and sets a fail bit on a good ROM.               done bit follows SLOT_DONE (interface 18.6).   quiesce and token waits, at the first
+                                                                                                             read, in the up sweep, at the turn, around
+                                                                                                             the last read, after it and between loop
+                                                                                                             passes, on good and faulty ROMs) and
+                                                                                                             ``rom_core_reset`` (rst_n alone at six
+                                                                                                             stages). The collar's side is checked in
+                                                                                                             ``rom_collar`` (``rom_cut_streams``). The
+                                                                                                             in-field side is not listed here yet.
+G6    With LOOPS 2 and a fault in the first pass     minor    ROM_SIG keeps the first failing signature of   ``rom_loops``: LOOPS 2 with a pass-indexed
+      only, the measured register shows the good              the run (interface 18.6).                      fault in pass 1 only, then in pass 2 only,
+      second signature beside a set fail bit.                                                                and LOOPS 3 with faults in passes 1 and 3,
+                                                                                                             ROM_SIG against the model's first failing
+                                                                                                             signature.
 G7    ROMs enabled at reset make a START of software serious  ROM_CFG resets with ENABLE clear (interface    Not yet: ``regs_start_refusal`` and
       written for the RAM slots test the ROMs                 18.7).                                         ``regs_reset_values`` with the ROM window.
       against an expected signature of 0, so a good
       part fails.
-G8    The ABORT rule of a ROM session and the table  minor    One rule: a stream whose reads have all been   Not yet: ABORT at the end of a ROM session.
-      of meetings disagreed on a session whose last           issued when the ABORT takes effect is
-      read was issued before the ABORT.                       compared (interface 18.6, 18.10).
+G8    The ABORT rule of a ROM session and the table  minor    One rule: a stream whose reads have all been   ``rom_abort``: ABORT with two, one and no
+      of meetings disagreed on a session whose last           issued when the ABORT takes effect is          reads left at the pins and after the last
+      read was issued before the ABORT.                       compared (interface 18.6, 18.10).              read. A stream read whole at the pins
+                                                                                                             before the write must be compared, and one
+                                                                                                             three or more reads short must not be.
 G9    ROM_EXP could be written during an in-field    minor    ROM_EXP and ROM_CFG are locked in both         Not yet: ROM registers written during both
       pass, so the compare depended on the timing of          engines' runs (interface 18.7).                kinds of run.
       an APB write.
@@ -396,8 +409,10 @@ G12   The in-field pass time ignored the peak of one minor    The pass time is `
       read every 2 cycles.                                    (interface 18.8).
 G13   The CRC prose named no input reflection while  minor    The bit-serial step defines the signature, and ``rom_collar`` (the reference model's
       the step feeds bit 0 first, so software taking          the text says how it relates to zlib's CRC-32  self-check of the worked example and of
-      a catalogue CRC computed another value.                 (interface 18.3).                              zlib's byte-wise register at four
-                                                                                                             widths), every signature test.
+      a catalogue CRC computed another value.                 (interface 18.3).                              zlib's byte-wise register at four widths),
+                                                                                                             ``rom_sig_good`` at the top, and the
+                                                                                                             deliberate test bug T5 (a dropped x^26
+                                                                                                             tap), which ``rom_sig_good`` fails.
 G14   The alarm rule of section 12 did not name the  minor    Interface 18.8 replaces the alarm rule of      Not yet: as G2.
       ROM fail bits.                                          section 12.
 ===== ============================================== ======== ============================================== ==========================================
