@@ -333,7 +333,8 @@ task automatic test_rom_faulty();
     active = rom_place_faults(rom_fault_kind_e'(k), roms);
     tb_check(active == roms, $sformatf("class %0d: faults active in %01h of %01h", k, active,
                                        roms));
-    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", rom_fault_kind_e'(k)), plan, e, 1'b1, 1);
+    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", rom_fault_kind_e'(k).name()), plan, e,
+            1'b1, 1);
     tb_check(e.fail == active, $sformatf("model: ROM_FAIL %01h for faults in %01h", e.fail,
                                          active));
     rom_check_no_records($sformatf("class %0d", k));
@@ -720,6 +721,132 @@ task automatic test_rom_core_reset();
 endtask
 
 // ----------------------------------------------------------------------------
+// Holds of a ROM session
+// ----------------------------------------------------------------------------
+// A stop left by the last read of a RAM session holds the ROM session that
+// follows until RESUME. RAM slot 4 has a stuck-at-1 cell at both ends of the
+// window, so every r0 element of March C- fails, the last read of the
+// session among them, and STOP_N 1 stops on each.
+task automatic test_rom_stop_fifo();
+  cand_cfg_t   cfg;
+  cand_plan_t  plan;
+  rom_expect_t e;
+  bit          ok;
+  bit [31:0]   data;
+  int          stops;
+  int          count;
+  int          reads_in_stop;
+
+  rom_owners_set(1'b0);
+  rom_arm();
+  mem[4].clear_faults();
+  mem[4].add_fault(make_fault(FK_SAF, 4, 0, 7, .value(1'b1)));
+  mem[4].add_fault(make_fault(FK_SAF, 4, 127, 7, .value(1'b1)));
+  cfg            = cand_default();
+  cfg.parallel   = 1'b0;
+  cfg.ram_enable = 16'h0010;
+  cfg.rom_enable = 4'b0100;
+  cand_plan(cfg, plan);
+  rom_program(cfg, 1'b1, 1);
+  set_window(0, 127);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MARCHC, 1'b1));
+  reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+  node.rom_monitor_clear();
+  start_run();
+
+  stops         = 0;
+  count         = 0;
+  reads_in_stop = 0;
+  while (run_done !== 1'b1 && count < 40000) begin
+    reg_read(SM_REG_STATUS, data);
+    if (data[SM_ST_STOPPED]) begin
+      int reads_then = node.rom_test_reads_total[2];
+      stops++;
+      wait_clk(300);
+      reads_in_stop += node.rom_test_reads_total[2] - reads_then;
+      tb_check(rom_quiesce_ack[2] !== 1'b1 || node.rom_test_reads[2] == 0,
+               $sformatf("stop %0d: ROM session going on in a stop", stops));
+      reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_RESUME);
+    end
+    count++;
+  end
+  tb_check(run_done === 1'b1, "run not done after the stops");
+  tb_check(stops >= 2, $sformatf("%0d stops", stops));
+  tb_check(reads_in_stop == 0, $sformatf("%0d ROM test reads while stopped", reads_in_stop));
+  reg_check(slot_reg(SM_REG_FAIL_CNT, 4), 32'(stops), "FAIL_CNT4 against the stops");
+  reg_read(SM_REG_FIFO_STAT, data);
+  tb_check(data[6:0] == 7'(stops), $sformatf("FIFO level %0d after %0d stops", data[6:0], stops));
+  e = rom_predict(plan, rom_exp_model, 16'h0010);
+  rom_check_results(e, "ROM session after the stops");
+  tb_check(node.rom_complete_streams[2] == 1, "ROM 2 stream not read whole once");
+  reg_write(SM_REG_STOP_N, 32'd0);
+  reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+  mem[4].clear_faults();
+endtask
+
+// HOLD_LIMIT in a key-on ROM session: the tokens go back at most 16 cycles
+// after the limit and are asked for again, SESS_CYC counts the hold, and the
+// signature is that of the run without it.
+longint rom_grant_cycles[$];
+longint rom_release_cycles[$];
+bit     rom_pwr_watch;
+
+task automatic rom_pwr_watcher();
+  rom_grant_cycles.delete();
+  rom_release_cycles.delete();
+  while (rom_pwr_watch) begin
+    @(posedge clk);
+    if (pwr_grant === 1'b1) rom_grant_cycles.push_back(longint'(cycle));
+    if (pwr_rel === 1'b1) rom_release_cycles.push_back(longint'(cycle));
+  end
+endtask
+
+task automatic test_rom_hold_limit();
+  cand_plan_t  plan;
+  rom_expect_t e;
+  bit [31:0]   plain_cycles;
+  bit [31:0]   held_cycles;
+  int          limit = 100;
+
+  rom_owners_set(1'b0);
+  rom_arm();
+  rom_run(rom_only(4'b0110, 1'b1), "without a hold limit", plan, e);
+  reg_read(SM_REG_SESS_CYC, plain_cycles);
+
+  rom_arm();
+  reg_write(SM_REG_HOLD_LIMIT, 32'(limit));
+  pwr.latency_min = 20;
+  pwr.latency_max = 20;
+  rom_pwr_watch = 1'b1;
+  fork
+    rom_pwr_watcher();
+  join_none
+  rom_run(rom_only(4'b0110, 1'b1), "hold limit 100", plan, e);
+  rom_pwr_watch = 1'b0;
+  wait_clk(2);
+  reg_read(SM_REG_SESS_CYC, held_cycles);
+  pwr.latency_min = 1;
+  pwr.latency_max = 1;
+  reg_write(SM_REG_HOLD_LIMIT, 32'd0);
+
+  $display("ROM session with HOLD_LIMIT %0d: SESS_CYC %0d, %0d without, %0d grants", limit,
+           held_cycles, plain_cycles, rom_grant_cycles.size());
+  tb_check(rom_grant_cycles.size() >= 2 * rom_words(1) / limit,
+           $sformatf("%0d grants in a session of %0d reads with HOLD_LIMIT %0d",
+                     rom_grant_cycles.size(), 2 * rom_words(1), limit));
+  tb_check(rom_release_cycles.size() == rom_grant_cycles.size(),
+           $sformatf("%0d releases for %0d grants", rom_release_cycles.size(),
+                     rom_grant_cycles.size()));
+  foreach (rom_release_cycles[i])
+    if (i < rom_grant_cycles.size())
+      tb_check(rom_release_cycles[i] - rom_grant_cycles[i] <= limit + 16 + 1,
+               $sformatf("grant %0d held %0d cycles, limit %0d", i,
+                         rom_release_cycles[i] - rom_grant_cycles[i], limit));
+  tb_check(held_cycles > plain_cycles + 20 * (rom_grant_cycles.size() - 1),
+           $sformatf("SESS_CYC %0d with holds, %0d without", held_cycles, plain_cycles));
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatcher
 // ----------------------------------------------------------------------------
 task automatic run_rom_test(input string name, output bit found);
@@ -739,6 +866,8 @@ task automatic run_rom_test(input string name, output bit found);
     "rom_loops":                test_rom_loops();
     "rom_abort":                test_rom_abort();
     "rom_core_reset":           test_rom_core_reset();
+    "rom_stop_fifo":            test_rom_stop_fifo();
+    "rom_hold_limit":           test_rom_hold_limit();
     default:                    found = 1'b0;
   endcase
 endtask
