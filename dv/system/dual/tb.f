@@ -7,6 +7,7 @@ dv/tb/sm_ref_ecc_pkg.sv
 dv/tb/sm_ref_pkg.sv
 dv/tb/sm_ref_rom_pkg.sv
 dv/tb/sm_tb_mem.sv
+dv/tb/sm_tb_rom.sv
 dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
