@@ -43,9 +43,10 @@ set ctl_in_min  0.30
 set ctl_out_min 0.30
 
 set ctl_inputs [get_ports {psel penable pwrite paddr* pwdata* pstrb* pprot*
-                           quiesce_ack* pwr_grant fuse_rd_data* fuse_rd_valid
-                           fuse_pgm_done}]
+                           quiesce_ack* rom_quiesce_ack* pwr_grant fuse_rd_data*
+                           fuse_rd_valid fuse_pgm_done}]
 set ctl_outputs [get_ports {prdata* pready pslverr quiesce_req* quiesce_mode*
+                            rom_quiesce_req* rom_quiesce_mode*
                             pwr_req pwr_req_count* pwr_rel pwr_rel_count*
                             fuse_rd_req fuse_rd_addr* fuse_pgm_req
                             fuse_pgm_addr* fuse_pgm_data* irq run_done run_pass
@@ -61,6 +62,7 @@ set_output_delay -min $ctl_out_min -clock clk $ctl_outputs
 # ----------------------------------------------------------------------------
 # A mission access passes through the collar without a register, from the
 # owner's flops to the macro pins, and read data passes back the same way.
+# The ROM ports take the budgets of the RAM ports.
 #
 # Request path: the owner gets 40 % of the period for its clock-to-output,
 # logic and wire (func_* inputs). The macro needs its pin setup, up to 0.9 ns
@@ -83,14 +85,15 @@ set mem_in_min   1.00
 
 set func_inputs [get_ports {func_req* func_we* func_addr* func_wdata* func_be*
                             func_b_req* func_b_we* func_b_addr* func_b_wdata*
-                            func_b_be*}]
+                            func_b_be* rom_req* rom_addr*}]
 set func_outputs [get_ports {func_ready* func_rvalid* func_rdata*
                              func_b_ready* func_b_rvalid* func_b_rdata*
-                             func_corr* func_uncorr* func_b_corr* func_b_uncorr*}]
+                             func_corr* func_uncorr* func_b_corr* func_b_uncorr*
+                             rom_ready* rom_rvalid* rom_rdata*}]
 set mem_outputs [get_ports {mem_en* mem_we* mem_addr* mem_wdata* mem_wmask*
                             mem_b_en* mem_b_we* mem_b_addr* mem_b_wdata*
-                            mem_b_wmask*}]
-set mem_inputs [get_ports {mem_rdata* mem_b_rdata*}]
+                            mem_b_wmask* rom_mem_en* rom_mem_addr*}]
+set mem_inputs [get_ports {mem_rdata* mem_b_rdata* rom_mem_rdata*}]
 
 set_input_delay  -max $func_in_max  -clock clk $func_inputs
 set_input_delay  -min $func_in_min  -clock clk $func_inputs
