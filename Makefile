@@ -67,24 +67,19 @@ lint-slang:
 	slang -q --top $(TOP) -f $(RTL_FLIST) -Wextra -Werror --error-limit=0
 	@echo "lint: slang clean on $(RTL_FLIST)"
 
-# The ROM collar is not yet instantiated by the top, so it is linted alone
-# at every ROM row of the delivered table and at the four-slot table's row
-ROM_FLIST    := rtl/sm_rom_collar.f
-LINT_ROMS    := 0 1 2
+# The whole top is linted with the delivered table only, which holds every
+# ROM row but the four-slot table's. That row is linted through the ROM
+# collars' wrapper with the four-slot table.
+ROM_FLIST    := rtl/sm_rom_collar.f rtl/sm_rom_slots.v
 
 lint-rom:
 	@mkdir -p $(BUILD)/lint
-	@set -e; \
-	for rom in $(LINT_ROMS); do \
-	  verilator --lint-only -Wall --top-module sm_rom_collar -GROM=$$rom \
-	    --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) -f $(ROM_FLIST) >/dev/null; \
-	  slang -q --top sm_rom_collar -G ROM=$$rom -f $(ROM_FLIST) -Wextra -Werror --error-limit=0; \
-	done; \
-	verilator --lint-only -Wall --top-module sm_rom_collar -GROM=0 +define+$(REDUCED_DEFINE) \
-	  --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) -f $(ROM_FLIST) >/dev/null; \
-	slang -q --top sm_rom_collar -G ROM=0 -D $(REDUCED_DEFINE) -f $(ROM_FLIST) -Wextra -Werror \
-	  --error-limit=0
-	@echo "lint: Verilator and slang clean on $(ROM_FLIST) at ROM rows $(LINT_ROMS) and the four-slot row"
+	verilator --lint-only -Wall --top-module sm_rom_slots +define+$(REDUCED_DEFINE) \
+	  --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) $(addprefix -f ,$(filter %.f,$(ROM_FLIST))) \
+	  $(filter %.v,$(ROM_FLIST))
+	slang -q --top sm_rom_slots -D $(REDUCED_DEFINE) $(addprefix -f ,$(filter %.f,$(ROM_FLIST))) \
+	  $(filter %.v,$(ROM_FLIST)) -Wextra -Werror --error-limit=0
+	@echo "lint: Verilator and slang clean on the ROM collars of the four-slot table"
 
 lint-format:
 	@rtl/lint/format_check.sh $(FORMAT_FLAGS) $(BUILD)/lint/format $(RTL_SOURCES)

@@ -27,8 +27,9 @@ Target          What it does
 lint            Verilator ``-Wall`` and slang on ``rtl/sm_top.f``, waivers
                 with reasons in ``rtl/lint/waivers.vlt``, ``lint-rom`` and
                 ``lint-format``
-lint-rom        Verilator ``-Wall`` and slang on the ROM collar alone
-                (``rtl/sm_rom_collar.f``) at each ROM row
+lint-rom        Verilator ``-Wall`` and slang on the ROM collars
+                (``sm_rom_slots``) with the four-slot table, whose ROM row the
+                top's lint does not reach
 lint-format     names every RTL file that the formatter (Verible, settings in
                 ``rtl/lint/verible.flags``) would change
 format          rewrites every RTL file with the formatter
