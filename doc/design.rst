@@ -66,8 +66,8 @@ Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``,
                                      ``sm_repair_entry``
 Transparent in-field engine          ``sm_tengine``, ``sm_te_word``,
                                      ``sm_te_share``
-ROM collar and registers             ``sm_rom_collar``, ``sm_rom_sig``,
-                                     ``sm_rom_regs``
+ROM collar and registers             ``sm_rom_slots``, ``sm_rom_collar``,
+                                     ``sm_rom_sig``, ``sm_rom_regs``
 Reset sequencing                     ``sm_reset_ctrl``
 TAP and its crossing                 ``sm_tap``, ``sm_tap_cdc``
 Wrappers                             ``sm_sync``, ``sm_reset_sync``, ``sm_ram_2p``
@@ -707,7 +707,8 @@ Unit              Port                         Dir    Meaning
 ---------------
 
 The ports of ``sm_rom_collar`` (parameter ``ROM``, the row of the ROM table)
-are listed below. The collar takes the broadcast bus and the direct port of
+are listed below. The top places one collar for each row of the ROM table
+inside ``sm_rom_slots``, which also forms ``sig_init`` and ``sig_cmp``. The collar takes the broadcast bus and the direct port of
 a RAM collar with the fields a read needs, and the top forms ``sel``,
 ``test_mode``, ``transparent``, ``sig_init`` and ``sig_cmp`` of each ROM from
 the scheduler's and the in-field engine's candidate index.
