@@ -771,6 +771,7 @@ task automatic test_rom_stop_fifo();
     count++;
   end
   tb_check(run_done === 1'b1, "run not done after the stops");
+  tb_note($sformatf("%0d stops before the ROM session", stops));
   tb_check(stops >= 2, $sformatf("%0d stops", stops));
   tb_check(reads_in_stop == 0, $sformatf("%0d ROM test reads while stopped", reads_in_stop));
   reg_check(slot_reg(SM_REG_FAIL_CNT, 4), 32'(stops), "FAIL_CNT4 against the stops");
