@@ -140,14 +140,18 @@
   // acknowledgement of its ROM are both high, that is in test or
   // transparent mode and never after the request has fallen.
   bit [R-1:0]  rom_qreq_prev;
-  bit [15:0]   ram_qreq_prev;
+  bit [S-1:0]  ram_qreq_prev;
   bit [R-1:0]  rom_qack_prev;
-  bit [15:0]   ram_qack_prev;
+  bit [S-1:0]  ram_qack_prev;
   bit          rom_pwr_req_prev;
 
   always @(posedge clk) begin
     bit [15:0] ram_rise;
     bit [3:0]  rom_rise;
+    bit [S-1:0] ram_rise_now;
+    bit [R-1:0] rom_rise_now;
+    bit [S-1:0] ram_fall_now;
+    bit [R-1:0] rom_fall_now;
     bit        ram_destructive;
     bit        rom_destructive;
 
@@ -182,9 +186,9 @@
           rom_transparent_reads[r].push_back(longint'(cycle));
           if (rom_share_w > 0) begin
             while (rom_transparent_reads[r].size() > 0 &&
-                   rom_transparent_reads[r][0] <= longint'(cycle) - rom_share_w)
+                   rom_transparent_reads[r][0] <= longint'(cycle) - longint'(rom_share_w))
               void'(rom_transparent_reads[r].pop_front());
-            if (rom_transparent_reads[r].size() > rom_share_n)
+            if (rom_transparent_reads[r].size() > 32'(rom_share_n))
               rom_monitor_error($sformatf("rom%0d %0d test reads in %0d cycles, share %0d", r,
                                           rom_transparent_reads[r].size(), rom_share_w,
                                           rom_share_n));
@@ -194,8 +198,10 @@
       end
 
       // quiesce rises of one key-on session belong to one kind
-      ram_rise        = quiesce_req & ~ram_qreq_prev;
-      rom_rise        = 4'(rom_quiesce_req & ~rom_qreq_prev);
+      ram_rise_now    = quiesce_req & ~ram_qreq_prev;
+      rom_rise_now    = rom_quiesce_req & ~rom_qreq_prev;
+      ram_rise        = 16'(ram_rise_now);
+      rom_rise        = 4'(rom_rise_now);
       ram_destructive = 1'b0;
       rom_destructive = 1'b0;
       for (int s = 0; s < S; s++) if (ram_rise[s] && quiesce_mode[s] === 1'b0) ram_destructive = 1;
@@ -216,8 +222,8 @@
         entry.cycle       = longint'(cycle);
         entry.ram         = ram_rise;
         entry.roms        = rom_rise;
-        entry.mode        = (rom_rise != '0) ? |(rom_quiesce_mode & R'(rom_rise))
-                                             : |(quiesce_mode & ram_rise);
+        entry.mode        = (rom_rise != '0) ? |(rom_quiesce_mode & rom_rise_now)
+                                             : |(quiesce_mode & ram_rise_now);
         entry.ram_dropped = '0;
         entry.rom_dropped = '0;
         entry.tokens      = -1;
@@ -226,10 +232,10 @@
       end
       if (rom_rises.size() > 0) begin
         // a request that falls unacknowledged is a time-out
-        rom_rises[$].ram_dropped |= ram_qreq_prev & ~quiesce_req & ~ram_qack_prev &
-                                    rom_rises[$].ram;
-        rom_rises[$].rom_dropped |= 4'(rom_qreq_prev & ~rom_quiesce_req & ~rom_qack_prev) &
-                                    rom_rises[$].roms;
+        ram_fall_now             = ram_qreq_prev & ~quiesce_req & ~ram_qack_prev;
+        rom_fall_now             = rom_qreq_prev & ~rom_quiesce_req & ~rom_qack_prev;
+        rom_rises[$].ram_dropped |= 16'(ram_fall_now) & rom_rises[$].ram;
+        rom_rises[$].rom_dropped |= 4'(rom_fall_now) & rom_rises[$].roms;
         if (pwr_req === 1'b1 && !rom_pwr_req_prev && rom_rises[$].tokens < 0)
           rom_rises[$].tokens = int'(pwr_req_count);
       end

@@ -323,7 +323,8 @@ task automatic test_rom_faulty();
   bit [3:0]    all = 4'((1 << R) - 1);
   rom_owners_set(1'b0);
   for (int k = 0; k < RF_ALL_KINDS; k++) begin
-    bit [3:0] active;
+    bit [3:0]        active;
+    rom_fault_kind_e kind;
     // seed 1 takes the even classes, seed 2 the odd ones; ROM 0 only in
     // every other class of its seed to keep the run short
     bit [3:0] roms = all;
@@ -333,8 +334,8 @@ task automatic test_rom_faulty();
     active = rom_place_faults(rom_fault_kind_e'(k), roms);
     tb_check(active == roms, $sformatf("class %0d: faults active in %01h of %01h", k, active,
                                        roms));
-    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", rom_fault_kind_e'(k).name()), plan, e,
-            1'b1, 1);
+    kind = rom_fault_kind_e'(k);
+    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", kind.name()), plan, e, 1'b1, 1);
     tb_check(e.fail == active, $sformatf("model: ROM_FAIL %01h for faults in %01h", e.fail,
                                          active));
     rom_check_no_records($sformatf("class %0d", k));
