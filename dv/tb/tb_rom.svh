@@ -82,7 +82,6 @@
   int unsigned rom_test_reads_total[SM_ROM_MAX];
   int unsigned rom_sessions_seen[SM_ROM_MAX];    // quiesce rises
   int unsigned rom_complete_streams[SM_ROM_MAX]; // sessions whose stream was read whole
-  int unsigned rom_monitor_errors;
   longint      rom_last_test_read[SM_ROM_MAX];
   longint      rom_transparent_reads[SM_ROM_MAX][$];
 
@@ -99,21 +98,12 @@
   } rom_rise_t;
 
   rom_rise_t   rom_rises[$];
-  bit          rom_rise_open;
 
   // Outputs of the run, sampled every cycle
-  longint      rom_done_cycle = -1;      // first cycle with run_done high
   int unsigned rom_pass_high_cycles;
-
-  function automatic void rom_monitor_error(string msg);
-    rom_monitor_errors++;
-    tb_error(msg);
-  endfunction
 
   function automatic void rom_monitor_clear();
     rom_rises.delete();
-    rom_rise_open        = 1'b0;
-    rom_done_cycle       = -1;
     rom_pass_high_cycles = 0;
     for (int r = 0; r < SM_ROM_MAX; r++) begin
       rom_test_reads[r]       = 0;
@@ -167,31 +157,31 @@
         if (!test_read) continue;
         rom_test_reads_total[r]++;
         if (rom_quiesce_req[r] !== 1'b1 || rom_quiesce_ack[r] !== 1'b1)
-          rom_monitor_error($sformatf("rom%0d test read of %0d with quiesce request %b, ack %b",
-                                      r, addr, rom_quiesce_req[r], rom_quiesce_ack[r]));
+          tb_error($sformatf("rom%0d test read of %0d with quiesce request %b, ack %b", r, addr,
+                             rom_quiesce_req[r], rom_quiesce_ack[r]));
         if (rom_stream_check) begin
           automatic int expected;
           expected = rom_stream_addr(r, rom_test_reads[r]);
           if (addr != expected)
-            rom_monitor_error($sformatf("rom%0d test read %0d of the session at %0d, stream gives %0d",
-                                        r, rom_test_reads[r], addr, expected));
-          else if (int'(rom_test_reads[r]) == 2 * sm_ref_rom_pkg::rom_words(r) - 1) rom_complete_streams[r]++;
+            tb_error($sformatf("rom%0d test read %0d of the session at %0d, stream gives %0d", r,
+                               rom_test_reads[r], addr, expected));
+          else if (int'(rom_test_reads[r]) == 2 * sm_ref_rom_pkg::rom_words(r) - 1)
+            rom_complete_streams[r]++;
         end
         rom_test_reads[r]++;
 
         // share of a transparent pass
         if (rom_quiesce_mode[r] === 1'b1) begin
           if (rom_last_test_read[r] == longint'(cycle) - 1)
-            rom_monitor_error($sformatf("rom%0d transparent test reads in consecutive cycles", r));
+            tb_error($sformatf("rom%0d transparent test reads in consecutive cycles", r));
           rom_transparent_reads[r].push_back(longint'(cycle));
           if (rom_share_w > 0) begin
             while (rom_transparent_reads[r].size() > 0 &&
                    rom_transparent_reads[r][0] <= longint'(cycle) - longint'(rom_share_w))
               void'(rom_transparent_reads[r].pop_front());
             if (rom_transparent_reads[r].size() > 32'(rom_share_n))
-              rom_monitor_error($sformatf("rom%0d %0d test reads in %0d cycles, share %0d", r,
-                                          rom_transparent_reads[r].size(), rom_share_w,
-                                          rom_share_n));
+              tb_error($sformatf("rom%0d %0d test reads in %0d cycles, share %0d", r,
+                                 rom_transparent_reads[r].size(), rom_share_w, rom_share_n));
           end
         end
         rom_last_test_read[r] = longint'(cycle);
@@ -208,8 +198,8 @@
       for (int r = 0; r < R; r++)
         if (rom_rise[r] && rom_quiesce_mode[r] === 1'b0) rom_destructive = 1;
       if (ram_destructive && rom_destructive)
-        rom_monitor_error($sformatf("quiesce rises of RAM slots %04h and ROMs %01h together",
-                                    ram_rise, rom_rise));
+        tb_error($sformatf("quiesce rises of RAM slots %04h and ROMs %01h together", ram_rise,
+                           rom_rise));
       for (int r = 0; r < R; r++)
         if (rom_rise[r]) begin
           rom_sessions_seen[r]++;
@@ -228,7 +218,6 @@
         entry.rom_dropped = '0;
         entry.tokens      = -1;
         rom_rises.push_back(entry);
-        rom_rise_open = 1'b1;
       end
       if (rom_rises.size() > 0) begin
         // a request that falls unacknowledged is a time-out
@@ -242,7 +231,6 @@
     end
 
     // outputs
-    if (run_done === 1'b1 && rom_done_cycle < 0) rom_done_cycle = longint'(cycle);
     if (run_pass === 1'b1) rom_pass_high_cycles++;
 
     rom_qreq_prev    = rom_quiesce_req;

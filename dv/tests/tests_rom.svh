@@ -15,12 +15,6 @@ task automatic rom_set(int r, bit enable, int weight = 1, int group = 0);
   reg_write(slot_reg(SM_REG_ROM_CFG, r), rom_cfg_word(enable, weight, group));
 endtask
 
-// ROM_EXP of every ROM in roms with the signature of its fault-free image
-task automatic rom_write_good_exp(bit [3:0] roms);
-  for (int r = 0; r < R; r++)
-    if (roms[r]) reg_write(slot_reg(SM_REG_ROM_EXP, r), node.rom_stores[r].good_signature());
-endtask
-
 // Owners of the ROMs: mode expected, acknowledgement and traffic
 task automatic rom_owners_set(bit expect_mode, bit [3:0] never_ack = '0, bit [3:0] traffic = '0,
                               int rate_pct = 100);
