@@ -16,6 +16,7 @@ rtl/sm_ecc_regs.v
 rtl/sm_token.v
 rtl/sm_sched_form.v
 rtl/sm_sched_slot.v
+rtl/sm_sched_sum.v
 rtl/sm_sched.v
 rtl/sm_addr_gen.v
 rtl/sm_data_gen.v

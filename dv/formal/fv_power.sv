@@ -37,17 +37,42 @@ module fv_power #(
 `include "sm_defs.vh"
 
   localparam S = SM_SLOTS;
+  localparam C = SM_CANDS;
 
   // ==========================================================================
   // Memories in use
   // ==========================================================================
-  // Slots 0 to 3 take part, the others are disabled and weigh nothing.
-  wire [S*SM_WEIGHT_W-1:0] slot_weight   = {{((S - 4) * SM_WEIGHT_W) {1'b0}}, free_weight};
-  wire [S*SM_GROUP_W-1:0]  slot_group    = {{((S - 4) * SM_GROUP_W) {1'b0}}, free_group};
-  wire [S-1:0]             slot_enable   = {{(S - 4) {1'b0}}, free_enable};
-  wire [S-1:0]             quiesce_ack   = {{(S - 4) {1'b0}}, free_ack};
-  wire [SM_SLOT_W-1:0]     testmode_slot = {2'b00, free_testmode_slot};
-  wire [SM_SLOT_W-1:0]     te_sess_slot  = {2'b00, free_te_slot};
+  // RAM slots 0 to 2 and ROM 0 take part as free members 0 to 3, so that
+  // sessions of both kinds are formed. The other candidates are disabled
+  // and weigh nothing.
+  function [SM_CAND_W-1:0] fv_cand;
+    input [1:0] member;
+    begin
+      fv_cand = (member == 2'd3) ? S[SM_CAND_W-1:0] : {3'd0, member};
+    end
+  endfunction
+
+  reg [C*SM_WEIGHT_W-1:0] slot_weight;
+  reg [C*SM_GROUP_W-1:0]  slot_group;
+  reg [C-1:0]             slot_enable;
+  reg [C-1:0]             quiesce_ack;
+  integer                 member;
+
+  always @* begin
+    slot_weight = {(C * SM_WEIGHT_W) {1'b0}};
+    slot_group  = {(C * SM_GROUP_W) {1'b0}};
+    slot_enable = {C{1'b0}};
+    quiesce_ack = {C{1'b0}};
+    for (member = 0; member < 4; member = member + 1) begin
+      slot_weight[fv_cand(member[1:0])*SM_WEIGHT_W+:SM_WEIGHT_W] = free_weight[member*4+:4];
+      slot_group[fv_cand(member[1:0])*SM_GROUP_W+:SM_GROUP_W]    = free_group[member*4+:4];
+      slot_enable[fv_cand(member[1:0])]                          = free_enable[member];
+      quiesce_ack[fv_cand(member[1:0])]                          = free_ack[member];
+    end
+  end
+
+  wire [SM_CAND_W-1:0]    testmode_slot = fv_cand(free_testmode_slot);
+  wire [SM_CAND_W-1:0]    te_sess_slot  = fv_cand(free_te_slot);
 
   // ==========================================================================
   // Reset sequencing and scheduler
@@ -65,7 +90,7 @@ module fv_power #(
       .core_block()
   );
 
-  wire [S-1:0]          slot_sel;
+  wire [C-1:0]          slot_sel;
   wire                  issue_ok;
   wire                  pwr_req;
   wire [SM_TOK_W-1:0]   pwr_req_count;
@@ -73,8 +98,8 @@ module fv_power #(
   wire [SM_TOK_W-1:0]   pwr_rel_count;
   wire                  te_grant;
   wire                  te_hold;
-  wire [S-1:0]          quiesce_req;
-  wire [S-1:0]          quiesce_mode;
+  wire [C-1:0]          quiesce_req;
+  wire [C-1:0]          quiesce_mode;
 
   sm_sched u_sched (
       .clk             (clk),
@@ -96,6 +121,7 @@ module fv_power #(
       .loop_begin      (loop_begin),
       .sess_valid      (),
       .sess_mask       (),
+      .sess_rom        (),
       .sess_words      (),
       .sess_width      (),
       .sess_fold       (),
@@ -145,7 +171,7 @@ module fv_power #(
 
   always @* begin
     fv_march_weight = {SM_TOK_W{1'b0}};
-    for (slot = 0; slot < S; slot = slot + 1) begin
+    for (slot = 0; slot < C; slot = slot + 1) begin
       if (slot_sel[slot]) begin
         fv_march_weight = fv_march_weight + {4'd0, slot_weight[slot*SM_WEIGHT_W+:SM_WEIGHT_W]};
       end
@@ -171,9 +197,9 @@ module fv_power #(
   // Environment
   // ==========================================================================
   reg [SM_TOK_W-1:0]      fv_budget_q;
-  reg [S*SM_WEIGHT_W-1:0] fv_weight_q;
+  reg [C*SM_WEIGHT_W-1:0] fv_weight_q;
   reg                     fv_te_req_q;
-  reg [SM_SLOT_W-1:0]     fv_te_slot_q;
+  reg [SM_CAND_W-1:0]     fv_te_slot_q;
   reg                     fv_te_busy_q;
   reg                     fv_te_end_q;
   reg                     fv_word_idle_q;
@@ -260,12 +286,12 @@ module fv_power #(
   // Invariants of the keeper, the session sums and the forming scan. They
   // are proved with the properties and strengthen the induction.
   function [SM_TOK_W:0] mask_weight;
-    input [S-1:0] mask;
-    input [S*SM_WEIGHT_W-1:0] weights;
+    input [C-1:0] mask;
+    input [C*SM_WEIGHT_W-1:0] weights;
     integer m;
     begin
       mask_weight = {(SM_TOK_W + 1) {1'b0}};
-      for (m = 0; m < S; m = m + 1) begin
+      for (m = 0; m < C; m = m + 1) begin
         if (mask[m]) mask_weight = mask_weight + {5'd0, weights[m*SM_WEIGHT_W+:SM_WEIGHT_W]};
       end
     end
@@ -277,23 +303,41 @@ module fv_power #(
   wire [SM_TOK_W:0]   fv_cur_weight = mask_weight(u_sched.sch_cur_mask_q, slot_weight);
   wire [SM_TOK_W:0]   fv_form_weight = mask_weight(u_sched.u_form.form_mask, slot_weight);
   wire [SM_TOK_W:0]   fv_next_weight = mask_weight(u_sched.sch_next_mask_q, slot_weight);
-  wire [SM_TOK_W:0]   fv_part_sum = {3'd0, u_sched.sch_part_weight_q[0+:6]} + {3'd0, u_sched.sch_part_weight_q[6+:6]} +
-                                    {3'd0, u_sched.sch_part_weight_q[12+:6]} + {3'd0, u_sched.sch_part_weight_q[18+:6]};
+  // parts of the session sum, as sm_sched_sum splits the list
+  localparam PARTS  = (C + 3) / 4;
+  localparam PART_W = 6;
+
+  function [SM_TOK_W:0] part_sum;
+    input [PARTS*PART_W-1:0] parts;
+    integer g;
+    begin
+      part_sum = {(SM_TOK_W + 1) {1'b0}};
+      for (g = 0; g < PARTS; g = g + 1) begin
+        part_sum = part_sum + {{(SM_TOK_W + 1 - PART_W) {1'b0}}, parts[g*PART_W+:PART_W]};
+      end
+    end
+  endfunction
+
+  wire [SM_TOK_W:0]   fv_part_sum = part_sum(u_sched.u_sum.sch_part_weight_q);
+  wire [SM_TOK_W-1:0] fv_sess_weight = u_sched.u_sum.sess_weight;
   wire                fv_te_active = u_sched.u_slot.sch_te_state_q != 3'd0;
   wire                fv_march_busy = (fv_sch_state >= 4'd2) && (fv_sch_state <= 4'd8);
-  wire [SM_SLOT_W-1:0] fv_form_first = u_sched.u_form.sch_first_q;
-  wire [SM_SLOT_W-1:0] fv_form_step  = u_sched.u_form.sch_step_q;
+  wire [SM_CAND_W-1:0] fv_form_first = u_sched.u_form.sch_first_q;
+  wire [SM_CAND_W-1:0] fv_form_step  = u_sched.u_form.sch_step_q;
+  wire [SM_CAND_W-1:0] fv_form_cand  = u_sched.u_form.sch_cand_q;
+  localparam REC_W = 1 + SM_CAND_W + SM_CAND_W;
+  localparam QUADS = (1 << SM_CAND_W) / 4;
 
   genvar lemma_slot;
   genvar lemma_group;
 
   generate
-    for (lemma_group = 0; lemma_group < 4; lemma_group = lemma_group + 1) begin : g_pick
-      wire [8:0]           fv_pick = u_sched.u_form.sch_pick_stage_q[lemma_group*9+:9];
-      wire [SM_SLOT_W-1:0] fv_pick_slot = fv_pick[SM_SLOT_W-1:0];
+    for (lemma_group = 0; lemma_group < QUADS; lemma_group = lemma_group + 1) begin : g_pick
+      wire [REC_W-1:0]     fv_pick = u_sched.u_form.sch_pick_stage_q[lemma_group*REC_W+:REC_W];
+      wire [SM_CAND_W-1:0] fv_pick_slot = fv_pick[SM_CAND_W-1:0];
 
       always @* begin
-        if (fv_started_q && LEMMAS != 0 && fv_form_state == 3'd2 && fv_pick[8]) begin
+        if (fv_started_q && LEMMAS != 0 && fv_form_state == 3'd2 && fv_pick[REC_W-1]) begin
           l_pick_fits : assert ({4'd0, slot_weight[fv_pick_slot*SM_WEIGHT_W+:SM_WEIGHT_W]} <= budget);
         end
       end
@@ -301,8 +345,11 @@ module fv_power #(
   endgenerate
 
   generate
-    for (lemma_slot = 0; lemma_slot < S; lemma_slot = lemma_slot + 1) begin : g_lemma
-      wire [SM_SLOT_W-1:0] fv_offset = lemma_slot[SM_SLOT_W-1:0] - fv_form_first;
+    for (lemma_slot = 0; lemma_slot < C; lemma_slot = lemma_slot + 1) begin : g_lemma
+      // distance from the first member along the list, wrapping at its end
+      wire [SM_CAND_W-1:0] fv_offset = (lemma_slot[SM_CAND_W-1:0] >= fv_form_first) ?
+                                       lemma_slot[SM_CAND_W-1:0] - fv_form_first :
+                                       lemma_slot[SM_CAND_W-1:0] + C[SM_CAND_W-1:0] - fv_form_first;
 
       always @* begin
         if (fv_started_q && LEMMAS != 0) begin
@@ -336,12 +383,12 @@ module fv_power #(
       l_cur_fits : assert (!fv_march_busy || (fv_cur_weight <= fv_budget9));
       l_sum2 : assert (!(fv_sch_state == 4'd5) || (fv_part_sum == fv_cur_weight));
       l_sess_weight : assert (!(fv_sch_state >= 4'd6 && fv_sch_state <= 4'd8) ||
-                              ({1'b0, u_sched.sch_sess_weight_q} == fv_cur_weight));
+                              ({1'b0, fv_sess_weight} == fv_cur_weight));
       l_hold_march : assert (!(fv_sch_state >= 4'd6 && fv_sch_state <= 4'd8 && u_sched.u_token.sch_hold_q) ||
-                             (u_sched.u_token.sch_hold_count_q == u_sched.sch_sess_weight_q));
+                             (u_sched.u_token.sch_hold_count_q == fv_sess_weight));
       l_req_march : assert (!(fv_sch_state >= 4'd6 && fv_sch_state <= 4'd8 && u_sched.u_token.sch_req_q &&
                               !u_sched.u_token.sch_orphan_q) ||
-                            (u_sched.u_token.sch_req_count_q == u_sched.sch_sess_weight_q));
+                            (u_sched.u_token.sch_req_count_q == fv_sess_weight));
       l_offer_hold : assert (!(fv_sch_state == 4'd7) || u_sched.u_token.sch_hold_q);
       l_req_te : assert (!(fv_te_active && u_sched.u_slot.sch_te_state_q >= 3'd3 && u_sched.u_token.sch_req_q &&
                            !u_sched.u_token.sch_orphan_q) ||
@@ -353,8 +400,13 @@ module fv_power #(
       l_form_fits : assert (!u_sched.u_form.form_done || (fv_form_weight <= fv_budget9));
       l_scan_sum : assert (!(fv_form_state == 3'd3 || fv_form_state == 3'd4) ||
                            (fv_form_weight + {1'b0, u_sched.u_form.sch_remaining_q} == fv_budget9));
-      l_scan_first : assert (!(fv_form_state == 3'd3 && fv_form_step == 4'd0) ||
+      l_scan_first : assert (!(fv_form_state == 3'd3 && fv_form_step == {SM_CAND_W{1'b0}}) ||
                              ({4'd0, slot_weight[fv_form_first*SM_WEIGHT_W+:SM_WEIGHT_W]} <= budget));
+      l_scan_cand : assert (!(fv_form_state == 3'd3) ||
+                            ((fv_form_step < C[SM_CAND_W-1:0]) && (fv_form_first < C[SM_CAND_W-1:0]) &&
+                             (fv_form_cand == (({1'b0, fv_form_first} + {1'b0, fv_form_step} >= C) ?
+                                               fv_form_first + fv_form_step - C[SM_CAND_W-1:0] :
+                                               fv_form_first + fv_form_step))));
     end
   end
 

@@ -3,11 +3,14 @@
 // ============================================================================
 package sched_ref_pkg;
 
-  localparam int SLOTS = 16;
+  // Candidates: the RAM slots, then the ROM slots from rom_from up
+  localparam int SLOTS = 32;
 
   class sched_ref;
 
     // configuration
+    int       cands    = 16;
+    int       rom_from = 16;
     int       weight   [SLOTS];
     int       group    [SLOTS];
     int       fold     [SLOTS];
@@ -27,6 +30,8 @@ package sched_ref_pkg;
     int       n_group_skips;
     int       n_fold_skips;
     int       n_budget_skips;
+    int       n_kind_skips;
+    int       n_rom_forms;
 
     function void start();
       for (int m = 0; m < SLOTS; m++) begin
@@ -38,13 +43,14 @@ package sched_ref_pkg;
     endfunction
 
     function void loop_begin();
-      for (int m = 0; m < SLOTS; m++) begin
+      for (int m = 0; m < cands; m++) begin
         if (enable[m] && weight[m] > budget) unsched[m] = 1;
         pending[m] = enable[m] && !unsched[m] && !qtimed[m];
       end
     endfunction
 
-    // Scan the others once from the first member plus one, wrapping.
+    // Scan the others once from the first member plus one, wrapping. A
+    // candidate of the other kind than the first member never joins.
     protected function bit [SLOTS-1:0] scan(int first);
       bit [SLOTS-1:0] mask;
       bit             used [SLOTS];
@@ -55,9 +61,13 @@ package sched_ref_pkg;
       left        = budget - weight[first];
       foreach (used[g]) used[g] = 0;
       if (group[first] != 0) used[group[first]] = 1;
-      for (int j = 1; j < SLOTS; j++) begin
-        m = (first + j) % SLOTS;
+      for (int j = 1; j < cands; j++) begin
+        m = (first + j) % cands;
         if (!pending[m]) continue;
+        if ((m >= rom_from) != (first >= rom_from)) begin
+          n_kind_skips++;
+          continue;
+        end
         if (weight[m] > left) begin
           n_budget_skips++;
           continue;
@@ -66,7 +76,7 @@ package sched_ref_pkg;
           n_group_skips++;
           continue;
         end
-        if (fast_row && fold[m] != fold[first]) begin
+        if (fast_row && first < rom_from && fold[m] != fold[first]) begin
           n_fold_skips++;
           continue;
         end
@@ -82,13 +92,14 @@ package sched_ref_pkg;
       bit [SLOTS-1:0] mask;
       int             m;
       first = -1;
-      for (int k = 0; k < SLOTS; k++) begin
-        m = (rr + k) % SLOTS;
+      for (int k = 0; k < cands; k++) begin
+        m = (rr + k) % cands;
         if (pending[m] && first < 0) first = m;
       end
       if (first < 0) return '0;
 
       n_forms++;
+      if (first >= rom_from) n_rom_forms++;
       if (parallel) begin
         mask = scan(first);
       end else begin
@@ -96,10 +107,10 @@ package sched_ref_pkg;
         mask[first] = 1'b1;
       end
 
-      for (int i = 0; i < SLOTS; i++) begin
+      for (int i = 0; i < cands; i++) begin
         if (mask[i]) pending[i] = 0;
       end
-      rr = (first + 1) % SLOTS;
+      rr = (first + 1) % cands;
       return mask;
     endfunction
 

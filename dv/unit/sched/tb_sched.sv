@@ -9,6 +9,8 @@ module tb;
 `include "sm_config.vh"
 
   localparam int S        = SM_SLOTS;
+  localparam int R        = SM_ROMS;
+  localparam int C        = SM_CANDS;
   localparam int NEVER    = -1;
   localparam int WATCHDOG = 200000;
 
@@ -34,11 +36,11 @@ module tb;
   logic [23:0]               wait_limit;
   logic [23:0]               hold_limit;
   logic [15:0]               qtimeout;
-  logic [S*SM_WEIGHT_W-1:0]  slot_weight;
-  logic [S*SM_GROUP_W-1:0]   slot_group;
-  logic [S-1:0]              slot_enable;
+  logic [C*SM_WEIGHT_W-1:0]  slot_weight;
+  logic [C*SM_GROUP_W-1:0]   slot_group;
+  logic [C-1:0]              slot_enable;
   logic                      testmode_en;
-  logic [SM_SLOT_W-1:0]      testmode_slot;
+  logic [SM_CAND_W-1:0]      testmode_slot;
   logic                      prog_fast_row;
   logic                      cmd_start;
   logic                      cmd_abort;
@@ -47,25 +49,26 @@ module tb;
   logic                      sess_done;
   logic                      hold;
   logic                      seq_idle;
-  logic [S-1:0]              quiesce_ack;
+  logic [C-1:0]              quiesce_ack;
   logic                      pwr_grant;
   logic                      te_busy = 1'b0;
   logic                      te_sess_req = 1'b0;
-  logic [SM_SLOT_W-1:0]      te_sess_slot = '0;
+  logic [SM_CAND_W-1:0]      te_sess_slot = '0;
   logic                      te_sess_done = 1'b0;
   logic                      te_word_idle = 1'b1;
 
   wire                       sess_valid;
-  wire  [S-1:0]              sess_mask;
+  wire  [C-1:0]              sess_mask;
+  wire                       sess_rom;
   wire  [SM_WORDS_W-1:0]     sess_words;
   wire  [SM_BIT_W-1:0]       sess_width;
   wire  [SM_FOLD_W-1:0]      sess_fold;
   wire                       loop_done;
   wire                       issue_ok;
-  wire  [S-1:0]              slot_sel;
-  wire  [S-1:0]              slot_test;
-  wire  [S-1:0]              quiesce_req;
-  wire  [S-1:0]              quiesce_mode;
+  wire  [C-1:0]              slot_sel;
+  wire  [C-1:0]              slot_test;
+  wire  [C-1:0]              quiesce_req;
+  wire  [C-1:0]              quiesce_mode;
   wire                       pwr_req;
   wire  [SM_TOK_W-1:0]       pwr_req_count;
   wire                       pwr_rel;
@@ -73,31 +76,14 @@ module tb;
   wire                       tokens_held;
   wire                       wait_over;
   wire  [31:0]               wait_cycles;
-  wire  [S-1:0]              unsched;
-  wire  [S-1:0]              qtimed;
+  wire  [C-1:0]              unsched;
+  wire  [C-1:0]              qtimed;
   wire  [S-1:0]              slot_done;
   wire                       sess_two_port;
   wire                       te_grant;
   wire                       te_qtimed;
   wire                       te_hold;
-  wire  [S-1:0]              slot_transparent;
-
-  // ROM candidates, idle in the RAM cases
-  localparam int R = SM_ROMS;
-  logic [R*SM_WEIGHT_W-1:0]  rom_weight = '0;
-  logic [R*SM_GROUP_W-1:0]   rom_group = '0;
-  logic [R-1:0]              rom_enable = '0;
-  logic [R-1:0]              rom_quiesce_ack = '0;
-  wire                       sess_rom;
-  wire  [R-1:0]              rom_sess_mask;
-  wire  [R-1:0]              rom_slot_sel;
-  wire  [R-1:0]              rom_slot_test;
-  wire  [R-1:0]              rom_quiesce_req;
-  wire  [R-1:0]              rom_quiesce_mode;
-  wire  [R-1:0]              rom_unsched;
-  wire  [R-1:0]              rom_qtimed;
-  wire  [R-1:0]              rom_slot_transparent;
-  wire  [R-1:0]              rom_form_mask;
+  wire  [C-1:0]              slot_transparent;
 
   sm_sched dut (
       .clk          (clk),
@@ -108,17 +94,17 @@ module tb;
       .wait_limit   (wait_limit),
       .hold_limit   (hold_limit),
       .qtimeout     (qtimeout),
-      .slot_weight  ({rom_weight, slot_weight}),
-      .slot_group   ({rom_group, slot_group}),
-      .slot_enable  ({rom_enable, slot_enable}),
+      .slot_weight  (slot_weight),
+      .slot_group   (slot_group),
+      .slot_enable  (slot_enable),
       .testmode_en  (testmode_en),
-      .testmode_slot({1'b0, testmode_slot}),
+      .testmode_slot(testmode_slot),
       .prog_fast_row(prog_fast_row),
       .cmd_start    (cmd_start),
       .cmd_abort    (cmd_abort),
       .loop_begin   (loop_begin),
       .sess_valid   (sess_valid),
-      .sess_mask    ({rom_sess_mask, sess_mask}),
+      .sess_mask    (sess_mask),
       .sess_rom     (sess_rom),
       .sess_words   (sess_words),
       .sess_width   (sess_width),
@@ -130,11 +116,11 @@ module tb;
       .issue_ok     (issue_ok),
       .hold         (hold),
       .seq_idle     (seq_idle),
-      .slot_sel     ({rom_slot_sel, slot_sel}),
-      .slot_test    ({rom_slot_test, slot_test}),
-      .quiesce_req  ({rom_quiesce_req, quiesce_req}),
-      .quiesce_mode ({rom_quiesce_mode, quiesce_mode}),
-      .quiesce_ack  ({rom_quiesce_ack, quiesce_ack}),
+      .slot_sel     (slot_sel),
+      .slot_test    (slot_test),
+      .quiesce_req  (quiesce_req),
+      .quiesce_mode (quiesce_mode),
+      .quiesce_ack  (quiesce_ack),
       .pwr_req      (pwr_req),
       .pwr_req_count(pwr_req_count),
       .pwr_grant    (pwr_grant),
@@ -143,18 +129,18 @@ module tb;
       .tokens_held  (tokens_held),
       .wait_over    (wait_over),
       .wait_cycles  (wait_cycles),
-      .unsched      ({rom_unsched, unsched}),
-      .qtimed       ({rom_qtimed, qtimed}),
+      .unsched      (unsched),
+      .qtimed       (qtimed),
       .slot_done    (slot_done),
       .te_busy      (te_busy),
       .te_sess_req  (te_sess_req),
-      .te_sess_slot ({1'b0, te_sess_slot}),
+      .te_sess_slot (te_sess_slot),
       .te_sess_done (te_sess_done),
       .te_word_idle (te_word_idle),
       .te_grant     (te_grant),
       .te_qtimed    (te_qtimed),
       .te_hold      (te_hold),
-      .slot_transparent({rom_slot_transparent, slot_transparent})
+      .slot_transparent(slot_transparent)
   );
 
   // ==========================================================================
@@ -163,16 +149,16 @@ module tb;
   logic                      form_rst_n;
   logic                      form_parallel;
   logic [SM_TOK_W-1:0]       form_budget;
-  logic [S*SM_WEIGHT_W-1:0]  form_weight;
-  logic [S*SM_GROUP_W-1:0]   form_group;
+  logic [C*SM_WEIGHT_W-1:0]  form_weight;
+  logic [C*SM_GROUP_W-1:0]   form_group;
   logic                      form_cmd_start;
   logic                      form_loop_begin;
-  logic [S-1:0]              form_pending;
+  logic [C-1:0]              form_pending;
   logic                      form_start;
   logic                      form_cancel;
   wire                       form_done;
   wire                       form_empty;
-  wire  [S-1:0]              form_mask;
+  wire  [C-1:0]              form_mask;
   wire  [SM_FOLD_W-1:0]      form_fold;
 
   sm_sched_form u_form_alone (
@@ -180,17 +166,17 @@ module tb;
       .rst_n        (form_rst_n),
       .parallel     (form_parallel),
       .budget       (form_budget),
-      .slot_weight  ({rom_weight, form_weight}),
-      .slot_group   ({rom_group, form_group}),
+      .slot_weight  (form_weight),
+      .slot_group   (form_group),
       .prog_fast_row(1'b0),
       .cmd_start    (form_cmd_start),
       .loop_begin   (form_loop_begin),
-      .loop_pending ({R'(0), form_pending}),
+      .loop_pending (form_pending),
       .form_start   (form_start),
       .form_cancel  (form_cancel),
       .form_done    (form_done),
       .form_empty   (form_empty),
-      .form_mask    ({rom_form_mask, form_mask}),
+      .form_mask    (form_mask),
       .form_fold    (form_fold)
   );
 
@@ -210,25 +196,25 @@ module tb;
     return int'(slot_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]);
   endfunction
 
-  function automatic int mask_weight(logic [S-1:0] mask);
+  function automatic int mask_weight(logic [C-1:0] mask);
     int sum = 0;
-    for (int m = 0; m < S; m++) if (mask[m]) sum += slot_weight_of(m);
+    for (int m = 0; m < C; m++) if (mask[m]) sum += slot_weight_of(m);
     return sum;
   endfunction
 
   // ==========================================================================
   // Mission-side owners
   // ==========================================================================
-  int                        ack_delay   [S];
-  int                        drop_delay  [S];
-  int                        req_age     [S];
-  int                        drop_age    [S];
+  int                        ack_delay   [C];
+  int                        drop_delay  [C];
+  int                        req_age     [C];
+  int                        drop_age    [C];
   int                        timeout_drops;
   bit                        te_check_on = 1'b0;
 
   always @(posedge clk or negedge por_n) begin
     if (!por_n) quiesce_ack <= '0;
-    else for (int m = 0; m < S; m++) begin
+    else for (int m = 0; m < C; m++) begin
       if (quiesce_req[m]) begin
         if (quiesce_mode[m] !== (te_check_on ? 1'b1 : 1'b0)) begin
           fail($sformatf("slot %0d quiesce mode %b, expected %0d", m, quiesce_mode[m], te_check_on));
@@ -389,7 +375,7 @@ module tb;
   int                        te_grants;
   int                        te_qtimed_pulses;
   int                        te_done_stage;
-  logic [S-1:0]              te_prev_req;
+  logic [C-1:0]              te_prev_req;
   logic                      te_prev_pwr_req = 1'b0;
 
   always @(posedge clk) begin
@@ -476,7 +462,7 @@ module tb;
 
     // quiesce of a transparent session, every cycle
     if (te_check_on && rst_n) begin
-      if ((quiesce_req & ~(16'(1) << te_slot)) != '0) fail($sformatf("quiesce %b besides slot %0d", quiesce_req, te_slot));
+      if ((quiesce_req & ~(C'(1) << te_slot)) != '0) fail($sformatf("quiesce %b besides slot %0d", quiesce_req, te_slot));
       if (quiesce_mode !== quiesce_req) fail($sformatf("quiesce mode %b for requests %b", quiesce_mode, quiesce_req));
       if (slot_transparent !== (quiesce_req & quiesce_ack))
         fail($sformatf("transparent %b, request %b, acknowledgement %b", slot_transparent, quiesce_req, quiesce_ack));
@@ -506,7 +492,7 @@ module tb;
     te_ended      = 1'b0;
     te_done_stage = 0;
     @(posedge clk);
-    te_sess_slot <= 4'(slot);
+    te_sess_slot <= SM_CAND_W'(slot);
     te_sess_req  <= 1'b1;
     te_run        = 1'b1;
     n = 0;
@@ -546,12 +532,12 @@ module tb;
   int                        idle_count;
   bit                        sq_aborted;
   bit                        sq_finished;
-  logic [S-1:0]              run_mask;
-  logic [S-1:0]              never_mask;
-  logic [S-1:0]              exp_rises;
-  logic [S-1:0]              seen_rises;
-  logic [S-1:0]              exp_done;
-  logic [S-1:0]              prev_req;
+  logic [C-1:0]              run_mask;
+  logic [C-1:0]              never_mask;
+  logic [C-1:0]              exp_rises;
+  logic [C-1:0]              seen_rises;
+  logic [C-1:0]              exp_done;
+  logic [C-1:0]              prev_req;
   int                        sessions;
   int                        formations;
   int                        issued_ops;
@@ -561,40 +547,45 @@ module tb;
 
   // Predict the next non-empty session. Members whose owner never
   // acknowledges are dropped, and a session left empty is skipped.
-  function automatic bit predict(output logic [S-1:0] mask, output int first);
-    logic [S-1:0] formed;
+  function automatic bit predict(output logic [C-1:0] mask, output int first);
+    logic [C-1:0] formed;
     forever begin
-      formed = model.form(first);
+      formed = C'(model.form(first));
       if (formed == '0) begin
         mask = '0;
         return 1'b0;
       end
       formations++;
       exp_rises = exp_rises | formed;
-      for (int m = 0; m < S; m++) if (formed[m] && never_mask[m]) model.qtimed[m] = 1;
+      for (int m = 0; m < C; m++) if (formed[m] && never_mask[m]) model.qtimed[m] = 1;
       mask = formed & ~never_mask;
       if (mask != '0) return 1'b1;
     end
   endfunction
 
   function automatic void check_session();
-    logic [S-1:0] mask;
+    logic [C-1:0] mask;
     int           first;
     int           words;
     int           width;
+    bit           rom;
     if (!predict(mask, first)) begin
       fail($sformatf("session %b offered, model expects the loop to end", sess_mask));
       return;
     end
     if (sess_mask !== mask) fail($sformatf("session mask %b, model %b", sess_mask, mask));
+    rom   = (first >= S);
     words = 0;
     width = 0;
-    for (int m = 0; m < S; m++) begin
-      if (mask[m]) begin
+    for (int m = 0; m < C; m++) begin
+      if (mask[m] && m < S) begin
         if (sm_cfg_words(m) > words) words = sm_cfg_words(m);
         if (sm_cfg_width(m) + 1 > width) width = sm_cfg_width(m) + 1;
+      end else if (mask[m]) begin
+        if (sm_cfg_rom_words(m - S) > words) words = sm_cfg_rom_words(m - S);
       end
     end
+    if (sess_rom !== rom) fail($sformatf("sess_rom %b, first member %0d", sess_rom, first));
     if (int'(sess_words) != words) fail($sformatf("session words %0d, model %0d", sess_words, words));
     begin
       bit two_port;
@@ -603,8 +594,8 @@ module tb;
       if (sess_two_port !== two_port) fail($sformatf("sess_two_port %b, model %b", sess_two_port, two_port));
     end
     if (int'(sess_width) != width) fail($sformatf("session width %0d, model %0d", sess_width, width));
-    if (int'(sess_fold) != sm_cfg_fold_log2(first)) begin
-      fail($sformatf("session fold %0d, first pick %0d has %0d", sess_fold, first, sm_cfg_fold_log2(first)));
+    if (int'(sess_fold) != (rom ? 0 : sm_cfg_fold_log2(first))) begin
+      fail($sformatf("session fold %0d, first pick %0d", sess_fold, first));
     end
     if (seen_rises !== exp_rises) fail($sformatf("quiesce raised for %b, model %b", seen_rises, exp_rises));
     if (dut_held != mask_weight(mask)) begin
@@ -616,7 +607,7 @@ module tb;
   endfunction
 
   function automatic void check_loop_end();
-    logic [S-1:0] mask;
+    logic [C-1:0] mask;
     int           first;
     if (predict(mask, first)) fail($sformatf("loop ended, model expects session %b", mask));
     if (seen_rises !== exp_rises) fail($sformatf("quiesce raised for %b, model %b", seen_rises, exp_rises));
@@ -842,8 +833,8 @@ module tb;
 
   longint                    stale_ack_cycles;
   int                        stale_waits;
-  logic [S-1:0]              ack_past1;
-  logic [S-1:0]              ack_past2;
+  logic [C-1:0]              ack_past1;
+  logic [C-1:0]              ack_past2;
 
   always @(posedge clk) begin
     if (rst_n && (sq_state != SQ_IDLE) && ((quiesce_req & ~quiesce_ack) != '0)) begin
@@ -871,9 +862,9 @@ module tb;
     wait_limit    <= 24'hFFFFFF;
     hold_limit    <= 24'd0;
     qtimeout      <= 16'd40;
-    slot_weight   <= {S{4'd1}};
+    slot_weight   <= (C * SM_WEIGHT_W)'({S{4'd1}});
     slot_group    <= '0;
-    slot_enable   <= '1;
+    slot_enable   <= C'({S{1'b1}});
     testmode_en   <= 1'b0;
     testmode_slot <= '0;
     prog_fast_row <= 1'b0;
@@ -894,7 +885,7 @@ module tb;
     ops_min       = 3;
     ops_max       = 40;
     check_packing = 1;
-    for (int m = 0; m < S; m++) begin
+    for (int m = 0; m < C; m++) begin
       ack_delay[m]  = $urandom_range(0, 6);
       drop_delay[m] = $urandom_range(0, 3);
     end
@@ -931,9 +922,22 @@ module tb;
       enables[m] = enable_some ? ($urandom_range(0, 5) != 0) : 1'b1;
     end
     if (enables == '0) enables[$urandom_range(0, S - 1)] = 1'b1;
-    slot_weight <= weights;
-    slot_group  <= group_ids;
-    slot_enable <= enables;
+    slot_weight <= (C * SM_WEIGHT_W)'(weights);
+    slot_group  <= (C * SM_GROUP_W)'(group_ids);
+    slot_enable <= C'(enables);
+  endtask
+
+  // Random weights, groups and enables of the ROM candidates. With rom_only
+  // the RAM slots are disabled and at least one ROM is enabled.
+  task automatic random_roms(int weight_max, int groups, bit rom_only);
+    int pick;
+    pick = S + $urandom_range(0, R - 1);
+    for (int m = S; m < C; m++) begin
+      slot_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W] <= SM_WEIGHT_W'($urandom_range(0, weight_max));
+      slot_group[m*SM_GROUP_W+:SM_GROUP_W]    <= SM_GROUP_W'(groups == 0 ? 0 : $urandom_range(0, groups));
+      slot_enable[m] <= (m == pick) || ($urandom_range(0, 3) != 0);
+    end
+    if (rom_only) slot_enable[S-1:0] <= '0;
   endtask
 
   // copy the programmed configuration into the model
@@ -941,17 +945,19 @@ module tb;
     model.budget    = int'(budget);
     model.parallel  = parallel;
     model.fast_row  = prog_fast_row;
-    for (int m = 0; m < S; m++) begin
+    model.cands     = C;
+    model.rom_from  = S;
+    for (int m = 0; m < C; m++) begin
       model.weight[m] = int'(slot_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]);
       model.group[m]  = int'(slot_group[m*SM_GROUP_W+:SM_GROUP_W]);
-      model.fold[m]   = sm_cfg_fold_log2(m);
+      model.fold[m]   = (m < S) ? sm_cfg_fold_log2(m) : 0;
       model.enable[m] = slot_enable[m];
     end
   endtask
 
   task automatic start_run(int loops);
     tick();
-    for (int m = 0; m < S; m++) never_mask[m] = (ack_delay[m] == NEVER);
+    for (int m = 0; m < C; m++) never_mask[m] = (ack_delay[m] == NEVER);
     load_model();
     model.start();
     exp_rises        = '0;
@@ -1008,17 +1014,17 @@ module tb;
   endtask
 
   task automatic check_run_status();
-    logic [S-1:0] exp_unsched;
-    logic [S-1:0] exp_qtimed;
+    logic [C-1:0] exp_unsched;
+    logic [C-1:0] exp_qtimed;
     longint       low;
     longint       high;
-    for (int m = 0; m < S; m++) begin
+    for (int m = 0; m < C; m++) begin
       exp_unsched[m] = model.unsched[m];
       exp_qtimed[m]  = model.qtimed[m];
     end
     if (unsched !== exp_unsched) fail($sformatf("UNSCHED %b, model %b", unsched, exp_unsched));
     if (qtimed !== exp_qtimed) fail($sformatf("QTIMED %b, model %b", qtimed, exp_qtimed));
-    if (slot_done !== exp_done) fail($sformatf("SLOT_DONE %b, sessions ran %b", slot_done, exp_done));
+    if (slot_done !== exp_done[S-1:0]) fail($sformatf("SLOT_DONE %b, sessions ran %b", slot_done, exp_done));
     if (wait_over !== dut_wait_over) fail($sformatf("WAIT_OVER %b, power manager saw %b", wait_over, dut_wait_over));
 
     // Each formation may add up to 6 cycles of quiesce setup and each request
@@ -1109,7 +1115,7 @@ module tb;
   task automatic case_form_ports();
     sched_ref     form_model;
     int           first;
-    logic [S-1:0] expected;
+    logic [C-1:0] expected;
     int           waited;
     begin_case("forming at its own ports");
     form_model = new();
@@ -1141,7 +1147,7 @@ module tb;
       @(posedge clk);
       form_cmd_start  <= 1'b0;
       form_loop_begin <= 1'b1;
-      form_pending    <= 16'($urandom) | 16'h0001;
+      form_pending    <= C'(16'($urandom) | 16'h0001);
       @(posedge clk);
       form_loop_begin <= 1'b0;
       repeat (20) begin
@@ -1152,6 +1158,8 @@ module tb;
       form_model.budget   = int'(form_budget);
       form_model.parallel = form_parallel;
       form_model.fast_row = 1'b0;
+      form_model.cands    = C;
+      form_model.rom_from = S;
       for (int m = 0; m < S; m++) begin
         form_model.weight[m] = int'(form_weight[m*SM_WEIGHT_W+:SM_WEIGHT_W]);
         form_model.group[m]  = int'(form_group[m*SM_GROUP_W+:SM_GROUP_W]);
@@ -1162,7 +1170,7 @@ module tb;
       form_model.loop_begin();
 
       for (int n = 0; n <= S; n++) begin
-        expected = form_model.form(first);
+        expected = C'(form_model.form(first));
         form_start <= 1'b1;
         @(posedge clk);
         form_start <= 1'b0;
@@ -1717,6 +1725,16 @@ module tb;
     end_case();
   endtask
 
+  // a checked run whose START clears QTIMED
+  task automatic start_clears_qtimed();
+    check_packing = 1;
+    start_run(1);
+    wait_run();
+    if (qtimed != '0) fail("QTIMED not cleared by START");
+    check_run_status();
+    check_settled();
+  endtask
+
   task automatic case_testmode();
     int n;
     begin_case("test-mode request");
@@ -1758,13 +1776,116 @@ module tb;
     testmode_en <= 1'b0;
     tick(6);
 
-    // START clears QTIMED
-    check_packing = 1;
-    start_run(1);
-    wait_run();
-    if (qtimed != '0) fail("QTIMED not cleared by START");
-    check_run_status();
-    check_settled();
+    start_clears_qtimed();
+    end_case();
+  endtask
+
+  // ROM candidates: sessions of one kind, the largest ROM word count, ROM
+  // weights and groups in the one group space, no fold rule for ROMs, and
+  // the unschedulable, timeout, transparent and test-mode rules on ROMs
+  task automatic case_rom();
+    int kind_skips0;
+    int rom_forms0;
+    int heavy;
+    int silent;
+    int rom;
+    logic [C-1:0] onehot;
+    logic [C-1:0] earlier;
+    int n;
+    begin_case("ROM candidates");
+    set_pool(255);
+    kind_skips0 = model.n_kind_skips;
+    rom_forms0  = model.n_rom_forms;
+    for (int iter = 0; iter < 20; iter++) begin
+      defaults();
+      random_config(6, 4, 1'b1);
+      random_roms(6, 4, iter % 4 == 3);
+      parallel      <= 1'(iter % 5 != 4);
+      prog_fast_row <= 1'(iter % 3 == 1);
+      budget        <= 8'($urandom_range(8, 40));
+      checked_run($urandom_range(1, 3));
+    end
+    if (model.n_kind_skips == kind_skips0) fail("no candidate was ever left out for its kind");
+    if (model.n_rom_forms == rom_forms0) fail("no ROM session was formed");
+
+    // a ROM heavier than BUDGET and, with two ROMs or more, a ROM whose
+    // owner never acknowledges
+    for (int iter = 0; iter < 4; iter++) begin
+      defaults();
+      random_config(4, 0, 1'b1);
+      random_roms(4, 0, 1'b0);
+      budget   <= 8'd10;
+      qtimeout <= 16'd30;
+      heavy  = S + $urandom_range(0, R - 1);
+      silent = (R > 1) ? S + ((heavy - S + 1) % R) : -1;
+      slot_weight[heavy*SM_WEIGHT_W+:SM_WEIGHT_W] <= SM_WEIGHT_W'(15);
+      slot_enable[heavy] <= 1'b1;
+      if (silent >= 0) begin
+        ack_delay[silent] = NEVER;
+        slot_weight[silent*SM_WEIGHT_W+:SM_WEIGHT_W] <= SM_WEIGHT_W'(2);
+        slot_enable[silent] <= 1'b1;
+      end
+      start_run(2);
+      wait_run();
+      check_run_status();
+      if (!unsched[heavy]) fail($sformatf("ROM candidate %0d over budget not in UNSCHED", heavy));
+      if (silent >= 0 && !qtimed[silent]) fail($sformatf("ROM candidate %0d not in QTIMED", silent));
+      check_settled();
+    end
+
+    // transparent sessions of ROM candidates
+    defaults();
+    check_packing = 0;
+    te_check_on   = 1'b1;
+    te_busy      <= 1'b1;
+    tick(2);
+    for (int iter = 0; iter < 2 * R; iter++) begin
+      rom = S + (iter % R);
+      slot_weight[rom*SM_WEIGHT_W+:SM_WEIGHT_W] <= 4'($urandom_range(0, 9));
+      te_session(rom, $urandom_range(1, 12), $urandom_range(2, 8));
+      if (te_timed_out) fail($sformatf("ROM candidate %0d timed out with an acknowledging owner", rom));
+      else if (te_words_done != te_words) fail($sformatf("%0d of %0d words done", te_words_done, te_words));
+      tick($urandom_range(0, 4));
+    end
+    qtimeout <= 16'd30;
+    rom = S + $urandom_range(0, R - 1);
+    ack_delay[rom] = NEVER;
+    te_session(rom, 4, 3);
+    if (!te_timed_out) fail($sformatf("ROM candidate %0d not dropped on the quiesce timeout", rom));
+    ack_delay[rom] = 2;
+    tick(4);
+    te_check_on = 1'b0;
+    te_busy    <= 1'b0;
+    tick(2);
+
+    // test mode of a ROM, then a timeout of it
+    rom    = S + $urandom_range(0, R - 1);
+    onehot = C'(1) << rom;
+    testmode_slot <= SM_CAND_W'(rom);
+    testmode_en   <= 1'b1;
+    n = 0;
+    while (slot_test[rom] !== 1'b1 && n < 50) begin
+      tick();
+      n++;
+    end
+    if (slot_test !== onehot) fail($sformatf("test-mode candidates %b, expected %0d", slot_test, rom));
+    if (quiesce_req !== onehot || quiesce_mode !== '0) fail($sformatf("quiesce %b mode %b for test mode",
+                                                                      quiesce_req, quiesce_mode));
+    testmode_en <= 1'b0;
+    tick(2);
+    if (quiesce_req != '0 || slot_test != '0) fail("test mode of a ROM not left after EN = 0");
+    tick(6);
+    ack_delay[rom] = NEVER;
+    earlier = qtimed & ~onehot;
+    testmode_en <= 1'b1;
+    tick(80);
+    if (qtimed !== (earlier | onehot)) fail($sformatf("QTIMED %b after a ROM test-mode timeout", qtimed));
+    if (quiesce_req != '0) fail("ROM test-mode request raised again without a new EN");
+    testmode_en <= 1'b0;
+    ack_delay[rom] = 2;
+    tick(6);
+
+    start_clears_qtimed();
     end_case();
   endtask
 
@@ -1788,7 +1909,7 @@ module tb;
     n_failed = 0;
     run_requests = 0;
     run_served   = 0;
-    for (int m = 0; m < S; m++) begin
+    for (int m = 0; m < C; m++) begin
       req_age[m]  = 0;
       drop_age[m] = 0;
     end
@@ -1813,6 +1934,7 @@ module tb;
     if (run_case("reset_request")) case_reset_request();
     if (run_case("abort")) case_abort();
     if (run_case("testmode")) case_testmode();
+    if (run_case("rom")) case_rom();
 
     $display("%0d passed, %0d failed", n_passed, n_failed);
     if (n_failed != 0) $fatal(1, "scheduler testbench failed");
