@@ -55,7 +55,7 @@ Nested test-control sequencer        ``sm_seq``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
 Session scheduler and token keeper   ``sm_sched``, ``sm_sched_form``, ``sm_sched_slot``,
-                                     ``sm_token``
+                                     ``sm_sched_sum``, ``sm_token``
 Memory collar                        ``sm_collar``, ``sm_collar_test``,
                                      ``sm_collar_flight``, ``sm_collar_cmp``,
                                      ``sm_collar_spare``, ``sm_col_steer``,
@@ -399,6 +399,14 @@ does not acknowledge in time, and then requests the session weight from the
 chip power manager all at once. It never holds tokens while waiting and never
 asks for more while it holds some, so instances sharing one pool cannot
 deadlock. The power manager grants in request order.
+
+The scheduler works on one candidate list, the RAM slots followed by the ROM
+slots (section 10.7). ``sm_sched_form`` picks the first member in two cycles
+and, in parallel mode, scans the list once from it, one candidate a cycle,
+wrapping at its end. A candidate of the other kind than the first member is
+passed over.
+``sm_sched_sum`` adds up the members' weights and takes their largest word
+count and width in two register steps, after the quiesce drops.
 
 ``sm_sched_slot`` handles the sessions of a single memory: the transparent
 sessions that the in-field engine requests and the test-mode slot of the
