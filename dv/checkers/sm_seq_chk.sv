@@ -34,7 +34,10 @@ module sm_seq_chk (
     input logic        step_mirror,
     input logic [15:0] sess_mask,
     input logic [13:0] addr_lo,
-    input logic [13:0] addr_hi
+    input logic [13:0] addr_hi,
+    input logic        rom_sess,
+    input logic        rom_init_any,
+    input logic        rom_cmp_any
 );
 
   `include "sm_defs.vh"
@@ -167,6 +170,29 @@ module sm_seq_chk (
   else $error("sess_count jumped");
 
   // --------------------------------------------------------------------------
+  // ROM sessions
+  // --------------------------------------------------------------------------
+  a_rom_reads_only :
+  assert property (bus_valid && rom_sess |-> bus_op == SM_BOP_READNC && !bus_port)
+  else $error("ROM session operation other than a port A read without compare");
+
+  a_rom_init_with_ack :
+  assert property (rom_init_any |-> sess_ack && rom_sess)
+  else $error("signature start outside the ack of a ROM session");
+
+  a_rom_cmp_in_session :
+  assert property (rom_cmp_any |-> sess_active && rom_sess && !bus_valid)
+  else $error("signature compare outside a ROM session or beside a read");
+
+  a_rom_cmp_after_reads :
+  assert property (bus_valid |=> (!rom_cmp_any) [* SM_CMP_LAT])
+  else $error("signature compare before the last read entered the signature");
+
+  a_rom_done_after_cmp :
+  assert property (rom_cmp_any |-> !sess_done ##1 !sess_done)
+  else $error("ROM session ended before its verdict was final");
+
+  // --------------------------------------------------------------------------
   // Cover
   // --------------------------------------------------------------------------
   c_hold_mid :
@@ -175,6 +201,10 @@ module sm_seq_chk (
   cover property (bus_valid && cmd_abort);
   c_back_to_back :
   cover property (bus_valid [* 16]);
+  c_rom_cmp_aborted :
+  cover property (rom_cmp_any && aborted);
+  c_rom_cmp_held :
+  cover property (rom_sess && bus_valid ##1 hold ##1 !hold ##[1:$] rom_cmp_any);
 
   // First operation of a descending element inside a 1,000-word memory, at
   // its top word. The sweep runs over the largest memory of the session, so
@@ -236,5 +266,8 @@ bind sm_seq sm_seq_chk u_sm_seq_chk (
     .step_mirror(seq_step_mirror),
     .sess_mask  (sess_mask[SM_SLOTS-1:0]),
     .addr_lo    (addr_lo),
-    .addr_hi    (addr_hi)
+    .addr_hi    (addr_hi),
+    .rom_sess   (seq_rom_sess),
+    .rom_init_any(|rom_sig_init),
+    .rom_cmp_any(|rom_sig_cmp)
 );

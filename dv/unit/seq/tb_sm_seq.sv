@@ -234,11 +234,14 @@ module tb;
   int cfg_width[MAX_SESS];
   int cfg_fold[MAX_SESS];
   bit cfg_two_port[MAX_SESS];
+  bit cfg_rom[MAX_SESS];
+  logic [SM_ROMS-1:0] cfg_members[MAX_SESS];
   int cfg_hold_pct;
   int cfg_ok_pct;
   int cfg_burst;
   int cfg_abort_at;
   bit cfg_keep_offer;
+  bit cfg_offer_after_abort;
   int cfg_offer_gap;
   int cfg_reset_at;
   bit cfg_start_at_reset;
@@ -370,6 +373,19 @@ module tb;
     end
   endfunction
 
+  // A ROM session reads every word up and then down, whatever the run
+  // configuration holds.
+  function automatic void model_rom_session(input int words);
+    model_elems = 2;
+    model_pause = 0;
+    model_ops = 0;
+    serial_pause.delete();
+    serial_pause.push_back(0);
+    serial_pause.push_back(0);
+    for (int a = 0; a < words; a++) emit_ops(element(COL, 0, 1, N0), a, 0, 0, 0, 0, 0, 0);
+    for (int a = words - 1; a >= 0; a--) emit_ops(element(COL, 1, 1, N0), a, 0, 0, 0, 1, 0, 1);
+  endfunction
+
   // ==========================================================================
   // Scheduler stub
   // ==========================================================================
@@ -401,11 +417,13 @@ module tb;
           end
         end
         SCH_GAP: begin
-          if (abort_sent) begin
+          if (abort_sent && !cfg_offer_after_abort) begin
             sch_state <= SCH_IDLE;
           end else if (sch_delay == 0) begin
             sess_valid <= 1'b1;
-            sess_mask  <= SM_CANDS'(1) << sch_sess;
+            sess_rom   <= cfg_rom[sch_sess];
+            sess_mask  <= cfg_rom[sch_sess] ? SM_CANDS'(cfg_members[sch_sess]) << SM_SLOTS :
+                                              SM_CANDS'(1) << sch_sess;
             sess_words <= 15'(cfg_words[sch_sess]);
             sess_width <= 7'(cfg_width[sch_sess]);
             sess_fold  <= 3'(cfg_fold[sch_sess]);
@@ -418,6 +436,8 @@ module tb;
         SCH_OFFER: begin
           if (sess_ack) begin
             sess_valid <= 1'b0;
+            sess_rom   <= 1'($urandom);
+            sess_mask  <= SM_CANDS'({$urandom, $urandom});
             sess_words <= 15'($urandom);
             sess_width <= 7'($urandom);
             sess_fold  <= 3'($urandom);
@@ -507,6 +527,10 @@ module tb;
 
   // per-session measurement
   bit  in_session = 1'b0;
+  bit  cur_rom;
+  logic [SM_ROMS-1:0] cur_members;
+  bit  cmp_seen;
+  int  cmp_cycle;
   int  ack_cycle;
   int  ack_stall;
   int  first_op_cycle;
@@ -529,6 +553,13 @@ module tb;
   int  elements_total = 0;
   longint ops_total = 0;
   bit  session_clean;
+  int  rom_sessions = 0;
+  int  rom_compared = 0;
+  int  rom_abort_complete = 0;
+  int  rom_abort_cut = 0;
+  int  rom_over_max = 0;
+  int  rom_cmp_lat_max = 0;
+  int  rom_done_gap_min = 1000;
 
   function automatic int pause_between(input int from_serial, input int to_serial);
     int sum;
@@ -551,7 +582,11 @@ module tb;
         session_clean = 1'b1;
         session_stall_start = stall_total;
         exp_q.delete();
-        model_session(int'(sess_words), int'(sess_width), int'(sess_fold), sess_two_port);
+        cur_rom = sess_rom;
+        cur_members = sess_mask[SM_CANDS-1:SM_SLOTS];
+        cmp_seen = 1'b0;
+        if (cur_rom) model_rom_session(int'(sess_words));
+        else model_session(int'(sess_words), int'(sess_width), int'(sess_fold), sess_two_port);
         if (abort_sent) exp_q.delete();
       end
 
@@ -616,6 +651,36 @@ module tb;
         ring_issued++;
       end
 
+      // ---------------- signature pulses ----------------
+      // The start pulse goes with the ack, for the members of a ROM session
+      // that was offered before any abort.
+      begin
+        logic [SM_ROMS-1:0] exp_init;
+        exp_init = (sess_ack && cur_rom && abort_cycle_seen < 0) ? cur_members : '0;
+        if (rom_sig_init !== exp_init) begin
+          fail($sformatf("rom_sig_init %b, expected %b", rom_sig_init, exp_init));
+        end
+      end
+      if (rom_sig_cmp !== '0) begin
+        if (!in_session || !cur_rom) begin
+          fail($sformatf("rom_sig_cmp %b outside a ROM session", rom_sig_cmp));
+        end else if (cmp_seen) begin
+          fail("second rom_sig_cmp in a session");
+        end else begin
+          if (rom_sig_cmp !== cur_members) begin
+            fail($sformatf("rom_sig_cmp %b, members %b", rom_sig_cmp, cur_members));
+          end
+          if (session_ops != model_ops) begin
+            fail($sformatf("rom_sig_cmp after %0d of %0d reads", session_ops, model_ops));
+          end else if (cycle - last_op_cycle < SM_CMP_LAT + 1) begin
+            fail($sformatf("rom_sig_cmp %0d cycles after the last read", cycle - last_op_cycle));
+          end
+          if (cycle - last_op_cycle > rom_cmp_lat_max) rom_cmp_lat_max = cycle - last_op_cycle;
+        end
+        cmp_seen = 1'b1;
+        cmp_cycle = cycle;
+      end
+
       // ---------------- ring ----------------
       // ring_tag of cycle x is answered in cycle x+1
       if (ring_pending[1]) begin
@@ -649,6 +714,30 @@ module tb;
           fail($sformatf("sess_cycles %0d, session lasted %0d", sess_cycles, length));
         end
         stalls = stall_total - session_stall_start;
+
+        // A ROM stream is compared exactly when all its reads were issued,
+        // and the session ends two cycles after the compare at the earliest.
+        if (cur_rom) begin
+          bit complete;
+          complete = (model_ops > 0) && (session_ops == model_ops);
+          rom_sessions++;
+          if (complete && !cmp_seen) fail("complete ROM stream not compared");
+          if (cmp_seen) begin
+            if (cycle - cmp_cycle < 2) begin
+              fail($sformatf("sess_done %0d cycles after rom_sig_cmp", cycle - cmp_cycle));
+            end
+            if (cycle - cmp_cycle < rom_done_gap_min) rom_done_gap_min = cycle - cmp_cycle;
+            rom_compared++;
+            sessions_completed++;
+          end
+          if (abort_cycle_seen >= 0 && abort_cycle_seen < cycle - 1 && model_ops > 0) begin
+            if (complete) rom_abort_complete++;
+            else rom_abort_cut++;
+          end
+          if (stalls == 0 && abort_cycle_seen < 0 && length - model_ops > rom_over_max) begin
+            rom_over_max = length - model_ops;
+          end
+        end
         // A session whose drain ended before an abort was seen is complete.
         // abort_sent is set by the stimulus in the same time step as this
         // sample, so the monitor's own abort cycle decides instead.
@@ -684,7 +773,7 @@ module tb;
             if (overhead > overhead_max) overhead_max = overhead;
             if (session_clean && overhead > overhead_max_clean) overhead_max_clean = overhead;
           end
-          sessions_completed++;
+          if (!cur_rom) sessions_completed++;
           elements_total += model_elems;
         end
         sessions_total++;
@@ -749,6 +838,7 @@ module tb;
     cfg_burst = 0;
     cfg_abort_at = -1;
     cfg_keep_offer = 1'b0;
+    cfg_offer_after_abort = 1'b0;
     cfg_offer_gap = 4;
     cfg_reset_at = -1;
     cfg_start_at_reset = 1'b0;
@@ -758,7 +848,11 @@ module tb;
     addr_hi = '1;
     pause_len = '0;
     port_mode = SM_PORTM_ELEM;
-    for (int s = 0; s < MAX_SESS; s++) cfg_two_port[s] = 1'b0;
+    for (int s = 0; s < MAX_SESS; s++) begin
+      cfg_two_port[s] = 1'b0;
+      cfg_rom[s] = 1'b0;
+      cfg_members[s] = '0;
+    end
     prog_count = 5'd1;
     for (int e = 0; e < SM_ELEMS; e++) prog_store[e] = '0;
   endtask
@@ -788,11 +882,48 @@ module tb;
     end
   endtask
 
+  // A ROM session: the largest word count of its members. Width, fold and
+  // the two-port flag are drawn, because a ROM session must ignore them.
+  task automatic session_from_roms(input int index, input logic [SM_ROMS-1:0] members);
+    cfg_rom[index] = 1'b1;
+    cfg_members[index] = members;
+    cfg_words[index] = 1;
+    for (int r = 0; r < SM_ROMS; r++) begin
+      if (members[r] && sm_cfg_rom_words(r) > cfg_words[index]) cfg_words[index] = sm_cfg_rom_words(r);
+    end
+    cfg_width[index] = $urandom_range(1, 73);
+    cfg_fold[index] = $urandom_range(0, 4);
+    cfg_two_port[index] = 1'($urandom);
+  endtask
+
+  // Run registers that a ROM session must ignore, drawn wide: an empty or
+  // inverted window, no background, no elements, any port level and pause.
+  task automatic scramble_run_config();
+    bg_sel = 5'($urandom_range(0, 31));
+    addr_lo = 14'($urandom);
+    addr_hi = 14'($urandom);
+    port_mode = 2'($urandom_range(0, 3));
+    pause_len = 24'($urandom_range(0, 50));
+    program_random($urandom_range(1, 16), 8, 30);
+    if ($urandom_range(0, 3) == 0) prog_count = '0;
+  endtask
+
+  function automatic int smallest_rom();
+    int pick;
+    pick = 0;
+    for (int r = 1; r < SM_ROMS; r++) if (sm_cfg_rom_words(r) < sm_cfg_rom_words(pick)) pick = r;
+    return pick;
+  endfunction
+
   function automatic longint estimate_cycles();
     longint total;
     total = 0;
     for (int s = 0; s < cfg_nsess; s++) begin
       longint passes;
+      if (cfg_rom[s]) begin
+        total += 8 * cfg_words[s] + 128;
+        continue;
+      end
       passes = 0;
       for (int k = 0; k < 4; k++) passes += bg_sel[k];
       if (bg_sel[4]) passes += cfg_width[s];
@@ -811,7 +942,7 @@ module tb;
     repeat (4) @(posedge clk);
     if (busy || bus_valid || sess_ack || sess_done || loop_begin || run_end || sess_active ||
         aborted || !idle || issue_tag != '0 || sess_cycles != '0 || run_cycles != '0 ||
-        sess_count != '0) begin
+        sess_count != '0 || rom_sig_init != '0 || rom_sig_cmp != '0) begin
       fail("outputs not at their reset values during reset");
     end
     rst_n <= 1'b1;
@@ -1045,7 +1176,8 @@ module tb;
     run_test("session_without_operations");
   endtask
 
-  task automatic test_random(input int index, input bit stalls, input bit do_abort);
+  task automatic test_random(input int index, input bit stalls, input bit do_abort,
+                             input bit with_rom = 1'b0);
     set_defaults();
     program_random($urandom_range(1, 16), 8, 10);
     pause_len = 24'($urandom_range(0, 12));
@@ -1062,6 +1194,12 @@ module tb;
       cfg_width[s] = $urandom_range(9, bg_sel[4] ? 13 : 73);
       cfg_fold[s]  = $urandom_range(0, 4);
       cfg_two_port[s] = 1'($urandom_range(0, 1));
+      if (with_rom && $urandom_range(0, 2) == 0) begin
+        logic [SM_ROMS-1:0] members;
+        members = SM_ROMS'($urandom);
+        if (members == '0) members = SM_ROMS'(1) << smallest_rom();
+        session_from_roms(s, members);
+      end
     end
     if (stalls) begin
       cfg_hold_pct = $urandom_range(1, 20);
@@ -1073,7 +1211,8 @@ module tb;
       cfg_abort_at = $urandom_range(0, 3 * int'(estimate_cycles() / ((stalls ? 4 + cfg_burst : 1) * 2)));
       cfg_keep_offer = 1'($urandom_range(0, 1));
     end
-    run_test($sformatf("random%0d%s%s", index, stalls ? "_stalls" : "", do_abort ? "_abort" : ""));
+    run_test($sformatf("random%0d%s%s%s", index, with_rom ? "_rom" : "", stalls ? "_stalls" : "",
+                       do_abort ? "_abort" : ""));
   endtask
 
   // March C- with its elements on ports A A B B A B, in every port mode, for
@@ -1208,6 +1347,98 @@ module tb;
     run_test("abort_mid_element_held");
   endtask
 
+  // --------------------------------------------------------------------------
+  // ROM sessions
+  // --------------------------------------------------------------------------
+  task automatic test_rom_each();
+    for (int r = 0; r < SM_ROMS; r++) begin
+      set_defaults();
+      scramble_run_config();
+      session_from_roms(0, SM_ROMS'(1) << r);
+      run_test($sformatf("rom%0d_words%0d", r, cfg_words[0]));
+    end
+  endtask
+
+  task automatic test_rom_parallel();
+    set_defaults();
+    scramble_run_config();
+    session_from_roms(0, '1);
+    run_test("rom_all_members");
+    cfg_hold_pct = 10;
+    cfg_ok_pct = 5;
+    cfg_burst = 6;
+    run_test("rom_all_members_stalls");
+  endtask
+
+  // RAM and ROM sessions in one pass, two passes: each pass starts every
+  // signature again
+  task automatic test_rom_mixed();
+    set_defaults();
+    program_marchc();
+    bg_sel = 5'b00011;
+    loops = 16'd2;
+    cfg_nsess = 4;
+    session_from_slot(0, 12);
+    session_from_roms(1, SM_ROMS'(1) << smallest_rom());
+    session_from_slot(2, 9);
+    session_from_roms(3, '1);
+    run_test("rom_mixed_loops_two");
+    cfg_hold_pct = 8;
+    cfg_ok_pct = 4;
+    cfg_burst = 5;
+    run_test("rom_mixed_loops_two_stalls");
+  endtask
+
+  // ABORT around the last read of a ROM session: the stream is compared
+  // exactly when its last read was issued before the abort took effect
+  task automatic test_rom_abort();
+    int words;
+    set_defaults();
+    session_from_roms(0, SM_ROMS'(1) << smallest_rom());
+    cfg_offer_gap = 0;
+    words = cfg_words[0];
+    rom_abort_complete = 0;
+    rom_abort_cut = 0;
+    for (int at = 2 * words - 6; at < 2 * words + 20; at++) begin
+      cfg_abort_at = at;
+      cfg_keep_offer = at[0];
+      run_test($sformatf("rom_abort_at_%0d", at));
+    end
+    // an abort before or at the offer, so the session is taken after it
+    cfg_keep_offer = 1'b1;
+    cfg_offer_after_abort = 1'b1;
+    for (int at = 0; at < 6; at++) begin
+      cfg_abort_at = at;
+      run_test($sformatf("rom_abort_at_offer_%0d", at));
+    end
+    cfg_offer_after_abort = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      cfg_abort_at = $urandom_range(0, 2 * words);
+      run_test($sformatf("rom_abort_at_%0d", cfg_abort_at));
+    end
+    test_name = "rom_abort_both_sides";
+    if (rom_abort_complete == 0 || rom_abort_cut == 0) begin
+      fail($sformatf("abort sweep hit %0d complete and %0d cut ROM sessions", rom_abort_complete,
+                     rom_abort_cut));
+      failed++;
+      $display("FAIL %s", test_name);
+    end else begin
+      passed++;
+      $display("PASS %s (%0d complete, %0d cut)", test_name, rom_abort_complete, rom_abort_cut);
+    end
+  endtask
+
+  task automatic test_rom_reset();
+    set_defaults();
+    cfg_nsess = 2;
+    session_from_roms(0, SM_ROMS'(1) << smallest_rom());
+    session_from_roms(1, '1);
+    for (int i = 0; i < 4; i++) begin
+      cfg_reset_at = $urandom_range(0, 2 * cfg_words[0] + 40);
+      run_test($sformatf("rom_reset_mid_run_%0d", cfg_reset_at));
+    end
+  endtask
+
   // ==========================================================================
   // Main
   // ==========================================================================
@@ -1232,6 +1463,12 @@ module tb;
     test_reset();
     for (int i = 0; i < 48; i++) test_random(i, i % 2 == 1, 1'b0);
     for (int i = 0; i < 32; i++) test_random(i, i % 2 == 1, 1'b1);
+    test_rom_each();
+    test_rom_parallel();
+    test_rom_mixed();
+    test_rom_abort();
+    test_rom_reset();
+    for (int i = 0; i < 16; i++) test_random(i, i % 2 == 1, i % 4 >= 2, 1'b1);
 
     $display("operations %0d, sessions %0d, elements %0d, ring reads %0d", ops_total,
              sessions_total, elements_total, ring_checks);
@@ -1239,6 +1476,12 @@ module tb;
              gap_max_clean, ELEM_BUDGET);
     $display("session overhead: max %0d cycles (stall-free sessions %0d: start %0d, drain %0d), limit %0d",
              overhead_max, overhead_max_clean, start_max_clean, end_max_clean, SESS_BUDGET);
+    $display("ROM sessions %0d, compared %0d, aborted complete %0d, aborted cut %0d", rom_sessions,
+             rom_compared, rom_abort_complete, rom_abort_cut);
+    $display("ROM session: max %0d cycles over its reads without stalls, bound %0d", rom_over_max,
+             8 * 2 + 32);
+    $display("ROM compare: %0d cycles after the last read, sess_done %0d or more after it",
+             rom_cmp_lat_max, rom_done_gap_min);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "unit test failures");
     $finish;
