@@ -78,8 +78,9 @@ module sm_seq_rom (
   // ==========================================================================
   // Signature program
   // ==========================================================================
-  // The session kind is taken with the session. In the take cycle itself the
-  // offered kind already steers the background and work checks.
+  // The offered kind steers the checks made in the take cycle. The window
+  // and the element words are first read two cycles later, so they take the
+  // registered kind and keep the offer off their paths.
   wire seq_rom_now = sess_take ? sess_rom : rom_sess;
   wire [31:0] seq_sig_elem;
 
@@ -89,9 +90,9 @@ module sm_seq_rom (
   );
 
   assign run_bg_sel     = seq_rom_now ? SOLID_ONLY : bg_sel;
-  assign run_addr_lo    = seq_rom_now ? {SM_ADDR_W{1'b0}} : addr_lo;
-  assign run_addr_hi    = seq_rom_now ? {SM_ADDR_W{1'b1}} : addr_hi;
-  assign run_prog_elem  = seq_rom_now ? seq_sig_elem : prog_elem;
+  assign run_addr_lo    = rom_sess ? {SM_ADDR_W{1'b0}} : addr_lo;
+  assign run_addr_hi    = rom_sess ? {SM_ADDR_W{1'b1}} : addr_hi;
+  assign run_prog_elem  = rom_sess ? seq_sig_elem : prog_elem;
   assign run_prog_count = seq_rom_now ? SIG_COUNT : prog_count;
   assign run_two_port   = !seq_rom_now && sess_two_port;
 
