@@ -51,7 +51,7 @@ APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
 Access manager and backdoor          ``sm_access``, ``sm_reg_decode``,
                                      ``sm_reg_target``
 ECC registers                        ``sm_ecc_regs``
-Nested test-control sequencer        ``sm_seq``
+Nested test-control sequencer        ``sm_seq``, ``sm_seq_rom``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
 Session scheduler and token keeper   ``sm_sched``, ``sm_sched_form``, ``sm_sched_slot``,
@@ -116,6 +116,19 @@ The sequencer issues one operation per cycle with no bubble inside an element.
 It reads the next element while the current one runs, so an element change
 costs at most 8 cycles, and a session's start, drain and status update cost at
 most 32. A retention pause element waits with no access.
+
+A session that the scheduler offers with ``sess_rom`` set runs the signature
+program, entries 16 and 17 of ``sm_rom``, which the register window does not
+reach. ``sm_seq_rom`` gives such a session the solid background, one port
+pass on port A and the whole address range, so the run registers that do not
+apply to ROM sessions never reach the sweep. It raises ``rom_sig_init`` for
+the members in the cycle of the session's ack. The compare follows the last
+read by ``SM_CMP_LAT + 1`` cycles, and the drain ends two cycles after it,
+when the register unit holds the verdict. A ROM session without holds
+therefore takes ``2*N + 13`` cycles of SESS_CYC in the unit bench of
+``make test``. A stream is complete, and is compared and counted in
+SESS_COUNT, when its last read was issued before the cycle in which an ABORT
+reaches the sequencer.
 
 4.2 Address generation
 ----------------------
