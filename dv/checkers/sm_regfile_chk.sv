@@ -27,7 +27,16 @@ module sm_regfile_chk (
     input logic [4:0] bgsel,
     input logic       irq,
     input logic       run_done,
-    input logic       run_pass
+    input logic       run_pass,
+    input logic       ram_any,
+    input logic       rom_any,
+    input logic       rom_fail,
+    input logic       unsched_any,
+    input logic       qtimed_any,
+    input logic [31:0] tm_value,
+    input logic [ 4:0] tm_cand,
+    input logic [ 4:0] slots,
+    input logic [ 4:0] roms
 );
 
   default clocking cb @(posedge clk);
@@ -55,7 +64,13 @@ module sm_regfile_chk (
   a_cmd_not_refused : assert property (cmd_start || cmd_abort || cmd_resume |-> !reg_err);
 
   // an encoder-path run never feeds the analyzers and always walks
-  a_start_enc_path : assert property (cmd_start |-> $past(!enc_path || (!bira_en && bgsel[4])));
+  a_start_enc_path :
+  assert property (cmd_start |-> $past(!ram_any || !enc_path || (!bira_en && bgsel[4])));
+
+  // a run tests some memory, and the pattern rules hold when it has RAM slots
+  a_start_some_memory : assert property (cmd_start |-> $past(ram_any || rom_any));
+
+  a_start_background : assert property (cmd_start |-> $past(!ram_any || bgsel != 0));
 
   a_enc_path_locked : assert property (busy && $past(busy) |-> $stable(enc_path));
 
@@ -73,6 +88,24 @@ module sm_regfile_chk (
   c_start_enc_path : cover property (cmd_start && enc_path);
 
   a_pass_with_done : assert property (run_pass |-> run_done);
+
+  a_pass_rom : assert property (run_pass |-> !rom_fail && !unsched_any && !qtimed_any);
+
+  // ==========================================================================
+  // TESTMODE candidate index
+  // ==========================================================================
+  // A built ROM follows the RAM slots, and what is not built matches no
+  // candidate.
+  a_tm_rom :
+  assert property (tm_value[4] |->
+                   tm_cand == ((5'(tm_value[1:0]) < roms) ? slots + 5'(tm_value[1:0]) : 5'd31));
+
+  a_tm_ram :
+  assert property (!tm_value[4] |-> tm_cand == ((5'(tm_value[3:0]) < slots) ? 5'(tm_value[3:0]) : 5'd31));
+
+  a_tm_no_absent_rom : assert property (tm_value[8] && tm_value[4] |-> 5'(tm_value[1:0]) < roms);
+
+  c_start_rom_only : cover property (cmd_start && $past(!ram_any));
 
   a_err_with_rsp : assert property (reg_err |-> reg_rvalid);
 
@@ -104,5 +137,14 @@ bind sm_regfile sm_regfile_chk u_sm_regfile_chk (
     .bgsel        (rf_bgsel_q),
     .irq          (irq),
     .run_done     (run_done),
-    .run_pass     (run_pass)
+    .run_pass     (run_pass),
+    .ram_any      (|rf_enable_q),
+    .rom_any      (|rr_rom_enable),
+    .rom_fail     (rr_rom_fail),
+    .unsched_any  (|sch_unsched),
+    .qtimed_any   (|sch_qtimed),
+    .tm_value     (rf_tm_rd_val),
+    .tm_cand      (testmode_slot),
+    .slots        (5'(S)),
+    .roms         (5'(R))
 );

@@ -874,9 +874,57 @@ module tb;
     settle();
   endtask
 
+  // A ROM compare: sig_cmp of the key-on or in-field engine, then the
+  // collar's answer in the next cycle, as sm_rom_collar gives it.
+  task automatic rom_compare(input int rom, input bit in_field, input bit fail,
+                             input bit [31:0] sig);
+    @(negedge clk);
+    if (in_field) te_rom_sig_cmp[rom] = 1;
+    else seq_rom_sig_cmp[rom] = 1;
+    @(negedge clk);
+    seq_rom_sig_cmp = 0;
+    te_rom_sig_cmp  = 0;
+    rc_sig_done[rom] = 1;
+    rc_sig_fail[rom] = fail;
+    rc_sig_result[rom*32+:32] = sig;
+    if (rst_n) model.rom_compare(rom, in_field, fail, sig);
+    @(negedge clk);
+    rc_sig_done   = 0;
+    rc_sig_fail   = R'($urandom);
+    rc_sig_result = {R{$urandom}};
+  endtask
+
+  // one-cycle in-field events: TE START accepted, ROM quiesce timeouts
+  task automatic te_events(input bit start_pulse, input bit [R-1:0] timed_out);
+    @(negedge clk);
+    te_start      = start_pulse;
+    te_rom_qtimed = timed_out;
+    if (rst_n) begin
+      if (start_pulse) model.te_start();
+      model.rom_te_qtimed |= 4'(timed_out);
+    end
+    @(negedge clk);
+    te_start      = 0;
+    te_rom_qtimed = 0;
+  endtask
+
+  task automatic random_rom_event();
+    case ($urandom_range(0, 5))
+      0, 1, 2: rom_compare($urandom_range(0, R - 1), $urandom_range(0, 1), $urandom_range(0, 2) == 0,
+                           $urandom);
+      3: te_events(1, R'($urandom) & R'($urandom));
+      4: te_events(0, R'(1) << $urandom_range(0, R - 1));
+      default: te_events(1, 0);
+    endcase
+  endtask
+
   task automatic random_status();
     if ($urandom_range(0, 5) == 0) begin
       unit_event($urandom_range(5, 7));
+      return;
+    end
+    if ($urandom_range(0, 4) == 0) begin
+      random_rom_event();
       return;
     end
     case ($urandom_range(0, 12))
@@ -1906,6 +1954,205 @@ module tb;
   endtask
 
   // ==========================================================================
+  // ROM slot window
+  // ==========================================================================
+  task automatic rom_read_all();
+    for (int a = ROM_LO; a < ROM_END; a += 4) rd_check(12'(a));
+    rd_check(A_STATUS);
+    rd_check(A_INT_STATUS);
+  endtask
+
+  task automatic t_rom_window();
+    bit [31:0] rdata;
+    bit [31:0] refused_targets[3] = '{32'h12_0007, 32'h13_0007, 32'h01_0007};
+    set_good_config();
+    wr(A_INT_STATUS, 32'h1FF);
+
+    // settings, absent ROM 3 refused, absent mask bits ignored
+    for (int r = 0; r < ROM_MAX; r++) begin
+      wr(A_ROM_CFG + 12'(4 * r), 32'hFFFF_F000 | 32'(r * 16 + 3));
+      wr(A_ROM_EXP + 12'(4 * r), $urandom);
+      wr(A_ROM_EXP + 12'(4 * r), $urandom, 4'($urandom));
+    end
+    wr(A_ROM_TE_SLOTS, 32'hFFFF_FFFF);
+    wr(A_ROM_TE_SLOTS, 32'h0000_0002, 4'h1);
+    wr(A_ROM_TE_SLOTS, 32'h0000_0005, 4'h2);
+    rom_read_all();
+    check_outputs();
+
+    // unmapped words of the window and read-only words
+    wr(12'h51C, 32'h1);
+    rd_check(12'h51C);
+    rd_check(12'h570);
+    wr(12'h570, 32'h1);
+    rd_check(12'h5FC);
+    wr(A_ROM_DONE, 32'hF);
+    wr(A_ROM_GEOM, 32'h0);
+    wr(A_ROM_SIG + 4, 32'h0);
+    wr(A_ROM_TE_SIG + 8, 32'h0);
+    wr(A_ROM_GEOM + 12, 32'h0, 4'h0);
+
+    // START with nothing enabled, then with a ROM alone whatever the
+    // pattern registers hold
+    for (int slot = 0; slot < S; slot++) wr(A_SLOT_CFG + 12'(4 * slot), 32'h001);
+    for (int r = 0; r < R; r++) wr(A_ROM_CFG + 12'(4 * r), 32'h001);
+    wr(A_CTRL, 1);
+    rd_check(A_STATUS);
+    wr(A_BGSEL, 0);
+    wr(A_ADDR_LO, 32'h200);
+    wr(A_ADDR_HI, 32'h100);
+    wr(A_MODE, 32'h46);
+    model.bira_en = 1;
+    drive_status();
+    wr(A_ROM_CFG + 12'(4 * (R - 1)), 32'h123);
+    wr(A_CTRL, 1);
+    rd_check(A_STATUS);
+    check_outputs();
+
+    // locked while BUSY except ROM_TE_SLOTS
+    wr(A_ROM_CFG, 32'h1FF);
+    wr(A_ROM_EXP + 4, 32'h1234_5678);
+    wr(A_ROM_TE_SLOTS, 32'h6);
+    rd_check(A_ROM_TE_SLOTS);
+    wr(A_TESTMODE, 32'h010);
+
+    // verdicts of key-on compares: the first failing signature is kept
+    rom_compare(0, 0, 0, 32'hAE4F_B2A7);
+    rom_read_all();
+    rom_compare(1, 0, 1, 32'h1111_1111);
+    rom_compare(1, 0, 0, 32'h2222_2222);
+    rom_compare(1, 0, 1, 32'h3333_3333);
+    rom_compare(2, 0, 0, 32'h4444_4444);
+    rom_compare(2, 0, 0, 32'h5555_5555);
+    rom_read_all();
+    check_outputs();
+    finish_run(0);
+    rom_read_all();
+
+    // a ROM dropped or skipped by the scheduler fails the run and raises
+    // QTIMEOUT
+    model.set_qtimed(32'(1) << (S + 2));
+    drive_status();
+    rom_read_all();
+    model.set_qtimed(0);
+    model.unsched = 32'(1) << (S + 1);
+    drive_status();
+    rom_read_all();
+    model.unsched = 0;
+    drive_status();
+
+    // START clears the key-on verdicts, not the in-field ones
+    rom_compare(2, 1, 1, 32'h6666_6666);
+    te_events(0, 3'b101);
+    wr(A_CTRL, 1);
+    rom_read_all();
+    check_outputs();
+    rom_compare(0, 0, 0, 32'h7777_7777);
+    finish_run(0);
+    rom_read_all();
+    check_outputs();
+
+    // in-field compares: every signature is kept, TE START clears
+    rom_compare(0, 1, 0, 32'h8888_8888);
+    rom_compare(1, 1, 1, 32'h9999_9999);
+    rom_compare(1, 1, 0, 32'hAAAA_AAAA);
+    rom_read_all();
+    check_outputs();
+    te_events(1, 0);
+    rom_read_all();
+    check_outputs();
+
+    // an in-field run locks ROM_TE_SLOTS, ROM_CFG and ROM_EXP
+    model.te_busy = 1;
+    drive_status();
+    wr(A_ROM_TE_SLOTS, 32'h1);
+    wr(A_ROM_CFG + 4, 32'h1F1);
+    wr(A_ROM_EXP, 32'h1);
+    rd_check(A_ROM_TE_SLOTS);
+    wr(A_CTRL, 1);
+    te_events(1, 3'b010);
+    rom_read_all();
+    model.te_busy = 0;
+    drive_status();
+    check_outputs();
+
+    // TESTMODE naming a ROM: candidate index, refusal of an absent ROM
+    wr(A_TESTMODE, 32'h110);
+    check_outputs();
+    model.slot_test = 32'(1) << S;
+    drive_status();
+    rd_check(A_STATUS);
+    wr(A_TESTMODE, 32'h113);
+    wr(A_TESTMODE, 32'h11F);
+    wr(A_TESTMODE, 32'h11E);
+    rd_check(A_TESTMODE);
+    check_outputs();
+    wr(A_TESTMODE, 32'h01B);
+    check_outputs();
+    wr(A_TESTMODE, 32'h100, 4'h2);
+    rd_check(A_TESTMODE);
+    wr(A_TESTMODE, 32'h002);
+    check_outputs();
+    wr(A_TESTMODE, 32'h112);
+    model.slot_test = 32'(1) << (S + 2);
+    drive_status();
+    rd_check(A_STATUS);
+
+    // backdoor reads of a ROM in test mode
+    for (int i = 0; i < 12; i++) begin
+      int r;
+      r = $urandom_range(0, R - 1);
+      model.slot_test = 32'(1) << (S + r);
+      drive_status();
+      wr(A_BD_ADDR, 32'h10_0000 | 32'(r) << 16 | 32'($urandom_range(0, 3)) << 18 |
+         32'($urandom_range(0, sm_cfg_rom_words(r) - 1)));
+      if ($urandom_range(0, 1)) wr(A_BD_CMD, 32'h1);
+      else tap(1, A_BD_CMD, 32'h1);
+      rd_check(A_BD_DATA0);
+      rd_check(A_BD_DATA1);
+      rd_check(A_BD_DATA2);
+      rd_check(A_BD_FLAGS);
+    end
+    // refused: WRITE, DECODE, PORT, another ROM, an absent ROM, a RAM slot
+    // of the same number, busy
+    model.slot_test = 32'(1) << (S + 1);
+    drive_status();
+    wr(A_BD_ADDR, 32'h11_0007);
+    wr(A_BD_CMD, 32'h1FF3);
+    wr(A_BD_CMD, 32'h5);
+    wr(A_BD_CMD, 32'hD);
+    wr(A_BD_CMD, 32'h9);
+    foreach (refused_targets[i]) begin
+      wr(A_BD_ADDR, refused_targets[i]);
+      wr(A_BD_CMD, 32'h1);
+    end
+    wr(A_BD_ADDR, 32'h11_0007);
+    model.sess_active = 1;
+    drive_status();
+    wr(A_BD_CMD, 32'h1);
+    model.sess_active = 0;
+    drive_status();
+    wr(A_BD_CMD, 32'h1);
+    rd_check(A_BD_DATA0);
+    rd_check(A_BD_ADDR);
+    model.slot_test = 0;
+    drive_status();
+    wr(A_TESTMODE, 32'h0);
+
+    // a core reset returns every ROM register to its reset value
+    rom_compare(1, 0, 1, 32'hBBBB_BBBB);
+    rom_compare(1, 1, 1, 32'hCCCC_CCCC);
+    do_reset();
+    drive_status();
+    rom_read_all();
+    check_outputs();
+    model.bira_en = 0;
+    drive_status();
+    set_good_config();
+    rd(A_STATUS, rdata);
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
   function automatic bit [11:0] pick_addr();
@@ -1920,10 +2167,22 @@ module tb;
     if (w == A_MODE) return 32'($urandom_range(0, 127)) & ($urandom_range(0, 3) ? 32'h3B : 32'h7F);
     if (w == A_BGSEL) return $urandom_range(0, 4) ? 32'h1F : 32'($urandom_range(0, 31));
     if (w == A_PROG) return 32'($urandom_range(0, 18));
-    if (w == A_TESTMODE) return $urandom_range(0, 3) ? 32'(slot_pick()) : 32'h100;
+    if (w == A_TESTMODE) begin
+      case ($urandom_range(0, 5))
+        0: return 32'h100;
+        1: return 32'h110 | 32'($urandom_range(0, 15));
+        2: return 32'h010 | 32'($urandom_range(0, 15));
+        default: return 32'(slot_pick());
+      endcase
+    end
+    if (w == A_ROM_TE_SLOTS) return 32'($urandom_range(0, 15)) | ($urandom_range(0, 7) ? 0 : $urandom);
+    if (w >= A_ROM_CFG && w < A_ROM_EXP)
+      return $urandom_range(0, 1) ? 32'($urandom_range(0, 511)) : $urandom;
     if (w >= A_UCODE && w < A_ROM) return $urandom_range(0, 3) ? ($urandom & 32'h4F00_0249) : $urandom;
     if (w == A_ADDR_LO) return 32'($urandom_range(0, 40));
-    if (w == A_BD_ADDR) return 32'(slot_pick() << 16 | $urandom_range(0, 63));
+    if (w == A_BD_ADDR)
+      return ($urandom_range(0, 3) ? 0 : 32'h10_0000 | 32'($urandom_range(0, 3)) << 18) |
+          32'(slot_pick() << 16 | $urandom_range(0, 63));
     if (w == A_BD_CMD) return {19'd0, 9'($urandom), 2'($urandom_range(0, 2) ? 0 : $urandom),
                                2'($urandom_range(0, 3) | ($urandom_range(0, 3) ? 1 : 0))};
     return $urandom;
@@ -1964,7 +2223,7 @@ module tb;
         model.seq_busy = $urandom_range(0, 3) == 0;
         model.sess_active = $urandom_range(0, 3) == 0;
         model.te_busy = $urandom_range(0, 3) == 0;
-        model.slot_test = $urandom_range(0, 1) ? 32'(1) << slot_pick() : C'($urandom);
+        model.slot_test = $urandom_range(0, 1) ? 32'(1) << $urandom_range(0, C - 1) : C'($urandom);
         drive_status();
       end else if (choice < 88) push_records($urandom_range(1, 12));
       else if (choice < 90) begin
@@ -2045,6 +2304,8 @@ module tb;
     t_ecc_start();
     phase("ecc_backdoor");
     t_ecc_backdoor();
+    phase("rom_window");
+    t_rom_window();
     phase("reset_traffic");
     t_reset_traffic();
     phase("random");

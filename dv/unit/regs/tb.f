@@ -13,6 +13,7 @@ dv/checkers/sm_apb_chk.sv
 dv/checkers/sm_access_chk.sv
 dv/checkers/sm_regfile_chk.sv
 dv/checkers/sm_ecc_regs_chk.sv
+dv/checkers/sm_rom_regs_chk.sv
 dv/tb/sm_tb_clock.sv
 dv/unit/regs/regs_tb_pkg.sv
 dv/unit/regs/regs_tb.sv
