@@ -12,6 +12,8 @@
  * ----------------------------------------------------------------------------
  */
 #define SM_SLOTS                  16u
+#define SM_ROMS                   3u
+#define SM_ROM_MAX                4u
 #define SM_ELEMS                  16u
 #define SM_OPS                    8u
 #define SM_FIFO_DEPTH             64u
@@ -82,6 +84,20 @@
 #define SM_ECC_GEOM(n)            (0x2C0u + 4u * (uint32_t)(n))
 #define SM_REPAIR(m, k)           (0x300u + 32u * (uint32_t)(m) + 4u * (uint32_t)(k))
 
+#define SM_ROM_DONE               0x500u
+#define SM_ROM_FAIL               0x504u
+#define SM_ROM_UNSCHED            0x508u
+#define SM_ROM_QTIMED             0x50Cu
+#define SM_ROM_TE_SLOTS           0x510u
+#define SM_ROM_TE_FAIL            0x514u
+#define SM_ROM_TE_QTIMED          0x518u
+#define SM_ROM_STRIDE             4u
+#define SM_ROM_GEOM(r)            (0x520u + SM_ROM_STRIDE * (uint32_t)(r))
+#define SM_ROM_CFG(r)             (0x530u + SM_ROM_STRIDE * (uint32_t)(r))
+#define SM_ROM_EXP(r)             (0x540u + SM_ROM_STRIDE * (uint32_t)(r))
+#define SM_ROM_SIG(r)             (0x550u + SM_ROM_STRIDE * (uint32_t)(r))
+#define SM_ROM_TE_SIG(r)          (0x560u + SM_ROM_STRIDE * (uint32_t)(r))
+
 #define SM_ID_VALUE               0x534D0300u
 
 /* ----------------------------------------------------------------------------
@@ -142,6 +158,7 @@
 
 #define SM_TESTMODE_SLOT_SHIFT    0u
 #define SM_TESTMODE_SLOT_MASK     0x0000000Fu
+#define SM_TESTMODE_ROM           (1u << 4)
 #define SM_TESTMODE_EN            (1u << 8)
 
 #define SM_SLOT_CFG_WEIGHT_SHIFT  0u
@@ -217,6 +234,7 @@
 #define SM_BD_ADDR_ADDR_MASK      0x00003FFFu
 #define SM_BD_ADDR_SLOT_SHIFT     16u
 #define SM_BD_ADDR_SLOT_MASK      0x000F0000u
+#define SM_BD_ADDR_ROM            (1u << 20)
 
 #define SM_BD_CMD_GO              (1u << 0)
 #define SM_BD_CMD_WRITE           (1u << 1)
@@ -361,13 +379,74 @@
 #define SM_TE_ST_SESSION          (1u << 4)
 #define SM_TE_ST_SLOT_SHIFT       8u
 #define SM_TE_ST_SLOT_MASK        0x00000F00u
+#define SM_TE_ST_ROM              (1u << 12)
 #define SM_TE_FA_ADDR_MASK        0x00003FFFu
 #define SM_TE_FA_BIT_SHIFT        14u
 #define SM_TE_FA_BIT_MASK         0x001FC000u
 #define SM_TE_FA_SLOT_SHIFT       21u
 #define SM_TE_FA_SLOT_MASK        0x01E00000u
 #define SM_TE_FA_PORT_B           (1u << 25)
+#define SM_TE_FA_ROM              (1u << 26)
 #define SM_TE_FA_VALID            (1u << 31)
+
+/* ----------------------------------------------------------------------------
+ * ROM slots (bit r of ROM_DONE, ROM_FAIL, ROM_UNSCHED, ROM_QTIMED,
+ * ROM_TE_SLOTS, ROM_TE_FAIL and ROM_TE_QTIMED is ROM r)
+ * ----------------------------------------------------------------------------
+ */
+#define SM_ROM_MASK               0x0000000Fu
+
+/* TESTMODE and BD_ADDR name ROM r in SLOT[1:0] with their ROM bit set */
+#define SM_ROM_SLOT_MASK          0x00000003u
+
+/* ROM_CFG: WEIGHT, GROUP and ENABLE as in SLOT_CFG, reset with ENABLE clear */
+#define SM_ROM_CFG_WEIGHT_SHIFT   SM_SLOT_CFG_WEIGHT_SHIFT
+#define SM_ROM_CFG_WEIGHT_MASK    SM_SLOT_CFG_WEIGHT_MASK
+#define SM_ROM_CFG_GROUP_SHIFT    SM_SLOT_CFG_GROUP_SHIFT
+#define SM_ROM_CFG_GROUP_MASK     SM_SLOT_CFG_GROUP_MASK
+#define SM_ROM_CFG_ENABLE         SM_SLOT_CFG_ENABLE
+#define SM_ROM_CFG_RESET          0x00000001u
+
+/* ROM_GEOM: words, width and read latency as in GEOM */
+#define SM_ROM_GEOM_WORDS_SHIFT   SM_GEOM_WORDS_SHIFT
+#define SM_ROM_GEOM_WORDS_MASK    SM_GEOM_WORDS_MASK
+#define SM_ROM_GEOM_WIDTH_SHIFT   SM_GEOM_WIDTH_SHIFT
+#define SM_ROM_GEOM_WIDTH_MASK    SM_GEOM_WIDTH_MASK
+#define SM_ROM_GEOM_RD_LAT_SHIFT  SM_GEOM_RD_LAT_SHIFT
+#define SM_ROM_GEOM_RD_LAT_MASK   SM_GEOM_RD_LAT_MASK
+
+/* Signature register: CRC-32 polynomial, shifted left, from all ones */
+#define SM_SIG_POLY               0x04C11DB7u
+#define SM_SIG_INIT               0xFFFFFFFFu
+
+/* One word read by the test enters the signature from bit 0 up. The word's
+ * bits are given as bytes, bit i in byte i / 8. */
+static inline uint32_t sm_rom_sig_word(uint32_t sig, const uint8_t *word, uint32_t width)
+{
+  for (uint32_t bit = 0u; bit < width; bit++) {
+    uint32_t feedback = (sig >> 31) ^ ((uint32_t)(word[bit / 8u] >> (bit % 8u)) & 1u);
+    sig = sig << 1;
+    if (feedback) {
+      sig ^= SM_SIG_POLY;
+    }
+  }
+  return sig;
+}
+
+/* Expected ROM_EXP of a ROM image of n words (the up sweep, then the down
+ * sweep), each word stride bytes apart. */
+static inline uint32_t sm_rom_sig_image(const uint8_t *image, uint32_t n, uint32_t stride,
+                                        uint32_t width)
+{
+  uint32_t sig = SM_SIG_INIT;
+  for (uint32_t i = 0u; i < n; i++) {
+    sig = sm_rom_sig_word(sig, image + stride * i, width);
+  }
+  for (uint32_t i = n; i > 0u; i--) {
+    sig = sm_rom_sig_word(sig, image + stride * (i - 1u), width);
+  }
+  return sig;
+}
 
 /* Fuse record; a programmed bit reads 1 */
 #define SM_FUSE_RECORDS           128u
