@@ -445,6 +445,7 @@ APB slave                           ``apb_``
 Access manager                      ``acc_``
 Register file and ROM               ``rf_``
 Register decode                     ``rd_``
+ROM slot registers                  ``rr_``
 Reset sequencing                    ``rst_``
 Sequencer, address and data gen     ``seq_``
 Session scheduler and token keeper  ``sch_``
