@@ -1,7 +1,9 @@
 // ============================================================================
 // sm_access_chk.sv : access manager and register file handshakes
 // ============================================================================
-module sm_access_chk (
+module sm_access_chk #(
+    parameter int S = 16
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        apb_valid,
@@ -99,6 +101,11 @@ module sm_access_chk (
 
   a_dread_ecc : assert property (dir_req != 0 && dir_op == DOP_DREAD |-> (dir_req & ecc_slots) != 0);
 
+  // a ROM candidate takes raw reads on port A alone
+  a_rom_read : assert property ((dir_req >> S) != 0 |-> dir_op == DOP_READ && !dir_port);
+
+  c_rom_read : cover property ((dir_req >> S) != 0 && (dir_req & dir_ready) != 0);
+
   a_port_b_dread :
   assert property (dir_req != 0 && dir_port |-> dir_op == DOP_DREAD && (dir_req & two_port_slots) != 0);
 
@@ -123,7 +130,9 @@ module sm_access_chk (
 
 endmodule
 
-bind sm_access sm_access_chk u_sm_access_chk (
+bind sm_access sm_access_chk #(
+    .S(S)
+) u_sm_access_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .apb_valid    (apb_valid),
