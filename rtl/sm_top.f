@@ -12,6 +12,7 @@ rtl/sm_reg_target.v
 rtl/sm_rom.v
 rtl/sm_rf_prog.v
 rtl/sm_rf_testmode.v
+rtl/sm_rf_geom.v
 rtl/sm_regfile.v
 rtl/sm_ecc_regs.v
 rtl/sm_rom_regs.v

@@ -6,6 +6,7 @@ rtl/sm_access.v
 rtl/sm_reg_decode.v
 rtl/sm_reg_target.v
 rtl/sm_rf_testmode.v
+rtl/sm_rf_geom.v
 rtl/sm_regfile.v
 rtl/sm_rom_regs.v
 rtl/sm_ecc_regs.v
