@@ -2,7 +2,8 @@
 // sm_access_chk.sv : access manager and register file handshakes
 // ============================================================================
 module sm_access_chk #(
-    parameter int S = 16
+    parameter int S = 16,
+    parameter int C = 16
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -25,16 +26,16 @@ module sm_access_chk #(
     input logic        busy,
     input logic        sess_active,
     input logic        te_busy,
-    input logic [31:0] slot_test,
-    input logic [31:0] dir_req,
-    input logic [31:0] dir_ready,
+    input logic [C-1:0] slot_test,
+    input logic [C-1:0] dir_req,
+    input logic [C-1:0] dir_ready,
     input logic [ 2:0] dir_op,
     input logic        dir_port,
     input logic [13:0] dir_addr,
     input logic [71:0] dir_wdata,
     input logic [ 8:0] dir_be,
-    input logic [31:0] ecc_slots,
-    input logic [31:0] two_port_slots,
+    input logic [15:0] ecc_slots,
+    input logic [15:0] two_port_slots,
     input logic        bd_finish,
     input logic        bd_decode,
     input logic        bd_we,
@@ -99,7 +100,8 @@ module sm_access_chk #(
   // read only of an ECC memory, and port B only for its decoder.
   a_dir_ops : assert property (dir_req != 0 |-> dir_op inside {DOP_READ, DOP_WRITE, DOP_DREAD});
 
-  a_dread_ecc : assert property (dir_req != 0 && dir_op == DOP_DREAD |-> (dir_req & ecc_slots) != 0);
+  a_dread_ecc :
+  assert property (dir_req != 0 && dir_op == DOP_DREAD |-> (16'(dir_req) & ecc_slots) != 0);
 
   // a ROM candidate takes raw reads on port A alone
   a_rom_read : assert property ((dir_req >> S) != 0 |-> dir_op == DOP_READ && !dir_port);
@@ -107,7 +109,8 @@ module sm_access_chk #(
   c_rom_read : cover property ((dir_req >> S) != 0 && (dir_req & dir_ready) != 0);
 
   a_port_b_dread :
-  assert property (dir_req != 0 && dir_port |-> dir_op == DOP_DREAD && (dir_req & two_port_slots) != 0);
+  assert property (dir_req != 0 && dir_port |->
+                   dir_op == DOP_DREAD && (16'(dir_req) & two_port_slots) != 0);
 
   // BD_FLAGS holds the flags of the last decoded read only
   a_flags_decoded : assert property (flags_corr || flags_uncorr |-> flags_decoded);
@@ -131,7 +134,8 @@ module sm_access_chk #(
 endmodule
 
 bind sm_access sm_access_chk #(
-    .S(S)
+    .S(S),
+    .C(C)
 ) u_sm_access_chk (
     .clk          (clk),
     .rst_n        (rst_n),
