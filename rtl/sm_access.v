@@ -260,9 +260,9 @@ module sm_access (
   wire [SM_CAND_W-1:0] acc_bd_ram = {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, acc_bd_slot_q};
   wire [SM_CAND_W-1:0] acc_bd_rom = {{(SM_CAND_W - SM_ROM_W) {1'b0}}, acc_bd_slot_q[SM_ROM_W-1:0]};
   wire                 acc_bd_rom_absent = (acc_bd_rom >= ROM_END);
+  wire [SM_CAND_W-1:0] acc_bd_ram_cand = acc_bd_ram | {SM_CAND_W{acc_bd_ram >= RAM_END}};
   wire [SM_CAND_W-1:0] acc_bd_cand = acc_bd_rom_q ?
-      (acc_bd_rom_absent ? NO_CAND : RAM_END + acc_bd_rom) :
-      ((acc_bd_ram < RAM_END) ? acc_bd_ram : NO_CAND);
+      (acc_bd_rom_absent ? NO_CAND : RAM_END + acc_bd_rom) : acc_bd_ram_cand;
 
   wire [CAND_N-1:0] acc_test_all = {{(CAND_N - C) {1'b0}}, slot_test};
   wire [CAND_N-1:0] acc_ready_all = {{(CAND_N - C) {1'b0}}, dir_ready};

@@ -104,8 +104,10 @@ module sm_rf_testmode (
   wire [SM_CAND_W-1:0] rf_tm_ram = {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, rf_tm_slot_q};
   wire [SM_CAND_W-1:0] rf_tm_rom = {{(SM_CAND_W - SM_ROM_W) {1'b0}}, rf_tm_slot_q[SM_ROM_W-1:0]};
 
+  wire [SM_CAND_W-1:0] rf_tm_ram_cand = rf_tm_ram | {SM_CAND_W{rf_tm_ram >= RAM_END}};
+
   assign testmode_cand = rf_tm_rom_q ? ((rf_tm_rom < ROM_END) ? RAM_END + rf_tm_rom : NO_CAND) :
-      ((rf_tm_ram < RAM_END) ? rf_tm_ram : NO_CAND);
+      rf_tm_ram_cand;
 
   wire [CAND_N-1:0] rf_tm_test = {{(CAND_N - C) {1'b0}}, slot_test};
 
