@@ -333,7 +333,8 @@ task automatic test_rom_faulty();
     active = rom_place_faults(rom_fault_kind_e'(k), roms);
     tb_check(active == roms, $sformatf("class %0d: faults active in %01h of %01h", k, active,
                                        roms));
-    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", rom_fault_kind_e'(k)), plan, e, 1'b1, 1);
+    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", rom_fault_kind_e'(k).name()), plan, e,
+            1'b1, 1);
     tb_check(e.fail == active, $sformatf("model: ROM_FAIL %01h for faults in %01h", e.fail,
                                          active));
     rom_check_no_records($sformatf("class %0d", k));
@@ -552,7 +553,7 @@ task automatic test_rom_loops();
     rom_arm();
     for (int r = 1; r < R; r++) begin
       node.rom_stores[r].clear_faults();
-      foreach (pass_sets[i][k])
+      for (int k = 0; k < pass_sets[i].size(); k++)
         node.rom_stores[r].add_fault('{kind: RF_PASS, addr: (k * 37 + r) % rom_words(r),
                                  bit_idx: (k + r) % rom_width(r), other: 0, value: 0,
                                  count: pass_sets[i][k]});
@@ -576,17 +577,24 @@ task automatic rom_wait_stage(int r, int stage);
   end else if (stage == -1) begin
     wait (pwr_req === 1'b1);
     @(posedge clk);
-  end else
-    while (int'(node.rom_test_reads[r]) < stage && count < 100000) begin
+  end else if (stage == -3) begin
+    // between loop passes: the first session's request has fallen
+    wait (rom_quiesce_req[r] === 1'b1);
+    wait (rom_quiesce_req[r] === 1'b0);
+  end else begin
+    int n = 2 * rom_words(r);
+    while (int'(node.rom_test_reads[r]) < (stage < n ? stage : n) && count < 100000) begin
       @(posedge clk);
       count++;
     end
+    if (stage > n) wait_clk(stage - n);
+  end
 endtask
 
 task automatic test_rom_abort();
   int          r = (rom_part() % 2 == 1) ? 2 : 1;
   int          n = 2 * rom_words(r);
-  int          stages[$] = '{-2, -1, 1, n / 4, n / 2, n - 2, n - 1, n, n + 1, n + 4};
+  int          stages[$] = '{-2, -1, 1, n / 4, n / 2, n - 2, n - 1, n, n + 1, n + 4, -3};
   bit [3:0]    mask = 4'(1 << r);
   rom_expect_t e;
   cand_plan_t  plan;
@@ -601,6 +609,7 @@ task automatic test_rom_abort();
     bit [31:0] count;
     int        reads_then;
     rom_sig_t  model_sig;
+    cand_cfg_t cfg;
 
     rom_arm();
     node.rom_stores[r].clear_faults();
@@ -610,7 +619,9 @@ task automatic test_rom_abort();
     if (stage_quiesce(stages[i])) node.rom_owners[r].ack_delay = 40;
     if (stages[i] == -1) pwr.latency_min = 40;
     if (stages[i] == -1) pwr.latency_max = 40;
-    rom_program(rom_only(mask, 1'b1));
+    cfg       = rom_only(mask, 1'b1);
+    cfg.loops = (stages[i] == -3) ? 2 : 1;
+    rom_program(cfg);
     node.rom_monitor_clear();
     start_run();
     rom_wait_stage(r, stages[i]);
@@ -636,8 +647,10 @@ task automatic test_rom_abort();
     // A stream read whole at the pins before the write was issued whole;
     // one three or more reads short was not, as the pins lag the issue by
     // at most two cycles
-    if (reads_then >= n) tb_check(done == 32'(mask), $sformatf("stage %0d: not compared", stages[i]));
-    if (reads_then <= n - 4 || stages[i] < 0)
+    if (reads_then >= n || stages[i] == -3)
+      tb_check(done == 32'(mask), $sformatf("stage %0d: not compared", stages[i]));
+    if (stages[i] == -3) tb_check(status[SM_ST_ABORTED], "between passes: not ABORTED");
+    if ((reads_then <= n - 4 || stages[i] < 0) && stages[i] != -3)
       tb_check(done == 0 && fail == 0 && sig == 0 && count == 0,
                $sformatf("stage %0d: a cut stream gave DONE %01h FAIL %01h SIG %08h COUNT %0d",
                          stages[i], done, fail, sig, count));
@@ -708,6 +721,132 @@ task automatic test_rom_core_reset();
 endtask
 
 // ----------------------------------------------------------------------------
+// Holds of a ROM session
+// ----------------------------------------------------------------------------
+// A stop left by the last read of a RAM session holds the ROM session that
+// follows until RESUME. RAM slot 4 has a stuck-at-1 cell at both ends of the
+// window, so every r0 element of March C- fails, the last read of the
+// session among them, and STOP_N 1 stops on each.
+task automatic test_rom_stop_fifo();
+  cand_cfg_t   cfg;
+  cand_plan_t  plan;
+  rom_expect_t e;
+  bit          ok;
+  bit [31:0]   data;
+  int          stops;
+  int          count;
+  int          reads_in_stop;
+
+  rom_owners_set(1'b0);
+  rom_arm();
+  mem[4].clear_faults();
+  mem[4].add_fault(make_fault(FK_SAF, 4, 0, 7, .value(1'b1)));
+  mem[4].add_fault(make_fault(FK_SAF, 4, 127, 7, .value(1'b1)));
+  cfg            = cand_default();
+  cfg.parallel   = 1'b0;
+  cfg.ram_enable = 16'h0010;
+  cfg.rom_enable = 4'b0100;
+  cand_plan(cfg, plan);
+  rom_program(cfg, 1'b1, 1);
+  set_window(0, 127);
+  reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MARCHC, 1'b1));
+  reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+  node.rom_monitor_clear();
+  start_run();
+
+  stops         = 0;
+  count         = 0;
+  reads_in_stop = 0;
+  while (run_done !== 1'b1 && count < 40000) begin
+    reg_read(SM_REG_STATUS, data);
+    if (data[SM_ST_STOPPED]) begin
+      int reads_then = node.rom_test_reads_total[2];
+      stops++;
+      wait_clk(300);
+      reads_in_stop += node.rom_test_reads_total[2] - reads_then;
+      tb_check(rom_quiesce_ack[2] !== 1'b1 || node.rom_test_reads[2] == 0,
+               $sformatf("stop %0d: ROM session going on in a stop", stops));
+      reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_RESUME);
+    end
+    count++;
+  end
+  tb_check(run_done === 1'b1, "run not done after the stops");
+  tb_check(stops >= 2, $sformatf("%0d stops", stops));
+  tb_check(reads_in_stop == 0, $sformatf("%0d ROM test reads while stopped", reads_in_stop));
+  reg_check(slot_reg(SM_REG_FAIL_CNT, 4), 32'(stops), "FAIL_CNT4 against the stops");
+  reg_read(SM_REG_FIFO_STAT, data);
+  tb_check(data[6:0] == 7'(stops), $sformatf("FIFO level %0d after %0d stops", data[6:0], stops));
+  e = rom_predict(plan, rom_exp_model, 16'h0010);
+  rom_check_results(e, "ROM session after the stops");
+  tb_check(node.rom_complete_streams[2] == 1, "ROM 2 stream not read whole once");
+  reg_write(SM_REG_STOP_N, 32'd0);
+  reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_FIFO_CLR);
+  mem[4].clear_faults();
+endtask
+
+// HOLD_LIMIT in a key-on ROM session: the tokens go back at most 16 cycles
+// after the limit and are asked for again, SESS_CYC counts the hold, and the
+// signature is that of the run without it.
+longint rom_grant_cycles[$];
+longint rom_release_cycles[$];
+bit     rom_pwr_watch;
+
+task automatic rom_pwr_watcher();
+  rom_grant_cycles.delete();
+  rom_release_cycles.delete();
+  while (rom_pwr_watch) begin
+    @(posedge clk);
+    if (pwr_grant === 1'b1) rom_grant_cycles.push_back(longint'(cycle));
+    if (pwr_rel === 1'b1) rom_release_cycles.push_back(longint'(cycle));
+  end
+endtask
+
+task automatic test_rom_hold_limit();
+  cand_plan_t  plan;
+  rom_expect_t e;
+  bit [31:0]   plain_cycles;
+  bit [31:0]   held_cycles;
+  int          limit = 100;
+
+  rom_owners_set(1'b0);
+  rom_arm();
+  rom_run(rom_only(4'b0110, 1'b1), "without a hold limit", plan, e);
+  reg_read(SM_REG_SESS_CYC, plain_cycles);
+
+  rom_arm();
+  reg_write(SM_REG_HOLD_LIMIT, 32'(limit));
+  pwr.latency_min = 20;
+  pwr.latency_max = 20;
+  rom_pwr_watch = 1'b1;
+  fork
+    rom_pwr_watcher();
+  join_none
+  rom_run(rom_only(4'b0110, 1'b1), "hold limit 100", plan, e);
+  rom_pwr_watch = 1'b0;
+  wait_clk(2);
+  reg_read(SM_REG_SESS_CYC, held_cycles);
+  pwr.latency_min = 1;
+  pwr.latency_max = 1;
+  reg_write(SM_REG_HOLD_LIMIT, 32'd0);
+
+  $display("ROM session with HOLD_LIMIT %0d: SESS_CYC %0d, %0d without, %0d grants", limit,
+           held_cycles, plain_cycles, rom_grant_cycles.size());
+  tb_check(rom_grant_cycles.size() >= 2 * rom_words(1) / limit,
+           $sformatf("%0d grants in a session of %0d reads with HOLD_LIMIT %0d",
+                     rom_grant_cycles.size(), 2 * rom_words(1), limit));
+  tb_check(rom_release_cycles.size() == rom_grant_cycles.size(),
+           $sformatf("%0d releases for %0d grants", rom_release_cycles.size(),
+                     rom_grant_cycles.size()));
+  foreach (rom_release_cycles[i])
+    if (i < rom_grant_cycles.size())
+      tb_check(rom_release_cycles[i] - rom_grant_cycles[i] <= limit + 16 + 1,
+               $sformatf("grant %0d held %0d cycles, limit %0d", i,
+                         rom_release_cycles[i] - rom_grant_cycles[i], limit));
+  tb_check(held_cycles > plain_cycles + 20 * (rom_grant_cycles.size() - 1),
+           $sformatf("SESS_CYC %0d with holds, %0d without", held_cycles, plain_cycles));
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatcher
 // ----------------------------------------------------------------------------
 task automatic run_rom_test(input string name, output bit found);
@@ -727,6 +866,119 @@ task automatic run_rom_test(input string name, output bit found);
     "rom_loops":                test_rom_loops();
     "rom_abort":                test_rom_abort();
     "rom_core_reset":           test_rom_core_reset();
+    "rom_stop_fifo":            test_rom_stop_fifo();
+    "rom_hold_limit":           test_rom_hold_limit();
     default:                    found = 1'b0;
   endcase
+endtask
+
+// ----------------------------------------------------------------------------
+// ROM runs of the fault detection campaign
+// ----------------------------------------------------------------------------
+// Nine classes: the seven kinds of the macro model, with the bit line and
+// word line kinds taken at each stuck value.
+localparam int ROM_FD_CLASSES = 9;
+
+function automatic string rom_fd_class_name(int cls);
+  case (cls)
+    0:       return "ROM cell flip";
+    1:       return "ROM bit line stuck at 0";
+    2:       return "ROM bit line stuck at 1";
+    3:       return "ROM word line reads 0";
+    4:       return "ROM word line reads 1";
+    5:       return "ROM decoder, a reads word b";
+    6:       return "ROM decoder, a reads a AND b";
+    7:       return "ROM decoder, a reads a OR b";
+    default: return "ROM decoder, a selects no word";
+  endcase
+endfunction
+
+function automatic rom_fault_t rom_fd_draw(int r, int cls);
+  rom_fault_t f;
+  case (cls)
+    0:       f = node.rom_stores[r].draw_fault(RF_FLIP);
+    1, 2:    f = node.rom_stores[r].draw_fault(RF_BITLINE);
+    3, 4:    f = node.rom_stores[r].draw_fault(RF_WORDLINE);
+    5:       f = node.rom_stores[r].draw_fault(RF_AF_OTHER);
+    6:       f = node.rom_stores[r].draw_fault(RF_AF_AND);
+    7:       f = node.rom_stores[r].draw_fault(RF_AF_OR);
+    default: f = node.rom_stores[r].draw_fault(RF_AF_NONE);
+  endcase
+  if (cls inside {1, 3}) f.value = 1'b0;
+  if (cls inside {2, 4}) f.value = 1'b1;
+  return f;
+endfunction
+
+// Run k of the campaign places one fault of class k mod 9 in each ROM, ROM 0
+// only in the first nine runs because its session alone is 32,800 cycles.
+// Placement draws again until the fault changes the stream, and the draws
+// are reported. A fault counts as found when ROM_FAIL is set, and design
+// and model agree when ROM_SIG equals the model's faulty signature.
+task automatic rom_fault_detect(int first_index, int parts, int part, ref int total,
+                                ref int found, ref int agree, ref string misses[$]);
+  int rom_runs;
+  int tot_class[ROM_FD_CLASSES];
+  int det_class[ROM_FD_CLASSES];
+  int inactive_draws;
+
+  if (!$value$plusargs("ROM_RUNS=%d", rom_runs)) rom_runs = 36;
+  foreach (tot_class[n]) begin
+    tot_class[n] = 0;
+    det_class[n] = 0;
+  end
+  inactive_draws = 0;
+  node.rom_stream_check = 1'b1;
+  rom_owners_set(1'b0);
+  for (int run = 0; run < rom_runs; run++) begin
+    int         cls = run % ROM_FD_CLASSES;
+    bit [3:0]   roms = 4'((1 << R) - 1);
+    rom_fault_t placed[SM_ROM_MAX];
+    rom_sig_t   model_sig[SM_ROM_MAX];
+    bit         ok;
+    bit [31:0]  fail;
+
+    if (!march_in_part(first_index + run, parts, part)) continue;
+    if (run >= ROM_FD_CLASSES && R > 1) roms[0] = 1'b0;
+    rom_arm();
+    for (int r = 0; r < R; r++) begin
+      node.rom_stores[r].clear_faults();
+      if (!roms[r]) continue;
+      for (int draw = 0; draw < 64; draw++) begin
+        node.rom_stores[r].clear_faults();
+        placed[r] = rom_fd_draw(r, cls);
+        node.rom_stores[r].add_fault(placed[r]);
+        model_sig[r] = node.rom_stores[r].session_signature(rom_words(r), 1);
+        if (model_sig[r] != rom_exp_model[r]) break;
+        inactive_draws++;
+      end
+      if (model_sig[r] == rom_exp_model[r])
+        tb_error($sformatf("rom%0d %s: no active fault in 64 draws", r, rom_fd_class_name(cls)));
+    end
+    rom_program(rom_only(roms, 1'b1));
+    node.rom_monitor_clear();
+    start_run();
+    wait_done(100000, ok);
+    reg_read(SM_REG_ROM_FAIL, fail);
+    for (int r = 0; r < R; r++) begin
+      bit [31:0] sig;
+      if (!roms[r]) continue;
+      reg_read(slot_reg(SM_REG_ROM_SIG, r), sig);
+      total++;
+      tot_class[cls]++;
+      if (fail[r]) begin
+        found++;
+        det_class[cls]++;
+      end else
+        misses.push_back($sformatf("rom%0d %s", r, rom_fault_name(placed[r])));
+      if (sig == model_sig[r] && fail[r] == (model_sig[r] != rom_exp_model[r])) agree++;
+      else
+        tb_error($sformatf("rom%0d %s: ROM_SIG %08h FAIL %b, model %08h", r,
+                           rom_fault_name(placed[r]), sig, fail[r], model_sig[r]));
+    end
+    for (int r = 0; r < R; r++) node.rom_stores[r].clear_faults();
+  end
+  for (int n = 0; n < ROM_FD_CLASSES; n++)
+    $display("fault class %s detected %3d of %3d", march_pad(rom_fd_class_name(n), 38),
+             det_class[n], tot_class[n]);
+  $display("ROM fault placement: %0d inactive draws taken again", inactive_draws);
 endtask
