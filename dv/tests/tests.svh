@@ -24,6 +24,7 @@
 `include "tests_ecc_tap.svh"
 `include "tests_rom.svh"
 `include "tests_rom_te.svh"
+`include "tests_rom_regs.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -47,4 +48,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ecc_tap_test(name, found);
   if (!found) run_rom_test(name, found);
   if (!found) run_rom_te_test(name, found);
+  if (!found) run_rom_regs_test(name, found);
 endtask
