@@ -223,6 +223,7 @@ task automatic test_rom_regs();
   pulse_rst(3);
   wait_clk(8);
   rrg_check_window("after rst_n");
+  tap_start();
 
   // during a March run of RAM slot 0
   long_run_start();
@@ -337,6 +338,9 @@ task automatic test_rom_backdoor();
   rom_owners_set(1'b0);
   for (int r = 0; r < SM_ROMS; r++) trm_clear_faults(r);
 
+  // backdoor reads follow no signature stream
+  node.rom_stream_check = 1'b0;
+
   // reads of each ROM, over APB and the TAP
   for (int r = 0; r < SM_ROMS; r++) begin
     int n = sm_ref_rom_pkg::rom_words(r);
@@ -395,6 +399,7 @@ task automatic test_rom_backdoor();
   reg_write(SM_REG_QTIMEOUT, 32'd1024);
 
   // a run after the backdoor reads has the good signature
+  node.rom_stream_check = 1'b1;
   rrg_keyon_good(2, "key-on run of rom2 after backdoor reads");
 endtask
 
@@ -412,8 +417,14 @@ task automatic rrg_ready_after(string kind, output int rom_rise[SM_ROM_MAX], out
   end
   ram_rise = -1;
   case (kind)
-    "por":  wait (por_n === 1'b1);
-    "rst":  wait (rst_n === 1'b1);
+    "por": begin
+      @(negedge por_n);
+      wait (por_n === 1'b1);
+    end
+    "rst": begin
+      @(negedge rst_n);
+      wait (rst_n === 1'b1);
+    end
     default: ;
   endcase
   while (count < 64) begin
@@ -435,14 +446,19 @@ task automatic rrg_pulse(string kind);
   endcase
 endtask
 
-// rom_ready low through the reset and its macro block, checked every cycle
-bit          rrg_watch;
+// rom_ready low while por_n is low, and equal to the ready of an idle RAM
+// slot around a core reset, checked every cycle
+string       rrg_watch = "";
 int unsigned rrg_ready_in_reset;
 
 always @(posedge clk)
-  if (rrg_watch && (por_n !== 1'b1 || rst_n !== 1'b1))
-    for (int r = 0; r < SM_ROMS; r++)
-      if (rom_ready[r] === 1'b1) rrg_ready_in_reset++;
+  for (int r = 0; r < SM_ROMS; r++)
+    case (rrg_watch)
+      "por":  if (por_n !== 1'b1 && rom_ready[r] !== 1'b0) rrg_ready_in_reset++;
+      "rst":  if (rom_ready[r] !== func_ready[15]) rrg_ready_in_reset++;
+      "trst": if (rom_ready[r] !== 1'b1) rrg_ready_in_reset++;
+      default: ;
+    endcase
 
 task automatic test_rom_reset_first_access();
   string kinds[3] = '{"por", "rst", "trst"};
@@ -458,14 +474,15 @@ task automatic test_rom_reset_first_access();
     wait_clk(40);
     foreach (reads_before[r]) reads_before[r] = (r < SM_ROMS) ? node.rom_owners[r].reads : 0;
     rrg_ready_in_reset = 0;
-    rrg_watch          = 1'b1;
+    rrg_watch          = kinds[k];
     fork
       rrg_pulse(kinds[k]);
       rrg_ready_after(kinds[k], rom_rise, ram_rise);
     join
-    rrg_watch = 1'b0;
+    rrg_watch = "";
     tb_check(rrg_ready_in_reset == 0,
-             $sformatf("%s: rom_ready high in %0d cycles of reset", kinds[k], rrg_ready_in_reset));
+             $sformatf("%s: rom_ready high under por_n, or unlike func_ready of RAM slot 15, in %0d cycles",
+                       kinds[k], rrg_ready_in_reset));
     for (int r = 0; r < SM_ROMS; r++) begin
       tb_note($sformatf("%s: rom%0d ready %0d cycles after the release, RAM slot 15 %0d", kinds[k],
                         r, rom_rise[r], ram_rise));
