@@ -135,8 +135,8 @@ endfunction
 always @(posedge clk) begin
   trm_now++;
   if (trm_on && por_n === 1'b1 && rst_n === 1'b1) begin
-    bit any_engine = 1'b0;
-    bit in_pass    = 1'b0;
+    automatic bit any_engine = 1'b0;
+    automatic bit in_pass    = 1'b0;
 
     // ABORT accepted: the access phase of a TE_CTRL write with ABORT set
     if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready === 1'b1 &&
@@ -159,11 +159,11 @@ always @(posedge clk) begin
     end
 
     for (int r = 0; r < TRM_ROMS; r++) begin
-      bit                   req   = rom_quiesce_req[r] === 1'b1;
-      bit                   func  = rom_req[r] === 1'b1 && rom_ready[r] === 1'b1;
-      bit                   en    = rom_mem_en[r] === 1'b1;
-      bit [SM_ADDR_W-1:0]   maddr = rom_mem_addr[r*SM_ADDR_W+:SM_ADDR_W];
-      bit [SM_ADDR_W-1:0]   faddr = rom_addr[r*SM_ADDR_W+:SM_ADDR_W];
+      automatic bit                 req   = rom_quiesce_req[r] === 1'b1;
+      automatic bit                 func  = rom_req[r] === 1'b1 && rom_ready[r] === 1'b1;
+      automatic bit                 en    = rom_mem_en[r] === 1'b1;
+      automatic bit [SM_ADDR_W-1:0] maddr = rom_mem_addr[r*SM_ADDR_W+:SM_ADDR_W];
+      automatic bit [SM_ADDR_W-1:0] faddr = rom_addr[r*SM_ADDR_W+:SM_ADDR_W];
 
       if (req && !trm_req_q[r]) begin
         if (rom_quiesce_mode[r] === 1'b1) begin
@@ -191,7 +191,7 @@ always @(posedge clk) begin
       end
 
       if (en && !func) begin
-        int index = trm_takes[r].size();
+        automatic int index = trm_takes[r].size();
         any_engine = 1'b1;
         if (!req)
           trm_error($sformatf("rom%0d engine read of word %0d without a quiesce request", r, maddr));

@@ -1644,6 +1644,138 @@ module tb;
     ecc_phase(B);
   endtask
 
+  // ==========================================================================
+  // ROM sessions on the shared pool
+  // ==========================================================================
+  // Weights of the memories of each node, RAM slots then ROMs, for the
+  // token count of every request
+  int     pool_ram_weight[NODES][S];
+  int     pool_rom_weight[NODES][SM_ROM_MAX];
+  bit     pool_check_on;
+  bit     pool_req_prev[NODES];
+  int     pool_rom_requests[NODES];
+  int     pool_count_errors;
+
+  function automatic bit pool_ram_req(int n, int s);
+    return n == A ? quiesce_req_a[s] === 1'b1 : quiesce_req_b[s] === 1'b1;
+  endfunction
+
+  function automatic bit pool_rom_req(int n, int r);
+    return n == A ? node_a.rom_quiesce_req[r] === 1'b1 : node_b.rom_quiesce_req[r] === 1'b1;
+  endfunction
+
+  function automatic bit pool_rom_ack(int n, int r);
+    return n == A ? node_a.rom_quiesce_ack[r] === 1'b1 : node_b.rom_quiesce_ack[r] === 1'b1;
+  endfunction
+
+  // A request rises with the sum of the weights of the session's members
+  always @(posedge clk)
+    for (int n = 0; n < NODES; n++) begin
+      if (pool_check_on && por_n === 1'b1 && pwr_req[n] === 1'b1 && !pool_req_prev[n]) begin
+        automatic int expected = 0;
+        automatic bit roms     = 1'b0;
+        automatic bit rams     = 1'b0;
+        for (int s = 0; s < S; s++)
+          if (pool_ram_req(n, s)) begin
+            expected += pool_ram_weight[n][s];
+            rams = 1'b1;
+          end
+        for (int r = 0; r < SM_ROMS; r++)
+          if (pool_rom_req(n, r) && pool_rom_ack(n, r)) begin
+            expected += pool_rom_weight[n][r];
+            roms = 1'b1;
+          end
+        if (roms) pool_rom_requests[n]++;
+        if (roms && rams) begin
+          pool_count_errors++;
+          tb_error($sformatf("node %0d requests tokens for RAM and ROM members at once", n));
+        end
+        if (int'(pwr_req_count[n*SM_TOK_W +: SM_TOK_W]) != expected) begin
+          pool_count_errors++;
+          tb_error($sformatf("node %0d requests %0d tokens, its session members weigh %0d", n,
+                             pwr_req_count[n*SM_TOK_W +: SM_TOK_W], expected));
+        end
+      end
+      pool_req_prev[n] = pwr_req[n] === 1'b1;
+    end
+
+  function automatic sm_ref_rom_pkg::rom_sig_t pool_good_sig(int n, int r);
+    return n == A ? node_a.rom_stores[r].good_signature() : node_b.rom_stores[r].good_signature();
+  endfunction
+
+  // Looping RAM and ROM sessions of both nodes on a pool of 9, with the
+  // hold limit of the aging bound
+  task automatic test_dual_rom_pool();
+    run_cfg_t cfg[NODES];
+    int       rom_w[NODES][2] = '{'{5, 4}, '{6, 3}};
+    int       loops = 2;
+
+    setup_pool(9, PM_LATENCY, PM_LATENCY);
+    cfg[A]            = cfg_default();
+    cfg[A].weight[12] = 3;
+    cfg[A].hold_limit = HOLD_LIMIT;
+    cfg[B]            = cfg_default();
+    cfg[B].weight[9]  = 5;
+    cfg[B].hold_limit = HOLD_LIMIT;
+    configure_both(cfg[A], cfg[B]);
+    for (int n = 0; n < NODES; n++) begin
+      foreach (pool_ram_weight[n][s]) pool_ram_weight[n][s] = cfg[n].weight[s];
+      foreach (pool_rom_weight[n][r]) pool_rom_weight[n][r] = 0;
+      pool_rom_weight[n][1] = rom_w[n][0];
+      pool_rom_weight[n][2] = rom_w[n][1];
+      pool_rom_requests[n]  = 0;
+      reg_write(n, SM_REG_LOOPS, 32'(loops));
+      for (int r = 0; r < SM_ROMS; r++) begin
+        reg_write(n, slot_reg(SM_REG_ROM_CFG, r),
+                  {23'd0, pool_rom_weight[n][r] != 0, 4'd0, 4'(pool_rom_weight[n][r])});
+        reg_write(n, slot_reg(SM_REG_ROM_EXP, r), pool_good_sig(n, r));
+      end
+    end
+    pool_count_errors = 0;
+    pool_check_on     = 1'b1;
+    rand_aging        = AGING_BOUND;
+    rand_hold_limit   = '{HOLD_LIMIT, HOLD_LIMIT};
+    rand_hold_slack   = '{DRAIN, DRAIN};
+    rand_on           = 1'b1;
+    fork
+      start_run(A);
+      start_run(B);
+    join
+    fork
+      wait_done(A, 150000);
+      wait_done(B, 150000);
+    join
+    rand_on       = 1'b0;
+    pool_check_on = 1'b0;
+
+    for (int n = 0; n < NODES; n++) begin
+      bit [31:0] status;
+      reg_read(n, SM_REG_STATUS, status);
+      tb_check(status[SM_ST_DONE] && status[SM_ST_PASS] && run_pass[n] === 1'b1,
+               $sformatf("node %0d STATUS 0x%03h, run_pass %b", n, status, run_pass[n]));
+      reg_check(n, SM_REG_SLOT_DONE, 32'(cfg_slots(cfg[n])), "SLOT_DONE");
+      reg_check(n, SM_REG_ROM_DONE, 32'h6, "ROM_DONE");
+      reg_check(n, SM_REG_ROM_FAIL, 32'h0, "ROM_FAIL");
+      for (int r = 1; r <= 2; r++)
+        reg_check(n, slot_reg(SM_REG_ROM_SIG, r), pool_good_sig(n, r),
+                  $sformatf("ROM_SIG%0d", r));
+      reg_check(n, SM_REG_SESS_COUNT, 32'(3 * loops), "SESS_COUNT");
+      tb_check(max_wait[n] <= longint'(AGING_BOUND),
+               $sformatf("node %0d waited %0d cycles for a grant, bound %0d", n, max_wait[n],
+                         AGING_BOUND));
+      tb_check(pool_rom_requests[n] >= 2 * loops,
+               $sformatf("node %0d made %0d token requests for ROM sessions", n,
+                         pool_rom_requests[n]));
+      tb_check(grants[n] > 3 * loops, $sformatf("node %0d had %0d grants, so no hold released",
+                                                n, grants[n]));
+    end
+    tb_check(both_held, "the two nodes never held tokens at once");
+    check_pool_end();
+    $display("dual_rom_pool: pool 9, most in use %0d, grants A %0d B %0d, ROM requests A %0d B %0d, longest waits A %0d B %0d (bound %0d), HOLD_LIMIT %0d",
+             max_in_use, grants[A], grants[B], pool_rom_requests[A], pool_rom_requests[B],
+             max_wait[A], max_wait[B], AGING_BOUND, HOLD_LIMIT);
+  endtask
+
   task automatic run_named_test(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1654,6 +1786,7 @@ module tb;
       "dual_core_reset":   test_dual_core_reset();
       "dual_rand_pool":    test_dual_rand_pool();
       "dual_ecc_faults":   test_dual_ecc_faults();
+      "dual_rom_pool":     test_dual_rom_pool();
       default:             found = 1'b0;
     endcase
   endtask
