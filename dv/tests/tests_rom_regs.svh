@@ -431,7 +431,7 @@ task automatic rrg_ready_after(string kind, output int rom_rise[SM_ROM_MAX], out
     @(posedge clk);
     for (int r = 0; r < SM_ROMS; r++)
       if (rom_rise[r] < 0 && rom_ready[r] === 1'b1) rom_rise[r] = count;
-    if (ram_rise < 0 && func_ready[15] === 1'b1) ram_rise = count;
+    if (ram_rise < 0 && func_ready[S-1] === 1'b1) ram_rise = count;
     count++;
   end
 endtask
@@ -455,7 +455,7 @@ always @(posedge clk)
   for (int r = 0; r < SM_ROMS; r++)
     case (rrg_watch)
       "por":  if (por_n !== 1'b1 && rom_ready[r] !== 1'b0) rrg_ready_in_reset++;
-      "rst":  if (rom_ready[r] !== func_ready[15]) rrg_ready_in_reset++;
+      "rst":  if (rom_ready[r] !== func_ready[S-1]) rrg_ready_in_reset++;
       "trst": if (rom_ready[r] !== 1'b1) rrg_ready_in_reset++;
       default: ;
     endcase
@@ -481,10 +481,10 @@ task automatic test_rom_reset_first_access();
     join
     rrg_watch = "";
     tb_check(rrg_ready_in_reset == 0,
-             $sformatf("%s: rom_ready high under por_n, or unlike func_ready of RAM slot 15, in %0d cycles",
+             $sformatf("%s: rom_ready high under por_n, or unlike func_ready of RAM slot S-1, in %0d cycles",
                        kinds[k], rrg_ready_in_reset));
     for (int r = 0; r < SM_ROMS; r++) begin
-      tb_note($sformatf("%s: rom%0d ready %0d cycles after the release, RAM slot 15 %0d", kinds[k],
+      tb_note($sformatf("%s: rom%0d ready %0d cycles after the release, RAM slot S-1 %0d", kinds[k],
                         r, rom_rise[r], ram_rise));
       if (kinds[k] == "rst")
         tb_check(rom_rise[r] == ram_rise && rom_rise[r] >= 0,
@@ -545,6 +545,103 @@ task automatic test_rom_reset_first_access();
 endtask
 
 // ----------------------------------------------------------------------------
+// rom_four_slot
+// ----------------------------------------------------------------------------
+// Quiesce rises of a key-on run as candidate indices, ROM r as S + r
+int rrg_rises[$][$];
+bit rrg_rise_on;
+bit rrg_ram_prev[S];
+bit rrg_rom_prev[SM_ROM_MAX];
+
+always @(posedge clk) begin
+  if (rrg_rise_on && por_n === 1'b1) begin
+    automatic int now[$];
+    for (int s = 0; s < S; s++) begin
+      if (quiesce_req[s] === 1'b1 && !rrg_ram_prev[s]) now.push_back(s);
+      rrg_ram_prev[s] = quiesce_req[s] === 1'b1;
+    end
+    for (int r = 0; r < SM_ROMS; r++) begin
+      if (rom_quiesce_req[r] === 1'b1 && !rrg_rom_prev[r]) now.push_back(S + r);
+      rrg_rom_prev[r] = rom_quiesce_req[r] === 1'b1;
+    end
+    if (now.size() > 0) rrg_rises.push_back(now);
+  end
+end
+
+function automatic string rrg_rises_text();
+  string text = "";
+  foreach (rrg_rises[i]) text = {text, $sformatf(" %p", rrg_rises[i])};
+  return text;
+endfunction
+
+task automatic rrg_keyon_order(bit parallel, string what);
+  bit ok;
+  rom_owners_set(1'b0);
+  for (int s = 0; s < S; s++) reg_write(slot_reg(SM_REG_SLOT_CFG, s), 32'h101);
+  reg_write(slot_reg(SM_REG_ROM_CFG, 0), 32'h101);
+  reg_write(slot_reg(SM_REG_ROM_EXP, 0), trm_expected_sig(0));
+  set_window(0, 15);
+  reg_write(SM_REG_MODE, mode_word(parallel, SM_ALGO_MATS, 1'b0));
+  rrg_rises.delete();
+  foreach (rrg_ram_prev[s]) rrg_ram_prev[s] = 1'b0;
+  foreach (rrg_rom_prev[r]) rrg_rom_prev[r] = 1'b0;
+  rrg_rise_on = 1'b1;
+  start_run();
+  wait_done(400000, ok);
+  rrg_rise_on = 1'b0;
+  tb_check(run_pass === 1'b1, {what, ": run did not pass"});
+  reg_check(SM_REG_ROM_DONE, 32'h1, {what, ": ROM_DONE"});
+  reg_check(SM_REG_ROM_FAIL, 32'h0, {what, ": ROM_FAIL"});
+  reg_check(slot_reg(SM_REG_ROM_SIG, 0), trm_expected_sig(0), {what, ": ROM_SIG0"});
+  reg_check(SM_REG_SLOT_DONE, 32'((1 << S) - 1), {what, ": SLOT_DONE"});
+  tb_note($sformatf("%s: quiesce rises by candidate:%s", what, rrg_rises_text()));
+  if (!parallel) begin
+    bit good = rrg_rises.size() == S + 1;
+    for (int k = 0; good && k <= S; k++) good = rrg_rises[k].size() == 1 && rrg_rises[k][0] == k;
+    tb_check(good, $sformatf("%s: sessions by candidate%s, expected 0 to %0d in turn", what,
+                             rrg_rises_text(), S));
+  end else begin
+    bit good = rrg_rises.size() == 2 && rrg_rises[0].size() == S && rrg_rises[1].size() == 1 &&
+               rrg_rises[1][0] == S;
+    tb_check(good, $sformatf("%s: sessions by candidate%s, expected one of the RAM slots, then ROM 0 as candidate %0d",
+                             what, rrg_rises_text(), S));
+  end
+endtask
+
+task automatic test_rom_four_slot();
+  trm_cfg_t   c;
+  trm_model_t m;
+  tb_check(SM_ROMS == 1 && S == 4, $sformatf("four-slot bench with %0d slots and %0d ROMs", S,
+                                             SM_ROMS));
+  for (int r = 0; r < SM_ROMS; r++) trm_clear_faults(r);
+
+  // ROM 0 of the table, ROMs 1 to 3 absent
+  rrg_check_window("after power-on");
+  for (int r = SM_ROMS; r < SM_ROM_MAX; r++) begin
+    reg_write_expect(slot_reg(SM_REG_ROM_CFG, r), 32'h101, 1'b1, $sformatf("ROM_CFG%0d write", r));
+    reg_write_expect(slot_reg(SM_REG_ROM_EXP, r), 32'h1, 1'b1, $sformatf("ROM_EXP%0d write", r));
+    reg_write_expect(SM_REG_TESTMODE, rrg_testmode_word(1'b1, r), 1'b1,
+                     $sformatf("TESTMODE on absent rom%0d", r));
+  end
+  reg_write(SM_REG_ROM_TE_SLOTS, 32'hF);
+  reg_check(SM_REG_ROM_TE_SLOTS, 32'h1, "ROM_TE_SLOTS with every bit written");
+  reg_write(SM_REG_ROM_TE_SLOTS, 32'h0);
+
+  // key-on: ROM 0 is candidate 4, after RAM slots 0 to 3
+  rrg_keyon_order(1'b0, "sequential run of slots 0 to 3 and rom0");
+  rrg_keyon_order(1'b1, "parallel run of slots 0 to 3 and rom0");
+
+  // in-field: RAM slot 3, then ROM 0
+  c = trm_new_cfg(16'h0008, 4'h1, 16, 16);
+  m = new();
+  trm_program_roms(c);
+  trm_run(c, m, "in-field run of slot 3 and rom0", 1'b0);
+  c = trm_new_cfg(16'h0000, 4'h1, 8, 64);
+  m = new();
+  trm_run(c, m, "in-field run of rom0 alone");
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatcher
 // ----------------------------------------------------------------------------
 task automatic run_rom_regs_test(input string name, output bit found);
@@ -554,6 +651,7 @@ task automatic run_rom_regs_test(input string name, output bit found);
     "rom_start_rules":         test_rom_start_rules();
     "rom_backdoor":            test_rom_backdoor();
     "rom_reset_first_access":  test_rom_reset_first_access();
+    "rom_four_slot":           test_rom_four_slot();
     default:                   found = 1'b0;
   endcase
 endtask

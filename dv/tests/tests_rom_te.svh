@@ -865,7 +865,7 @@ task automatic test_rom_te_core_reset();
       while (count < 64 && (first_ready < 0 || ram_ready < 0)) begin
         @(posedge clk);
         if (first_ready < 0 && rom_ready[2] === 1'b1) first_ready = count;
-        if (ram_ready < 0 && func_ready[15] === 1'b1) ram_ready = count;
+        if (ram_ready < 0 && func_ready[S-1] === 1'b1) ram_ready = count;
         count++;
       end
     end
