@@ -12,7 +12,6 @@ dv/tb/sm_tb_apb.sv
 dv/tb/sm_tb_owner.sv
 dv/tb/sm_tb_pwr.sv
 dv/tb/sm_tb_fuse.sv
-dv/tb/sm_tb_rom.sv
 dv/tb/sm_tb_rom_owner.sv
 dv/tb/sm_sys_node.sv
 dv/tb/sm_tb_jtag.sv
