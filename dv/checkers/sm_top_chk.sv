@@ -14,11 +14,20 @@ module sm_top_chk (
     addr_last,
     fire,
     enc_path,
-    enc_fail
+    enc_fail,
+    run_busy,
+    te_busy,
+    rom_seq_sig,
+    rom_te_sig,
+    rom_sig_done,
+    rom_dir_req,
+    rom_test,
+    rom_transparent
 );
   `include "sm_defs.vh"
 
   localparam int S = SM_SLOTS;
+  localparam int R = SM_ROMS;
 
   input logic                   clk;
   input logic                   rst_n;
@@ -33,6 +42,14 @@ module sm_top_chk (
   input logic                   fire;
   input logic                   enc_path;
   input logic [S-1:0]           enc_fail;
+  input logic                   run_busy;
+  input logic                   te_busy;
+  input logic [R-1:0]           rom_seq_sig;
+  input logic [R-1:0]           rom_te_sig;
+  input logic [R-1:0]           rom_sig_done;
+  input logic [R-1:0]           rom_dir_req;
+  input logic [R-1:0]           rom_test;
+  input logic [R-1:0]           rom_transparent;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -96,6 +113,22 @@ module sm_top_chk (
   // encoder-path fail needs MODE.ENC_PATH, which only the top sees.
   a_enc_fail_enc_path : assert property (enc_fail != '0 |-> enc_path);
 
+  // ==========================================================================
+  // ROM signatures and direct reads
+  // ==========================================================================
+  // The collars take the OR of both engines' signature pulses, which is
+  // safe only while a key-on run and an in-field run never overlap.
+  a_rom_sig_key_on : assert property (rom_seq_sig != '0 |-> !te_busy)
+    else $error("key-on ROM signature pulse %b during an in-field run", rom_seq_sig);
+  a_rom_sig_infield : assert property (rom_te_sig != '0 |-> !run_busy)
+    else $error("in-field ROM signature pulse %b during a key-on run", rom_te_sig);
+
+  a_rom_dir_in_mode : assert property ((rom_dir_req & ~(rom_test | rom_transparent)) == '0)
+    else $error("ROM direct request %b outside test and transparent mode", rom_dir_req);
+
+  c_rom_compare_key_on : cover property (rom_sig_done != '0 && run_busy);
+  c_rom_compare_infield : cover property (rom_sig_done != '0 && te_busy);
+
 endmodule
 
 bind sm_top sm_top_chk u_sm_top_chk (
@@ -111,5 +144,13 @@ bind sm_top sm_top_chk u_sm_top_chk (
     .addr_last  (u_seq.seq_step_last),
     .fire       (u_seq.seq_fire),
     .enc_path   (rf_enc_path),
-    .enc_fail   (col_ecc_enc_fail)
+    .enc_fail   (col_ecc_enc_fail),
+    .run_busy   (rf_run_busy),
+    .te_busy    (te_busy),
+    .rom_seq_sig(seq_rom_sig_init | seq_rom_sig_cmp),
+    .rom_te_sig (te_rom_sig_init | te_rom_sig_cmp),
+    .rom_sig_done(rc_sig_done),
+    .rom_dir_req(col_dir_req[SM_CANDS-1:SM_SLOTS]),
+    .rom_test   (sch_slot_test[SM_CANDS-1:SM_SLOTS]),
+    .rom_transparent(sch_slot_transparent[SM_CANDS-1:SM_SLOTS])
 );
