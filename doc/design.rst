@@ -65,7 +65,7 @@ Redundancy analyzer (per slot)       ``sm_bira``
 Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``,
                                      ``sm_repair_entry``
 Transparent in-field engine          ``sm_tengine``, ``sm_te_word``,
-                                     ``sm_te_share``
+                                     ``sm_te_share``, ``sm_te_rom``
 ROM collar and registers             ``sm_rom_collar``, ``sm_rom_sig``,
                                      ``sm_rom_regs``
 Reset sequencing                     ``sm_reset_ctrl``
@@ -956,3 +956,24 @@ of the RESTORE's macro cycle, with the ARM take itself also pulling the
 output low. The session ends when the level is high and no further word
 is due. The run then waits in its finish state until no compare is pending
 and no record waits before it sets DONE and clears BUSY.
+
+The ROMs of ROM_TE_SLOTS are picked after the last RAM slot of the list, and
+``sess_slot`` then carries the candidate index ``S + r``. ``sm_te_rom`` runs
+the pass. It raises ``sig_init`` in the first request cycle of the session,
+before any read can be taken, and then takes one ``SM_DOP_SREAD`` read per
+share slot, stepping the address up to ``N_r-1`` and back down to 0. The
+address and direction are held across a hold, so the pass goes on at the
+next word after the new grant. Its takes enter the same share window as the
+word pipeline's, through the share module inside ``sm_te_word``. A four-stage
+delay line of the takes marks the reads not yet in the collar's ``S``, and the
+word-idle level is low while it holds a read or a read is being taken.
+
+The compare is raised in the first cycle in which every read has been taken
+and the delay line is empty, one cycle after the last read's ``dir_rvalid``.
+``sig_done`` and ``sig_fail`` of that ROM are registered in the next cycle,
+which gives the TE_FAIL event and the fail status, and the session ends in
+the cycle after that, so ROM_TE_FAIL and ROM_TE_SIG are final before the
+session's quiesce falls. On ABORT a pass whose every read was taken still
+waits for its compare, and any other pass ends as soon as its reads have
+returned, with no compare. The ROM outcome never sets TE_FAIL or the
+engine's alarm, which stay those of the RAM slots, and no record is made.

@@ -14,6 +14,8 @@ module sm_te_word (
     data_mask,
     share_n,
     share_w,
+    ext_take,
+    share_allow,
     log_en,
     fifo_clr,
     dir_req,
@@ -67,6 +69,9 @@ module sm_te_word (
   input  wire [SM_DATA_W-1:0]   data_mask;
   input  wire [SM_TE_N_W-1:0]   share_n;
   input  wire [SM_TE_WIN_W-1:0] share_w;
+  // ROM reads of the run, which take from the same share
+  input  wire                   ext_take;
+  output wire                   share_allow;
   input  wire                   log_en;
   input  wire                   fifo_clr;
 
@@ -156,7 +161,7 @@ module sm_te_word (
       .clear  (clear),
       .share_n(share_n),
       .share_w(share_w),
-      .take   (te_take),
+      .take   (te_take | ext_take),
       .allow  (te_share_allow)
   );
 
@@ -331,6 +336,8 @@ module sm_te_word (
       default:  te_dir_op = SM_DOP_RESTORE;
     endcase
   end
+
+  assign share_allow = te_share_allow;
 
   assign dir_op    = te_dir_op;
   assign dir_port  = te_word_port;

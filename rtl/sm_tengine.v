@@ -68,6 +68,8 @@ module sm_tengine (
   localparam C         = SM_CANDS;
   localparam BIT_CNT_W = SM_BIT_W;
 
+  localparam [SM_CAND_W-1:0] ROM_BASE = S;   // candidate index of ROM 0
+
   localparam [2:0] ST_IDLE   = 3'd0;
   localparam [2:0] ST_PICK   = 3'd1;   // choose the next memory
   localparam [2:0] ST_REQ    = 3'd2;   // session requested, waiting for the grant
@@ -175,6 +177,15 @@ module sm_tengine (
     end
   endgenerate
 
+  wire [R-1:0] te_rom_heavy;
+
+  generate
+    for (slot_index = 0; slot_index < R; slot_index = slot_index + 1) begin : g_rom_geom
+      assign te_rom_heavy[slot_index] =
+          ({{(SM_TOK_W - SM_WEIGHT_W) {1'b0}}, rom_weight[slot_index*SM_WEIGHT_W+:SM_WEIGHT_W]} > budget);
+    end
+  endgenerate
+
   // ==========================================================================
   // Register state
   // ==========================================================================
@@ -187,6 +198,8 @@ module sm_tengine (
   reg                    te_failed_q;
   reg                    te_aborted_q;
   reg  [SM_SLOT_W-1:0]   te_slot_q;
+  reg                    te_rom_sess_q;
+  reg  [SM_ROM_W-1:0]    te_rom_q;
   reg  [S-1:0]           te_fail_q;
   reg  [31:0]            te_fail_addr_q;
   reg  [S-1:0]           te_qtimed_q;
@@ -203,7 +216,9 @@ module sm_tengine (
   wire [31:0] te_ctrl_view   = {26'd0, te_port_q, 4'd0};
   wire [31:0] te_share_view  = {6'd0, te_share_w_q, 11'd0, te_share_n_q};
   wire [31:0] te_slots_view  = {16'd0, te_slots_q};
-  wire [31:0] te_status_view = {20'd0, te_slot_q, 3'd0, sess_req & sess_grant,
+  wire [SM_SLOT_W-1:0] te_status_slot = te_rom_sess_q ? {{(SM_SLOT_W - SM_ROM_W) {1'b0}}, te_rom_q}
+                                                      : te_slot_q;
+  wire [31:0] te_status_view = {19'd0, te_rom_sess_q, te_status_slot, 3'd0, sess_req & sess_grant,
                                 te_aborted_q, te_failed_q, te_done_q, te_busy_q};
 
   // written value under the byte lanes, of which only the fields are read
@@ -268,9 +283,11 @@ module sm_tengine (
   wire te_share_ok = (te_share_n_q != {SM_TE_N_W{1'b0}})
                    & (te_share_n_q <= SM_TE_SHARE_MAX[SM_TE_N_W-1:0])
                    & ({{(SM_TE_WIN_W - SM_TE_N_W) {1'b0}}, te_share_n_q} <= te_share_w_q);
-  wire te_slots_ok = (te_slots_q != {S{1'b0}})
+  wire te_slots_ok = ((te_slots_q != {S{1'b0}}) | (rom_te_slots != {R{1'b0}}))
                    & ~(|(te_slots_q & ~slot_enable))
-                   & ~(|(te_slots_q & te_heavy));
+                   & ~(|(te_slots_q & te_heavy))
+                   & ~(|(rom_te_slots & ~rom_enable))
+                   & ~(|(rom_te_slots & te_rom_heavy));
   wire te_start_ok = ~te_busy_q & ~march_busy & ~testmode_en & ~repair_loading & ~repair_busy
                    & te_share_ok & te_slots_ok & (te_new_port != SM_TE_PORT_RSVD);
 
@@ -331,6 +348,7 @@ module sm_tengine (
   // ==========================================================================
   reg  [2:0]           te_state_q;
   reg  [S-1:0]         te_left_q;
+  reg  [R-1:0]         te_rom_left_q;
   reg  [1:0]           te_run_port_q;
   reg                  te_abort_q;
 
@@ -350,6 +368,30 @@ module sm_tengine (
     end
   end
 
+  wire [R-1:0] te_rom_bit;
+
+  generate
+    for (slot_index = 0; slot_index < R; slot_index = slot_index + 1) begin : g_rom_bit
+      assign te_rom_bit[slot_index] = (te_rom_q == slot_index);
+    end
+  endgenerate
+
+  // lowest ROM still to test, after every RAM slot
+  reg                  te_rom_left_any;
+  reg  [SM_ROM_W-1:0]  te_rom_left_first;
+  integer              rom_scan;
+
+  always @(*) begin
+    te_rom_left_any   = 1'b0;
+    te_rom_left_first = {SM_ROM_W{1'b0}};
+    for (rom_scan = R - 1; rom_scan >= 0; rom_scan = rom_scan - 1) begin
+      if (te_rom_left_q[rom_scan]) begin
+        te_rom_left_any   = 1'b1;
+        te_rom_left_first = rom_scan[SM_ROM_W-1:0];
+      end
+    end
+  end
+
   // ==========================================================================
   // Word pipeline
   // ==========================================================================
@@ -363,9 +405,15 @@ module sm_tengine (
 
   // An ARM not taken yet is dropped by ABORT or a hold, because it has not
   // touched the memory. A taken word runs through its RESTORE.
-  wire te_arm_allow = (te_state_q == ST_RUN) & sess_grant & ~sess_hold & ~te_abort_q;
+  wire te_read_allow = (te_state_q == ST_RUN) & sess_grant & ~sess_hold & ~te_abort_q;
+  wire te_arm_allow  = te_read_allow & ~te_rom_sess_q;
 
-  wire [S-1:0] te_ram_dir_req;
+  wire [S-1:0]           te_ram_dir_req;
+  wire [SM_DOP_W-1:0]    te_ram_dir_op;
+  wire                   te_ram_dir_port;
+  wire [SM_ADDR_W-1:0]   te_ram_dir_addr;
+  wire                   te_share_allow;
+  wire                   te_rom_take;
 
   sm_te_word u_word (
       .clk       (clk),
@@ -380,12 +428,14 @@ module sm_tengine (
       .data_mask (te_data_mask[te_slot_q]),
       .share_n   (te_share_n_q),
       .share_w   (te_share_w_q),
+      .ext_take  (te_rom_take),
+      .share_allow(te_share_allow),
       .log_en    (log_en),
       .fifo_clr  (fifo_clr),
       .dir_req   (te_ram_dir_req),
-      .dir_op    (dir_op),
-      .dir_port  (dir_port),
-      .dir_addr  (dir_addr),
+      .dir_op    (te_ram_dir_op),
+      .dir_port  (te_ram_dir_port),
+      .dir_addr  (te_ram_dir_addr),
       .dir_wdata (dir_wdata),
       .dir_be    (dir_be),
       .dir_ready (dir_ready[S-1:0]),
@@ -402,10 +452,50 @@ module sm_tengine (
       .fail_bit  (te_fail_bit)
   );
 
-  // The session ends once the last RESTORE has been at the macro pins. The
+  // ==========================================================================
+  // ROM passes
+  // ==========================================================================
+  // The signature starts over in the first request cycle of each pass,
+  // before any read of it can be taken.
+  reg                  te_rom_begin_q;
+  wire [R-1:0]         te_rom_dir_req;
+  wire [SM_ADDR_W-1:0] te_rom_dir_addr;
+  wire                 te_rom_idle;
+  wire                 te_rom_all_taken;
+  wire                 te_rom_compared;
+  wire                 te_rom_mismatch;
+
+  sm_te_rom u_rom (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (te_start),
+      .pass_begin (te_rom_begin_q),
+      .pass_rom   (te_rom_q),
+      .read_allow (te_read_allow & te_rom_sess_q),
+      .share_allow(te_share_allow),
+      .dir_ready  (dir_ready[C-1:S]),
+      .sig_done   (sig_done),
+      .sig_fail   (sig_fail),
+      .dir_req    (te_rom_dir_req),
+      .dir_addr   (te_rom_dir_addr),
+      .take       (te_rom_take),
+      .sig_init   (rom_sig_init),
+      .sig_cmp    (rom_sig_cmp),
+      .word_idle  (te_rom_idle),
+      .all_taken  (te_rom_all_taken),
+      .compared   (te_rom_compared),
+      .mismatch   (te_rom_mismatch)
+  );
+
+  wire te_idle = te_word_idle & te_rom_idle;
+
+  // A RAM session ends once the last RESTORE has been at the macro pins. The
   // last compare and record may still be under way, and the run waits for
-  // them.
-  wire te_sess_over = (te_state_q == ST_RUN) & te_word_idle & (te_last_word | te_abort_q);
+  // them. A ROM pass ends only after its compare, or on ABORT with a read
+  // not taken, which compares nothing.
+  wire te_ram_over  = te_last_word | te_abort_q;
+  wire te_rom_over  = te_rom_compared | (te_abort_q & ~te_rom_all_taken);
+  wire te_sess_over = (te_state_q == ST_RUN) & te_idle & (te_rom_sess_q ? te_rom_over : te_ram_over);
 
   // ==========================================================================
   // Run state machine
@@ -421,9 +511,13 @@ module sm_tengine (
       te_aborted_q  <= 1'b0;
       te_slot_q     <= {SM_SLOT_W{1'b0}};
       te_qtimed_q   <= {S{1'b0}};
+      te_rom_left_q <= {R{1'b0}};
+      te_rom_sess_q <= 1'b0;
+      te_rom_q      <= {SM_ROM_W{1'b0}};
     end else if (te_start) begin
       te_state_q    <= ST_PICK;
       te_left_q     <= te_slots_q;
+      te_rom_left_q <= rom_te_slots;
       te_run_port_q <= te_new_port;
       te_abort_q    <= 1'b0;
       te_busy_q     <= 1'b1;
@@ -437,20 +531,29 @@ module sm_tengine (
 
       case (te_state_q)
         ST_PICK: begin
-          if (te_abort_q || !te_left_any) begin
+          if (te_abort_q || !(te_left_any || te_rom_left_any)) begin
             te_state_q <= ST_FINISH;
+          end else if (te_left_any) begin
+            te_slot_q     <= te_left_first;
+            te_rom_sess_q <= 1'b0;
+            te_state_q    <= ST_REQ;
           end else begin
-            te_slot_q  <= te_left_first;
-            te_state_q <= ST_REQ;
+            te_rom_q      <= te_rom_left_first;
+            te_rom_sess_q <= 1'b1;
+            te_state_q    <= ST_REQ;
           end
         end
 
         // the scheduler drops a request that timed out, so no done pulse
         ST_REQ: begin
           if (sess_qtimed) begin
-            te_qtimed_q[te_slot_q] <= 1'b1;
-            te_left_q[te_slot_q]   <= 1'b0;
-            te_state_q             <= ST_PICK;
+            if (te_rom_sess_q) begin
+              te_rom_left_q <= te_rom_left_q & ~te_rom_bit;
+            end else begin
+              te_qtimed_q[te_slot_q] <= 1'b1;
+              te_left_q[te_slot_q]   <= 1'b0;
+            end
+            te_state_q <= ST_PICK;
           end else if (te_abort_q) begin
             te_state_q <= ST_END;
           end else if (sess_grant) begin
@@ -465,8 +568,12 @@ module sm_tengine (
         end
 
         ST_END: begin
-          te_left_q[te_slot_q] <= 1'b0;
-          te_state_q           <= ST_PICK;
+          if (te_rom_sess_q) begin
+            te_rom_left_q <= te_rom_left_q & ~te_rom_bit;
+          end else begin
+            te_left_q[te_slot_q] <= 1'b0;
+          end
+          te_state_q <= ST_PICK;
         end
 
         ST_FINISH: begin
@@ -486,6 +593,16 @@ module sm_tengine (
   // ==========================================================================
   // Fail status
   // ==========================================================================
+  // A ROM mismatch names the ROM alone, its address and bit fields are 0.
+  reg [31:0] te_rom_fail_addr;
+
+  always @(*) begin
+    te_rom_fail_addr = 32'd0;
+    te_rom_fail_addr[SM_TFA_VALID] = 1'b1;
+    te_rom_fail_addr[SM_TFA_ROM] = 1'b1;
+    te_rom_fail_addr[SM_TFA_SLOT_LSB+:SM_ROM_W] = te_rom_q;
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_failed_q    <= 1'b0;
@@ -501,6 +618,11 @@ module sm_tengine (
       if (!te_fail_addr_q[SM_TFA_VALID]) begin
         te_fail_addr_q <= {1'b1, 5'd0, te_fail_port, te_slot_q, te_fail_bit, te_fail_word_addr};
       end
+    end else if (te_rom_mismatch) begin
+      te_failed_q <= 1'b1;
+      if (!te_fail_addr_q[SM_TFA_VALID]) begin
+        te_fail_addr_q <= te_rom_fail_addr;
+      end
     end
   end
 
@@ -508,9 +630,10 @@ module sm_tengine (
   // Outputs
   // ==========================================================================
   assign sess_req  = (te_state_q == ST_REQ) | (te_state_q == ST_RUN) | (te_state_q == ST_END);
-  assign sess_slot = {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, te_slot_q};
+  assign sess_slot = te_rom_sess_q ? (ROM_BASE + {{(SM_CAND_W - SM_ROM_W) {1'b0}}, te_rom_q})
+                                   : {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, te_slot_q};
   assign sess_done = (te_state_q == ST_END);
-  assign word_idle = te_word_idle;
+  assign word_idle = te_idle;
 
   // the rise of DONE is the end of a run
   reg te_done_pulse_q;
@@ -518,25 +641,32 @@ module sm_tengine (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       te_done_pulse_q <= 1'b0;
+      te_rom_begin_q  <= 1'b0;
     end else begin
       te_done_pulse_q <= (te_state_q == ST_FINISH) & te_drained;
+      te_rom_begin_q  <= (te_state_q == ST_PICK) & ~te_abort_q & ~te_left_any & te_rom_left_any;
     end
   end
 
-  // ROM passes, not yet built
+  // A ROM read needs no data here, because its word enters the collar's
+  // signature.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire te_rom_unused = ^{rom_te_slots, rom_enable, rom_weight, sig_done, sig_fail,
-                         dir_ready[C-1:S], dir_rdata[C*SM_DATA_W-1:S*SM_DATA_W]};
+  wire te_rom_rdata_unused = ^dir_rdata[C*SM_DATA_W-1:S*SM_DATA_W];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dir_req      = {{R{1'b0}}, te_ram_dir_req};
-  assign rom_sig_init = {R{1'b0}};
-  assign rom_sig_cmp  = {R{1'b0}};
-  assign rom_qtimed   = {R{1'b0}};
+  wire te_rom_req = |te_rom_dir_req;
+
+  assign dir_req    = {te_rom_dir_req, te_ram_dir_req};
+  assign dir_op     = te_rom_req ? SM_DOP_SREAD : te_ram_dir_op;
+  assign dir_port   = te_ram_dir_port & ~te_rom_req;
+  assign dir_addr   = te_rom_req ? te_rom_dir_addr : te_ram_dir_addr;
+
+  // the scheduler's timeout while the request was a ROM's
+  assign rom_qtimed = te_rom_bit & {R{(te_state_q == ST_REQ) & te_rom_sess_q & sess_qtimed}};
 
   assign busy       = te_busy_q;
   assign done_event = te_done_pulse_q;
-  assign fail_event = te_mismatch;
+  assign fail_event = te_mismatch | te_rom_mismatch;
   assign alarm      = |te_fail_q;
 
 endmodule

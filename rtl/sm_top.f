@@ -36,6 +36,7 @@ rtl/sm_collar.v
 rtl/sm_fail_cap.v
 rtl/sm_te_share.v
 rtl/sm_te_word.v
+rtl/sm_te_rom.v
 rtl/sm_tengine.v
 rtl/sm_bira.v
 rtl/sm_repair_entry.v

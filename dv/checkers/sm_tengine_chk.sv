@@ -9,6 +9,7 @@ module sm_tengine_chk (
     share_n,
     share_w,
     sess_req,
+    sess_slot,
     sess_grant,
     sess_hold,
     word_idle,
@@ -21,6 +22,10 @@ module sm_tengine_chk (
     dir_be,
     dir_ready,
     dir_rvalid,
+    rom_sig_init,
+    rom_sig_cmp,
+    sig_done,
+    sig_fail,
     rec_valid,
     rec_data,
     rec_ready,
@@ -31,7 +36,10 @@ module sm_tengine_chk (
 );
 
 `include "sm_defs.vh"
+`include "sm_config.vh"
 
+  localparam int SLOTS   = SM_SLOTS;
+  localparam int ROMS    = SM_ROMS;
   localparam int CANDS   = SM_CANDS;
   localparam int WIN_MAX = 1 << SM_TE_WIN_W;
 
@@ -45,6 +53,7 @@ module sm_tengine_chk (
   input logic [SM_TE_N_W-1:0]      share_n;
   input logic [SM_TE_WIN_W-1:0]    share_w;
   input logic                      sess_req;
+  input logic [SM_CAND_W-1:0]      sess_slot;
   input logic                      sess_grant;
   input logic                      sess_hold;
   input logic                      word_idle;
@@ -57,6 +66,10 @@ module sm_tengine_chk (
   input logic [SM_BE_W-1:0]        dir_be;
   input logic [CANDS-1:0]          dir_ready;
   input logic [CANDS-1:0]          dir_rvalid;
+  input logic [ROMS-1:0]           rom_sig_init;
+  input logic [ROMS-1:0]           rom_sig_cmp;
+  input logic [ROMS-1:0]           sig_done;
+  input logic [ROMS-1:0]           sig_fail;
   input logic                      rec_valid;
   input logic [SM_REC_W-1:0]       rec_data;
   input logic                      rec_ready;
@@ -65,9 +78,15 @@ module sm_tengine_chk (
   input logic                      fail_event;
   input logic                      busy;
 
+  // Every take counts in the share. The word rules below hold for the RAM
+  // slots' takes, and the ROM reads have rules of their own.
   logic te_take;
+  logic te_ram_take;
+  logic te_rom_take;
 
-  assign te_take = (dir_req & dir_ready) != '0;
+  assign te_take     = (dir_req & dir_ready) != '0;
+  assign te_ram_take = (dir_req[SLOTS-1:0] & dir_ready[SLOTS-1:0]) != '0;
+  assign te_rom_take = (dir_req[CANDS-1:SLOTS] & dir_ready[CANDS-1:SLOTS]) != '0;
 
   // ==========================================================================
   // Takes in the last W cycles
@@ -130,7 +149,7 @@ module sm_tengine_chk (
   // record rule. Every other request waits for its take.
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n || run_start)
-    ((dir_req != '0) && !te_take && (dir_op != SM_DOP_ARM)) |=>
+    ((dir_req[SLOTS-1:0] != '0) && !te_take && (dir_op != SM_DOP_ARM)) |=>
       (dir_req == $past(dir_req) && dir_op == $past(dir_op) && dir_port == $past(dir_port)
        && dir_addr == $past(dir_addr) && dir_wdata == $past(dir_wdata) && dir_be == $past(dir_be)));
 
@@ -150,7 +169,7 @@ module sm_tengine_chk (
       te_word_addr_q <= '0;
       te_word_port_q <= 1'b0;
       te_word_slot_q <= '0;
-    end else if (te_take) begin
+    end else if (te_ram_take) begin
       case (dir_op)
         SM_DOP_ARM: begin
           te_open_q      <= 1'b1;
@@ -171,11 +190,11 @@ module sm_tengine_chk (
 
   a_op_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-    te_take |-> (dir_op == te_next_op_q));
+    te_ram_take |-> (dir_op == te_next_op_q));
 
   a_same_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (te_take && te_open_q) |->
+    (te_ram_take && te_open_q) |->
       (dir_addr == te_word_addr_q && dir_port == te_word_port_q && dir_req == te_word_slot_q));
 
   // CPL waits for v, which returns SM_DIR_LAT cycles after the ARM and is
@@ -184,21 +203,21 @@ module sm_tengine_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) te_since_arm_q <= WIN_MAX;
-    else if (te_take && dir_op == SM_DOP_ARM) te_since_arm_q <= 1;
+    else if (te_ram_take && dir_op == SM_DOP_ARM) te_since_arm_q <= 1;
     else if (te_since_arm_q < WIN_MAX) te_since_arm_q <= te_since_arm_q + 1;
   end
 
   a_cpl_after_value :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (te_take && dir_op == SM_DOP_CPL) |-> (te_since_arm_q > SM_DIR_LAT));
+    (te_ram_take && dir_op == SM_DOP_CPL) |-> (te_since_arm_q > SM_DIR_LAT));
 
   a_cpl_full_word :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (te_take && dir_op == SM_DOP_CPL) |-> (dir_be == '1));
+    (te_ram_take && dir_op == SM_DOP_CPL) |-> (dir_be == '1));
 
   a_read_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (te_take && (dir_op == SM_DOP_ARM || dir_op == SM_DOP_CHECK)) |->
+    (te_take && (dir_op == SM_DOP_ARM || dir_op == SM_DOP_CHECK || dir_op == SM_DOP_SREAD)) |->
       ##SM_DIR_LAT ((dir_rvalid & $past(dir_req, SM_DIR_LAT)) != '0));
 
   // ==========================================================================
@@ -210,12 +229,22 @@ module sm_tengine_chk (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) te_restore_s1_q <= 1'b0;
-    else te_restore_s1_q <= te_take && (dir_op == SM_DOP_RESTORE);
+    else te_restore_s1_q <= te_ram_take && (dir_op == SM_DOP_RESTORE);
+  end
+
+  // A ROM read counts from its take to its dir_rvalid cycle, in which its
+  // data enters the signature.
+  logic [SM_DIR_LAT-1:0] te_rom_pipe_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) te_rom_pipe_q <= '0;
+    else te_rom_pipe_q <= {te_rom_pipe_q[SM_DIR_LAT-2:0], te_rom_take};
   end
 
   a_word_idle_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-    word_idle == !(te_open_q || te_restore_s1_q || (te_take && dir_op == SM_DOP_ARM)));
+    word_idle == !(te_open_q || te_restore_s1_q || (te_ram_take && dir_op == SM_DOP_ARM)
+                   || te_rom_take || (te_rom_pipe_q != '0)));
 
   a_open_in_session :
   assert property (@(posedge clk) disable iff (!rst_n) te_open_q |-> (sess_req && !sess_done && busy));
@@ -224,7 +253,7 @@ module sm_tengine_chk (
   // never after an ABORT has been accepted.
   a_arm_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (te_take && dir_op == SM_DOP_ARM) |-> (sess_grant && !sess_hold && !aborting));
+    (te_ram_take && dir_op == SM_DOP_ARM) |-> (sess_grant && !sess_hold && !aborting));
 
   a_idle_falls_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -250,9 +279,26 @@ module sm_tengine_chk (
   int te_compare_word_q;
   int te_waiting_q [$];
 
+  // A ROM mismatch is reported in the cycle after the result of the
+  // engine's own compare, and makes no record.
+  logic [ROMS-1:0] te_rom_cmp_q;
+  logic            te_rom_fail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_rom_cmp_q  <= '0;
+      te_rom_fail_q <= 1'b0;
+    end else begin
+      te_rom_cmp_q  <= rom_sig_cmp;
+      te_rom_fail_q <= (sig_done & sig_fail & te_rom_cmp_q) != '0;
+    end
+  end
+
+  wire te_ram_fail = fail_event && !te_rom_fail_q;
+
   wire te_compare_end = (te_since_check_q == SM_DIR_LAT + 1);
   wire te_check_pending = (te_since_check_q >= 1) && (te_since_check_q <= SM_DIR_LAT + 1);
-  wire te_rec_push = fail_event && log_en && !fifo_clr;
+  wire te_rec_push = te_ram_fail && log_en && !fifo_clr;
   wire te_rec_pop = rec_valid && rec_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -264,9 +310,9 @@ module sm_tengine_chk (
       te_compare_word_q  <= 0;
       te_waiting_q.delete();
     end else begin
-      if (te_take && dir_op == SM_DOP_ARM) te_word_count_q <= te_word_count_q + 1;
-      if (te_take && dir_op == SM_DOP_RESTORE) te_restore_count_q <= te_restore_count_q + 1;
-      if (te_take && dir_op == SM_DOP_CHECK) begin
+      if (te_ram_take && dir_op == SM_DOP_ARM) te_word_count_q <= te_word_count_q + 1;
+      if (te_ram_take && dir_op == SM_DOP_RESTORE) te_restore_count_q <= te_restore_count_q + 1;
+      if (te_ram_take && dir_op == SM_DOP_CHECK) begin
         te_check_word_q  <= te_word_count_q;
         te_since_check_q <= 1;
       end else if (te_since_check_q < WIN_MAX) begin
@@ -284,7 +330,10 @@ module sm_tengine_chk (
   end
 
   a_fail_at_compare :
-  assert property (@(posedge clk) disable iff (!rst_n) fail_event |-> te_compare_end);
+  assert property (@(posedge clk) disable iff (!rst_n) te_ram_fail |-> te_compare_end);
+
+  a_rom_fail_reported :
+  assert property (@(posedge clk) disable iff (!rst_n) te_rom_fail_q |-> fail_event);
 
   a_record_room :
   assert property (@(posedge clk) disable iff (!rst_n || run_start)
@@ -302,7 +351,7 @@ module sm_tengine_chk (
   // waits, and never while word k's own record waits.
   a_arm_record_rule :
   assert property (@(posedge clk) disable iff (!rst_n || run_start)
-    (te_take && dir_op == SM_DOP_ARM) |->
+    (te_ram_take && dir_op == SM_DOP_ARM) |->
       !(te_waiting_q.size() > 0 &&
         (te_check_pending || te_waiting_q[te_waiting_q.size() - 1] == te_compare_word_q)));
 
@@ -327,6 +376,68 @@ module sm_tengine_chk (
   a_record_marked :
   assert property (@(posedge clk) disable iff (!rst_n) rec_valid |-> rec_data[31]);
 
+  // ==========================================================================
+  // ROM passes
+  // ==========================================================================
+  // A ROM read is taken only inside a granted session of that ROM, with no
+  // hold and no ABORT accepted before this cycle.
+  logic [ROMS-1:0] te_rom_taken;
+
+  assign te_rom_taken = dir_req[CANDS-1:SLOTS] & dir_ready[CANDS-1:SLOTS];
+
+  a_rom_read_op :
+  assert property (@(posedge clk) disable iff (!rst_n) te_rom_take |-> (dir_op == SM_DOP_SREAD));
+
+  a_rom_read_in_session :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    te_rom_take |-> (sess_req && sess_grant && !sess_hold && !aborting
+                     && (int'(sess_slot) >= SLOTS) && te_rom_taken[int'(sess_slot) - SLOTS]));
+
+  // reads of the current pass, counted from its signature start
+  int te_rom_reads_q;
+  logic te_rom_cmp_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_rom_reads_q    <= 0;
+      te_rom_cmp_seen_q <= 1'b0;
+    end else if (rom_sig_init != '0) begin
+      te_rom_reads_q    <= 0;
+      te_rom_cmp_seen_q <= 1'b0;
+    end else begin
+      if (te_rom_take) te_rom_reads_q <= te_rom_reads_q + 1;
+      if (sig_done != '0) te_rom_cmp_seen_q <= 1'b1;
+    end
+  end
+
+  function automatic int stream_length(input logic [SM_CAND_W-1:0] cand);
+    if (int'(cand) < SLOTS || int'(cand) >= CANDS) return 0;
+    return 2 * sm_cfg_rom_words(int'(cand) - SLOTS);
+  endfunction
+
+  a_rom_stream_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    te_rom_take |-> (te_rom_reads_q < stream_length(sess_slot)));
+
+  a_rom_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rom_sig_init != '0) |-> ($onehot(rom_sig_init) && !te_rom_take && (te_rom_pipe_q == '0)));
+
+  // The compare waits one cycle after the last read's data valid, and only
+  // a whole stream is compared.
+  a_rom_compare_after_reads :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rom_sig_cmp != '0) |->
+      ($onehot(rom_sig_cmp) && !te_rom_take && (te_rom_pipe_q == '0)
+       && ((dir_rvalid[CANDS-1:SLOTS] & rom_sig_cmp) == '0)
+       && (te_rom_reads_q == stream_length(sess_slot))));
+
+  // A pass whose every read was taken ends after its compare result.
+  a_rom_end_compared :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sess_done && (int'(sess_slot) >= SLOTS) && (te_rom_reads_q == stream_length(sess_slot)))
+      |-> te_rom_cmp_seen_q);
+
 endmodule
 
 bind sm_tengine sm_tengine_chk u_sm_tengine_chk (
@@ -337,6 +448,7 @@ bind sm_tengine sm_tengine_chk u_sm_tengine_chk (
     .share_n   (te_share_n_q),
     .share_w   (te_share_w_q),
     .sess_req  (sess_req),
+    .sess_slot (sess_slot),
     .sess_grant(sess_grant),
     .sess_hold (sess_hold),
     .word_idle (word_idle),
@@ -349,6 +461,10 @@ bind sm_tengine sm_tengine_chk u_sm_tengine_chk (
     .dir_be    (dir_be),
     .dir_ready (dir_ready),
     .dir_rvalid(dir_rvalid),
+    .rom_sig_init(rom_sig_init),
+    .rom_sig_cmp(rom_sig_cmp),
+    .sig_done  (sig_done),
+    .sig_fail  (sig_fail),
     .rec_valid (rec_valid),
     .rec_data  (rec_data),
     .rec_ready (rec_ready),

@@ -324,8 +324,13 @@ module fv_bound #(
   wire        fv_run = u_engine.te_busy_q && (u_engine.te_state_q == 3'd3);
   wire [2:0]  fv_rst_state = {u_reset.rst_leave_q, u_reset.rst_block_q, u_reset.rst_core_q};
 
+  // With no ROM in the list the ROM pass state never leaves its reset value.
+  wire fv_no_rom = !u_engine.te_rom_sess_q && (u_engine.te_rom_left_q == {R{1'b0}}) &&
+                   (u_engine.u_rom.te_read_pipe_q == {SM_DIR_LAT{1'b0}});
+
   always @* begin
     if (fv_started_q && LEMMAS != 0) begin
+      l_no_rom : assert (fv_no_rom);
       l_reset_state : assert (fv_rst_state == 3'b001 || fv_rst_state == 3'b011 || fv_rst_state == 3'b010 ||
                               fv_rst_state == 3'b111);
       l_leave_closed : assert (!u_reset.rst_leave_q || !(fv_open_q || fv_restore_q));

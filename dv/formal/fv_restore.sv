@@ -141,6 +141,7 @@ module fv_restore #(
   wire                 fv_rtl_v_ready;
   wire                 fv_rtl_idle;
   wire                 fv_rtl_restore_s1;
+  wire                 fv_rtl_no_rom;
 
   generate
     if (ENGINE == 0) begin : g_model
@@ -278,6 +279,11 @@ module fv_restore #(
       assign fv_rtl_v_ready    = u_engine.u_word.te_v_ready_q;
       assign fv_rtl_idle       = u_engine.u_word.te_idle_q;
       assign fv_rtl_restore_s1 = u_engine.u_word.te_restore_s1_q;
+
+      // With no ROM in the list the ROM pass state never leaves its reset
+      // value.
+      assign fv_rtl_no_rom = !u_engine.te_rom_sess_q && (u_engine.te_rom_left_q == {R{1'b0}}) &&
+                             (u_engine.u_rom.te_read_pipe_q == {SM_DIR_LAT{1'b0}});
     end
   endgenerate
 
@@ -664,6 +670,7 @@ module fv_restore #(
     end else begin : g_rtl_lemmas
       always @* begin
         if (fv_started_q && LEMMAS != 0) begin
+          l_no_rom : assert (fv_rtl_no_rom);
           l_state_busy : assert ((fv_rtl_state != 3'd0) == fv_rtl_busy);
           l_open_run : assert (!(fv_open || fv_mac_restore) || ((fv_rtl_state == 3'd3) && (fv_rtl_slot == SLOT)));
           l_idle_reg : assert (fv_rtl_idle == !(fv_open || fv_mac_restore));

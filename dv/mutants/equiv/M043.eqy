@@ -8,12 +8,12 @@
 # thousands of single-bit runs.
 
 [gold]
-read_verilog -sv -I gold/rtl/include gold/rtl/sm_collar_cmp.v gold/rtl/sm_reg_target.v gold/rtl/sm_te_share.v gold/rtl/sm_te_word.v gold/rtl/sm_tengine.v
+read_verilog -sv -I gold/rtl/include gold/rtl/sm_collar_cmp.v gold/rtl/sm_reg_target.v gold/rtl/sm_te_share.v gold/rtl/sm_te_word.v gold/rtl/sm_te_rom.v gold/rtl/sm_tengine.v
 prep -top sm_tengine
 flatten
 
 [gate]
-read_verilog -sv -I gate/rtl/include gate/rtl/sm_collar_cmp.v gate/rtl/sm_reg_target.v gate/rtl/sm_te_share.v gate/rtl/sm_te_word.v gate/rtl/sm_tengine.v
+read_verilog -sv -I gate/rtl/include gate/rtl/sm_collar_cmp.v gate/rtl/sm_reg_target.v gate/rtl/sm_te_share.v gate/rtl/sm_te_word.v gate/rtl/sm_te_rom.v gate/rtl/sm_tengine.v
 prep -top sm_tengine
 flatten
 

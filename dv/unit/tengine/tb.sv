@@ -149,11 +149,25 @@ module tb;
       .transparent(transparent[S-1:0])
   );
 
-  assign dir_ready[C-1:S]        = '0;
-  assign dir_rvalid[C-1:S]       = '0;
-  assign dir_rdata[C*72-1:S*72]  = '0;
-  assign sig_done                = '0;
-  assign sig_fail                = '0;
+  te_rom_model #(.ROMS(R)) u_rom (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .dir_req    (dir_req[C-1:S]),
+      .dir_op     (dir_op),
+      .dir_addr   (dir_addr),
+      .dir_ready  (dir_ready[C-1:S]),
+      .dir_rvalid (dir_rvalid[C-1:S]),
+      .dir_rdata  (dir_rdata[C*72-1:S*72]),
+      .transparent(transparent[C-1:S]),
+      .sig_init   (rom_sig_init),
+      .sig_cmp    (rom_sig_cmp),
+      .sig_done   (sig_done),
+      .sig_fail   (sig_fail),
+      .any_take   ((dir_req & dir_ready) != '0),
+      .run_start  (te_start),
+      .grant      (sess_grant),
+      .hold       (sess_hold)
+  );
 
   // ==========================================================================
   // Errors and counters
@@ -163,6 +177,8 @@ module tb;
   int     done_events;
   int     fail_events;
   int     sess_dones;
+  int     start_pulses;
+  int     rom_timeouts [R];
   logic [45:0] records [$];
 
   function automatic void fail(input string msg);
@@ -184,7 +200,7 @@ module tb;
 
   int          grant_delay_min;
   int          grant_delay_max;
-  logic [S-1:0] qtimeout_mask;
+  logic [C-1:0] qtimeout_mask;
   int          hold_permille;
   int          sch_state;
   int          sch_count;
@@ -322,6 +338,9 @@ module tb;
       end
       if (done_event) done_events++;
       if (fail_event) fail_events++;
+      if (fail_event && !busy) fail("TE_FAIL event after the run ended");
+      if (te_start) start_pulses++;
+      for (int r = 0; r < R; r++) if (rom_qtimed[r]) rom_timeouts[r]++;
       rec_ready <= ($urandom_range(0, 99) < rec_pct);
       cycle++;
     end
@@ -563,6 +582,7 @@ module tb;
   // Tests
   // ==========================================================================
   `include "tests.svh"
+  `include "tests_rom.svh"
 
   initial begin
     string name;
@@ -572,6 +592,8 @@ module tb;
     done_events     = 0;
     fail_events     = 0;
     sess_dones      = 0;
+    start_pulses    = 0;
+    foreach (rom_timeouts[r]) rom_timeouts[r] = 0;
     grant_delay_min = 1;
     grant_delay_max = 8;
     qtimeout_mask   = '0;

@@ -488,6 +488,15 @@
       "share_alone":   test_share_alone();
       "peak":          test_peak();
       "record_rule":   test_record_rule();
+      "rom_basic":     test_rom_basic();
+      "rom_share":     test_rom_share();
+      "rom_fail":      test_rom_fail();
+      "rom_hold":      test_rom_hold();
+      "rom_abort":     test_rom_abort();
+      "rom_qtimeout":  test_rom_qtimeout();
+      "rom_start":     test_rom_start_rules();
+      "rom_status":    test_rom_status();
+      "rom_reset":     test_rom_reset();
       default:         fail($sformatf("no test %s", name));
     endcase
   endtask

@@ -1,0 +1,356 @@
+// ============================================================================
+// tests_rom.svh : in-field engine unit tests of the ROM passes
+// ============================================================================
+
+  // ==========================================================================
+  // Run helpers
+  // ==========================================================================
+  int rom_timeouts_before [R];
+
+  task automatic rom_prepare(input int n, input int w, input int ready_pct);
+    prepare(0, n, w, 100);
+    u_rom.share_n   = n;
+    u_rom.share_w   = w;
+    u_rom.ready_pct = ready_pct;
+    u_rom.new_run();
+    for (int r = 0; r < R; r++) rom_timeouts_before[r] = rom_timeouts[r];
+  endtask
+
+  task automatic rom_start(input logic [S-1:0] slots, input logic [R-1:0] roms);
+    @(negedge clk);
+    rom_te_slots = roms;
+    start(slots, 0);
+  endtask
+
+  function automatic int stream_words(input int rom);
+    return 2 * sm_cfg_rom_words(rom);
+  endfunction
+
+  function automatic logic [31:0] rom_fail_addr(input int rom);
+    return 32'h8400_0000 | (32'(rom) << 21);
+  endfunction
+
+  // A ROM pass whose every read was taken is compared, and a single stuck
+  // bit always changes its signature. Other passes compare nothing.
+  task automatic check_rom_run(input logic [S-1:0] slots, input logic [R-1:0] roms,
+                               input logic [C-1:0] timed, input bit aborted, input string what);
+    mismatch_t    list [$];
+    logic [S-1:0] failed;
+    logic [31:0]  first;
+    logic [31:0]  status;
+    int           rom_fails;
+    int           last;
+
+    expected_mismatches(slots, timed[S-1:0], list);
+    failed = '0;
+    foreach (list[k]) failed[list[k].slot] = 1'b1;
+    first = 32'd0;
+    if (list.size() > 0)
+      first = {1'b1, 5'd0, 1'(list[0].port), 4'(list[0].slot), 7'(list[0].low_bit), 14'(list[0].addr)};
+
+    rom_fails = 0;
+    for (int r = 0; r < R; r++) begin
+      bit listed;
+      bit whole;
+      listed = roms[r] && !timed[S+r];
+      whole  = (u_rom.reads[r] == stream_words(r));
+      if (!aborted && listed && !whole)
+        fail($sformatf("%s: ROM %0d read %0d words, expected %0d", what, r, u_rom.reads[r],
+                       stream_words(r)));
+      if (!listed && u_rom.reads[r] != 0)
+        fail($sformatf("%s: ROM %0d read though not tested", what, r));
+      if (u_rom.compares[r] != int'(listed && whole))
+        fail($sformatf("%s: ROM %0d compared %0d times", what, r, u_rom.compares[r]));
+      if (listed && whole && u_rom.faults[r].size() > 0) begin
+        rom_fails++;
+        if (u_rom.fails[r] != 1) fail($sformatf("%s: ROM %0d fault not in its signature", what, r));
+        if (first == 32'd0) first = rom_fail_addr(r);
+      end else if (u_rom.fails[r] != 0) begin
+        fail($sformatf("%s: ROM %0d signature %h differs from the image's %h", what, r,
+                       u_rom.last_sig[r], u_rom.expected[r]));
+      end
+      if (rom_timeouts[r] - rom_timeouts_before[r] != int'(roms[r] && timed[S+r]))
+        fail($sformatf("%s: ROM %0d gave %0d timeout pulses", what, r,
+                       rom_timeouts[r] - rom_timeouts_before[r]));
+    end
+
+    read_reg(SM_REG_TE_STATUS, status);
+    if (status[4:0] !== {1'b0, aborted, (list.size() + rom_fails > 0), 1'b1, 1'b0})
+      fail($sformatf("%s: TE_STATUS %h", what, status));
+    last = -1;
+    foreach (slot_order[k]) last = slot_order[k];
+    if (last >= S && (status[11:8] !== 4'(last - S) || !status[12]))
+      fail($sformatf("%s: TE_STATUS.SLOT %0d ROM %0b, last request ROM %0d", what, status[11:8],
+                     status[12], last - S));
+    if (last >= 0 && last < S && (status[11:8] !== 4'(last) || status[12]))
+      fail($sformatf("%s: TE_STATUS.SLOT %0d ROM %0b, last request slot %0d", what, status[11:8],
+                     status[12], last));
+    expect_reg(SM_REG_TE_FAIL, {16'd0, failed}, {what, ": TE_FAIL"});
+    expect_reg(SM_REG_TE_FAIL_ADDR, first, {what, ": TE_FAIL_ADDR"});
+    expect_reg(SM_REG_TE_QTIMED, {16'd0, timed[S-1:0]}, {what, ": TE_QTIMED"});
+    if (fail_events - fail_before != list.size() + rom_fails)
+      fail($sformatf("%s: %0d TE_FAIL events, %0d mismatches", what, fail_events - fail_before,
+                     list.size() + rom_fails));
+    if (alarm !== (failed != '0)) fail($sformatf("%s: alarm %0b", what, alarm));
+    if (done_events - done_before != 1)
+      fail($sformatf("%s: %0d TE_DONE events", what, done_events - done_before));
+    if (sess_req || busy || dir_req != '0) fail($sformatf("%s: engine not idle", what));
+    for (int s = 0; s < S; s++) u_collar.check_intact(s);
+  endtask
+
+  // ==========================================================================
+  // Plain passes and the share
+  // ==========================================================================
+  task automatic test_rom_basic();
+    int n_list [3] = '{8, 16, 1};
+    int w_list [3] = '{64, 16, 1};
+
+    // ROM passes alone, with TE_SLOTS 0
+    for (int k = 0; k < 3; k++) begin
+      logic [R-1:0] roms;
+      roms = (k == 1) ? '1 : R'('1) & ~R'(1);
+      rom_prepare(n_list[k], w_list[k], 100);
+      rom_start('0, roms);
+      wait_idle(1500000, "ROM passes");
+      check_rom_run('0, roms, '0, 1'b0, $sformatf("ROMs %b at %0d in %0d", roms, n_list[k],
+                                                  w_list[k]));
+      if (sess_dones - sess_before != $countones(roms))
+        fail($sformatf("%0d sessions for %0d ROMs", sess_dones - sess_before, $countones(roms)));
+    end
+
+    // RAM slots first, then the ROMs, each in its own session
+    rom_prepare(4, 20, 70);
+    rom_start(SMALL_SLOTS, '1);
+    wait_idle(3000000, "RAM and ROM");
+    check_rom_run(SMALL_SLOTS, '1, '0, 1'b0, "RAM and ROM");
+    foreach (slot_order[k]) begin
+      if (k > 0 && slot_order[k] <= slot_order[k-1])
+        fail($sformatf("memory %0d requested after %0d", slot_order[k], slot_order[k-1]));
+    end
+    if (slot_order.size() != 3 + R) fail($sformatf("%0d session requests", slot_order.size()));
+  endtask
+
+  // Each read is taken in the first cycle that the share and the port allow.
+  task automatic test_rom_share();
+    int n_list [5] = '{1, 3, 16, 2, 5};
+    int w_list [5] = '{1, 9, 16, 40, 7};
+    for (int k = 0; k < 5; k++) begin
+      rom_prepare(n_list[k], w_list[k], (k == 4) ? 60 : 100);
+      u_rom.exact_check = 1'b1;
+      rom_start((k == 3) ? S'(1) << 9 : '0, R'(1) << (R - 1));
+      wait_idle(400000, "ROM share");
+      check_rom_run((k == 3) ? S'(1) << 9 : '0, R'(1) << (R - 1), '0, 1'b0,
+                    $sformatf("ROM share %0d in %0d", n_list[k], w_list[k]));
+      u_rom.exact_check = 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Mismatches
+  // ==========================================================================
+  task automatic test_rom_fail();
+    int last_rom;
+    last_rom = R - 1;
+
+    // a RAM mismatch comes first in the run
+    u_collar.clear_faults();
+    u_collar.add_fault(12, 7, 2, 1'b1);
+    u_rom.add_fault(last_rom, 0, sm_cfg_rom_width(last_rom) - 1);
+    rom_prepare(16, 16, 100);
+    rom_start(S'(1) << 12, '1);
+    wait_idle(1500000, "RAM and ROM mismatch");
+    check_rom_run(S'(1) << 12, '1, '0, 1'b0, "RAM and ROM mismatch");
+    if (!alarm) fail("no alarm on the RAM mismatch");
+
+    // ROM mismatches alone: word 0 is the pass's last read
+    u_collar.clear_faults();
+    rom_prepare(8, 64, 100);
+    rom_start('0, '1);
+    wait_idle(1500000, "ROM mismatch alone");
+    check_rom_run('0, '1, '0, 1'b0, "ROM mismatch alone");
+    if (alarm) fail("the engine's alarm rose on a ROM mismatch");
+
+    // two ROMs fail, the lower one is named
+    if (R > 1) begin
+      u_rom.add_fault(R - 2, sm_cfg_rom_words(R - 2) - 1, 0);
+      rom_prepare(16, 16, 50);
+      rom_start('0, '1);
+      wait_idle(1500000, "two ROM mismatches");
+      check_rom_run('0, '1, '0, 1'b0, "two ROM mismatches");
+    end
+    foreach (u_rom.faults[k]) u_rom.faults[k].delete();
+
+    // the next START clears the fail status
+    rom_prepare(16, 16, 100);
+    rom_start('0, R'(1) << last_rom);
+    wait_idle(300000, "clean run after the mismatches");
+    check_rom_run('0, R'(1) << last_rom, '0, 1'b0, "clean run after the mismatches");
+  endtask
+
+  // ==========================================================================
+  // Hold, ABORT and owner timeout
+  // ==========================================================================
+  task automatic test_rom_hold();
+    hold_permille = 20;
+    holds         = 0;
+    u_rom.add_fault(R - 1, 3, 1);
+    rom_prepare(2, 30, 80);
+    rom_start(S'(1) << 9, '1);
+    wait_idle(4000000, "ROM hold");
+    check_rom_run(S'(1) << 9, '1, '0, 1'b0, "ROM hold");
+    if (holds < 10) fail($sformatf("only %0d holds", holds));
+    hold_permille = 0;
+    foreach (u_rom.faults[k]) u_rom.faults[k].delete();
+  endtask
+
+  task automatic test_rom_abort();
+    int r;
+    int reads_at_abort;
+    r = R - 1;
+
+    // in the middle of a pass: nothing compared, no fail bit
+    u_rom.add_fault(r, 0, 0);
+    rom_prepare(4, 40, 100);
+    rom_start('0, R'(1) << r);
+    wait (u_rom.reads[r] == 20);
+    u_rom.stopped = 1'b1;
+    write_ok(SM_REG_TE_CTRL, 32'h2);
+    reads_at_abort = u_rom.reads[r];
+    wait_idle(20000, "ROM abort mid pass");
+    check_rom_run('0, R'(1) << r, '0, 1'b1, "ROM abort mid pass");
+    if (u_rom.reads[r] > reads_at_abort) fail("ROM read after the ABORT");
+    if (u_rom.fails[r] != 0 || u_rom.compares[r] != 0) fail("aborted pass compared");
+
+    // after the last read: the stream is compared and fails
+    rom_prepare(1, 300, 100);
+    rom_start('0, R'(1) << r);
+    wait (u_rom.reads[r] == stream_words(r));
+    u_rom.stopped = 1'b1;
+    write_ok(SM_REG_TE_CTRL, 32'h2);
+    wait_idle(20000, "ROM abort after the last read");
+    check_rom_run('0, R'(1) << r, '0, 1'b1, "ROM abort after the last read");
+    if (u_rom.compares[r] != 1) fail("whole stream not compared after ABORT");
+    expect_reg(SM_REG_TE_FAIL_ADDR, rom_fail_addr(r), "TE_FAIL_ADDR after ABORT");
+
+    // in a hold, before the next read
+    hold_permille = 300;
+    holds         = 0;
+    rom_prepare(1, 20, 100);
+    rom_start('0, R'(1) << r);
+    wait (holds > 2);
+    u_rom.stopped = 1'b1;
+    write_ok(SM_REG_TE_CTRL, 32'h2);
+    wait_idle(20000, "ROM abort in hold");
+    check_rom_run('0, R'(1) << r, '0, 1'b1, "ROM abort in hold");
+    hold_permille = 0;
+    foreach (u_rom.faults[k]) u_rom.faults[k].delete();
+  endtask
+
+  task automatic test_rom_qtimeout();
+    logic [C-1:0] timed;
+    timed         = C'(1) << S;
+    qtimeout_mask = timed;
+    rom_prepare(16, 16, 100);
+    rom_start(S'(1) << 14, '1);
+    wait_idle(1500000, "ROM timeout");
+    check_rom_run(S'(1) << 14, '1, timed, 1'b0, "ROM timeout");
+
+    // every memory timed out: the status names the last ROM
+    timed         = (C'(1) << 9) | (C'(1) << (C - 1));
+    qtimeout_mask = timed;
+    rom_prepare(16, 16, 100);
+    rom_start(S'(1) << 9, R'(1) << (R - 1));
+    wait_idle(40000, "all timed out");
+    check_rom_run(S'(1) << 9, R'(1) << (R - 1), timed, 1'b0, "all timed out");
+    qtimeout_mask = '0;
+  endtask
+
+  // ==========================================================================
+  // START rules and status
+  // ==========================================================================
+  task automatic test_rom_start_rules();
+    int starts;
+
+    rom_prepare(8, 64, 100);
+    starts = start_pulses;
+    rom_te_slots = '0;
+    write_ok(SM_REG_TE_SLOTS, 32'd0);
+    refused("both lists empty");
+
+    rom_te_slots = R'(1);
+    rom_enable   = ~R'(1);
+    refused("ROM not enabled");
+    write_ok(SM_REG_TE_SLOTS, 32'h200);
+    refused("RAM listed, ROM not enabled");
+    rom_enable = '1;
+
+    budget = 8'd1;
+    rom_weight[3:0] = 4'd2;
+    write_ok(SM_REG_TE_SLOTS, 32'd0);
+    refused("ROM heavier than BUDGET");
+    rom_weight[3:0] = 4'd1;
+    write_ok(SM_REG_TE_SLOTS, 32'h200);
+    slot_weight[9*4+:4] = 4'd1;
+    budget = 8'd1;
+    write_err(SM_REG_TE_CTRL, 32'h31, 1'b1, "PORT 3 with a ROM");
+
+    if (start_pulses != starts) fail("TE START pulse on a refused START");
+    budget      = 8'd16;
+    slot_weight = '0;
+    for (int s = 0; s < S; s++) slot_weight[s*4+:4] = 4'(1 + s % 3);
+    for (int r = 0; r < R; r++) rom_weight[r*4+:4] = 4'(1 + r % 3);
+
+    // a ROM alone is accepted, with one TE START pulse
+    rom_start('0, R'(1));
+    if (start_pulses != starts + 1) fail($sformatf("%0d TE START pulses", start_pulses - starts));
+    write_err(SM_REG_TE_CTRL, 32'h1, 1'b1, "START while busy");
+    wait_idle(1500000, "ROM alone");
+    check_rom_run('0, R'(1), '0, 1'b0, "ROM alone");
+    if (start_pulses != starts + 1) fail("TE START pulse while busy");
+  endtask
+
+  // TE_STATUS names the ROM of the live session, and its request carries the
+  // candidate index.
+  task automatic test_rom_status();
+    logic [31:0] status;
+    int          r;
+    r = R - 1;
+    rom_prepare(1, 50, 100);
+    rom_start(S'(1) << 12, R'(1) << r);
+    wait (sess_req && int'(sess_slot) == S + r && sess_grant);
+    repeat (20) @(negedge clk);
+    read_reg(SM_REG_TE_STATUS, status);
+    if (status[12:8] !== {1'b1, 4'(r)} || status[4:0] !== 5'b10001)
+      fail($sformatf("TE_STATUS %h in the pass of ROM %0d", status, r));
+    wait_idle(400000, "ROM status");
+    check_rom_run(S'(1) << 12, R'(1) << r, '0, 1'b0, "ROM status");
+  endtask
+
+  // ==========================================================================
+  // Core reset in a pass
+  // ==========================================================================
+  task automatic test_rom_reset();
+    int r;
+    r = R - 1;
+    u_rom.add_fault(r, 9, 0);
+    rom_prepare(8, 64, 100);
+    rom_start('0, R'(1) << r);
+    wait (u_rom.reads[r] == 30);
+    #(PERIOD * 0.3);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    if (busy || sess_req || dir_req != '0 || rom_sig_cmp != '0) fail("engine active in reset");
+    rst_n = 1'b1;
+    @(negedge clk);
+    expect_reg(SM_REG_TE_STATUS, 32'h0, "TE_STATUS after reset");
+    expect_reg(SM_REG_TE_FAIL_ADDR, 32'h0, "TE_FAIL_ADDR after reset");
+    if (u_rom.compares[r] != 0 || u_rom.fails[r] != 0) fail("a pass cut by reset was compared");
+    if (done_events != done_before) fail("TE_DONE on a core reset");
+    foreach (u_rom.faults[k]) u_rom.faults[k].delete();
+
+    // the next pass starts its signature afresh and passes
+    rom_prepare(8, 64, 100);
+    rom_start('0, R'(1) << r);
+    wait_idle(400000, "ROM pass after reset");
+    check_rom_run('0, R'(1) << r, '0, 1'b0, "ROM pass after reset");
+  endtask
