@@ -393,6 +393,19 @@ module sm_tengine_chk (
     te_rom_take |-> (sess_req && sess_grant && !sess_hold && !aborting
                      && (int'(sess_slot) >= SLOTS) && te_rom_taken[int'(sess_slot) - SLOTS]));
 
+  // The first read of a session waits for the cycle after the grant is
+  // first seen.
+  logic te_granted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) te_granted_q <= 1'b0;
+    else if (!sess_req || sess_done) te_granted_q <= 1'b0;
+    else if (sess_grant) te_granted_q <= 1'b1;
+  end
+
+  a_rom_read_after_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) te_rom_take |-> te_granted_q);
+
   // reads of the current pass, counted from its signature start
   int te_rom_reads_q;
   logic te_rom_cmp_seen_q;

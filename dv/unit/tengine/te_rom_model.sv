@@ -14,7 +14,7 @@ module te_rom_model #(
     input  logic [ROMS-1:0]      dir_req,
     input  logic [2:0]           dir_op,
     input  logic [13:0]          dir_addr,
-    output logic [ROMS-1:0]      dir_ready,
+    output wire  [ROMS-1:0]      dir_ready,
     output logic [ROMS-1:0]      dir_rvalid,
     output logic [ROMS*72-1:0]   dir_rdata,
     input  logic [ROMS-1:0]      transparent,
@@ -143,11 +143,17 @@ module te_rom_model #(
   // ==========================================================================
   // Port behaviour
   // ==========================================================================
-  logic grant_q;
+  logic            grant_q;
+  logic [ROMS-1:0] ready_draw;
+  logic [ROMS-1:0] took_q;
+
+  // Ready follows transparent mode in the same cycle, as in the collar
+  assign dir_ready = transparent & ready_draw & ~took_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      dir_ready  <= '0;
+      ready_draw <= '0;
+      took_q     <= '0;
       dir_rvalid <= '0;
       dir_rdata  <= '0;
       sig_done   <= '0;
@@ -241,9 +247,10 @@ module te_rom_model #(
         end
       end
 
-      // not ready in the macro cycle of a take, and only in transparent mode
+      // not ready in the macro cycle of a take
       for (int r = 0; r < R; r++) begin
-        dir_ready[r] <= transparent[r] && !(taken == r) && ($urandom_range(0, 99) < ready_pct);
+        took_q[r]     <= (taken == r);
+        ready_draw[r] <= ($urandom_range(0, 99) < ready_pct);
       end
       grant_q <= grant;
       cycle++;
