@@ -47,7 +47,7 @@ team changes per technology.
 Unit                                 Modules
 ==================================== ==================================================
 APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
-                                     ``sm_rom``
+                                     ``sm_rf_testmode``, ``sm_rf_geom``, ``sm_rom``
 Access manager and backdoor          ``sm_access``, ``sm_reg_decode``,
                                      ``sm_reg_target``
 ECC registers                        ``sm_ecc_regs``
@@ -467,8 +467,8 @@ TAP and its crossing                ``tap_``
 ``sm_access`` passes every register access that is not a backdoor register to
 ``sm_reg_decode``, which hands it to one target by address: the repair unit
 for 0x200 to 0x23F and 0x300 to 0x4FF, the in-field engine for 0x240 to
-0x27F, ``sm_ecc_regs`` for 0x280 to 0x2FF, and the register file for every
-other offset. Each target has the
+0x27F, ``sm_ecc_regs`` for 0x280 to 0x2FF, ``sm_rom_regs`` for 0x500 to
+0x56F, and the register file for every other offset. Each target has the
 protocol of the register file. It takes an access in the cycle ``valid`` is
 high (it is always ready) and answers in the next cycle with ``rvalid``,
 ``rdata`` (0 unless a read hits) and ``err``.
@@ -834,7 +834,11 @@ TE_STATUS.FAIL, TE_FAIL_ADDR and the TE_FAIL interrupt. The register file takes
 ``rr_rom_enable`` for the START rules and ``rr_rom_fail`` with the candidate
 vectors ``sch_unsched`` and ``sch_qtimed`` for STATUS.PASS and the QTIMEOUT
 interrupt. The access manager decodes BD_ADDR.ROM and drives the ROM bits of
-``acc_dir_req``.
+``acc_dir_req``. Where TESTMODE or BD_ADDR names a RAM slot or a ROM that is
+not built, the register file and the access manager use the index 31, which
+matches no candidate, so that no quiesce is raised and the backdoor command is
+refused as one whose memory is not in test mode. In the four-slot build this
+keeps a RAM slot number from 4 up away from ROM 0, whose candidate is 4.
 
 11. TAP and its crossing
 ========================
