@@ -319,25 +319,18 @@ task automatic trm_check_end(trm_model_t m, bit [31:0] status, string what,
            $sformatf("%s: quiesce requests left high", what));
 endtask
 
-// Order of the sessions at the pins against the model's requests
+// Order of the session requests at the pins against the model's, a
+// timed-out memory included
 task automatic trm_check_order(trm_model_t m, string what);
-  int expected = 0;
-  foreach (m.requested[i]) if (!(m.requested[i].rom && m.rom_qtimed[m.requested[i].index]))
-    expected++;
-  if (trm_order.size() != expected)
-    tb_error($sformatf("%s: %0d transparent sessions at the pins, model has %0d", what,
-                       trm_order.size(), expected));
-  else begin
-    int k = 0;
-    foreach (m.requested[i]) begin
-      if (m.requested[i].rom && m.rom_qtimed[m.requested[i].index]) continue;
-      if (trm_order[k] != m.requested[i])
-        tb_error($sformatf("%s: session %0d is %s, expected %s", what, k,
-                           sm_ref_te_rom_pkg::te_member_name(trm_order[k]),
+  if (trm_order.size() != m.requested.size())
+    tb_error($sformatf("%s: %0d transparent session requests at the pins, model has %0d", what,
+                       trm_order.size(), m.requested.size()));
+  else
+    foreach (m.requested[i])
+      if (trm_order[i] != m.requested[i])
+        tb_error($sformatf("%s: session request %0d is %s, expected %s", what, i,
+                           sm_ref_te_rom_pkg::te_member_name(trm_order[i]),
                            sm_ref_te_rom_pkg::te_member_name(m.requested[i])));
-      k++;
-    end
-  end
 endtask
 
 // Model of a finished run from what the pins showed: a ROM pass is complete
