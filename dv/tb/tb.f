@@ -33,6 +33,8 @@ dv/checkers/sm_regfile_chk.sv
 dv/checkers/sm_repair_chk.sv
 dv/checkers/sm_reset_ctrl_chk.sv
 dv/checkers/sm_reset_start.sv
+dv/checkers/sm_rom_collar_chk.sv
+dv/checkers/sm_rom_regs_chk.sv
 dv/checkers/sm_sched_chk.sv
 dv/checkers/sm_seq_chk.sv
 dv/checkers/sm_tap_chk.sv
