@@ -12,6 +12,7 @@ rtl/sm_reg_target.v
 rtl/sm_rom.v
 rtl/sm_rf_prog.v
 rtl/sm_rf_testmode.v
+rtl/sm_rf_geom.v
 rtl/sm_regfile.v
 rtl/sm_ecc_regs.v
 rtl/sm_rom_regs.v
@@ -40,6 +41,7 @@ rtl/sm_collar.v
 rtl/sm_fail_cap.v
 rtl/sm_te_share.v
 rtl/sm_te_word.v
+rtl/sm_te_rom.v
 rtl/sm_tengine.v
 rtl/sm_bira.v
 rtl/sm_repair_entry.v

@@ -135,8 +135,8 @@ endfunction
 always @(posedge clk) begin
   trm_now++;
   if (trm_on && por_n === 1'b1 && rst_n === 1'b1) begin
-    bit any_engine = 1'b0;
-    bit in_pass    = 1'b0;
+    automatic bit any_engine = 1'b0;
+    automatic bit in_pass    = 1'b0;
 
     // ABORT accepted: the access phase of a TE_CTRL write with ABORT set
     if (apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 && apb_bus.pready === 1'b1 &&
@@ -159,11 +159,11 @@ always @(posedge clk) begin
     end
 
     for (int r = 0; r < TRM_ROMS; r++) begin
-      bit                   req   = rom_quiesce_req[r] === 1'b1;
-      bit                   func  = rom_req[r] === 1'b1 && rom_ready[r] === 1'b1;
-      bit                   en    = rom_mem_en[r] === 1'b1;
-      bit [SM_ADDR_W-1:0]   maddr = rom_mem_addr[r*SM_ADDR_W+:SM_ADDR_W];
-      bit [SM_ADDR_W-1:0]   faddr = rom_addr[r*SM_ADDR_W+:SM_ADDR_W];
+      automatic bit                 req   = rom_quiesce_req[r] === 1'b1;
+      automatic bit                 func  = rom_req[r] === 1'b1 && rom_ready[r] === 1'b1;
+      automatic bit                 en    = rom_mem_en[r] === 1'b1;
+      automatic bit [SM_ADDR_W-1:0] maddr = rom_mem_addr[r*SM_ADDR_W+:SM_ADDR_W];
+      automatic bit [SM_ADDR_W-1:0] faddr = rom_addr[r*SM_ADDR_W+:SM_ADDR_W];
 
       if (req && !trm_req_q[r]) begin
         if (rom_quiesce_mode[r] === 1'b1) begin
@@ -191,7 +191,7 @@ always @(posedge clk) begin
       end
 
       if (en && !func) begin
-        int index = trm_takes[r].size();
+        automatic int index = trm_takes[r].size();
         any_engine = 1'b1;
         if (!req)
           trm_error($sformatf("rom%0d engine read of word %0d without a quiesce request", r, maddr));
@@ -319,25 +319,18 @@ task automatic trm_check_end(trm_model_t m, bit [31:0] status, string what,
            $sformatf("%s: quiesce requests left high", what));
 endtask
 
-// Order of the sessions at the pins against the model's requests
+// Order of the session requests at the pins against the model's, a
+// timed-out memory included
 task automatic trm_check_order(trm_model_t m, string what);
-  int expected = 0;
-  foreach (m.requested[i]) if (!(m.requested[i].rom && m.rom_qtimed[m.requested[i].index]))
-    expected++;
-  if (trm_order.size() != expected)
-    tb_error($sformatf("%s: %0d transparent sessions at the pins, model has %0d", what,
-                       trm_order.size(), expected));
-  else begin
-    int k = 0;
-    foreach (m.requested[i]) begin
-      if (m.requested[i].rom && m.rom_qtimed[m.requested[i].index]) continue;
-      if (trm_order[k] != m.requested[i])
-        tb_error($sformatf("%s: session %0d is %s, expected %s", what, k,
-                           sm_ref_te_rom_pkg::te_member_name(trm_order[k]),
+  if (trm_order.size() != m.requested.size())
+    tb_error($sformatf("%s: %0d transparent session requests at the pins, model has %0d", what,
+                       trm_order.size(), m.requested.size()));
+  else
+    foreach (m.requested[i])
+      if (trm_order[i] != m.requested[i])
+        tb_error($sformatf("%s: session request %0d is %s, expected %s", what, i,
+                           sm_ref_te_rom_pkg::te_member_name(trm_order[i]),
                            sm_ref_te_rom_pkg::te_member_name(m.requested[i])));
-      k++;
-    end
-  end
 endtask
 
 // Model of a finished run from what the pins showed: a ROM pass is complete
@@ -865,7 +858,7 @@ task automatic test_rom_te_core_reset();
       while (count < 64 && (first_ready < 0 || ram_ready < 0)) begin
         @(posedge clk);
         if (first_ready < 0 && rom_ready[2] === 1'b1) first_ready = count;
-        if (ram_ready < 0 && func_ready[15] === 1'b1) ram_ready = count;
+        if (ram_ready < 0 && func_ready[S-1] === 1'b1) ram_ready = count;
         count++;
       end
     end
