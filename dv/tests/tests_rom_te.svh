@@ -69,6 +69,11 @@ function automatic trm_cfg_t trm_new_cfg(bit [15:0] ram_slots, bit [3:0] rom_slo
   return c;
 endfunction
 
+initial begin
+  if (sm_ref_te_rom_pkg::te_rom_self_check() != 0)
+    tb_error("in-field ROM reference model fails its self-check");
+end
+
 // ============================================================================
 // Monitor of the ROM pins
 // ============================================================================
