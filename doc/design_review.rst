@@ -361,19 +361,44 @@ G1    A ROM read in an in-field pass takes no ARM,   serious  Each ROM read is a
                                                                                                              ROM's quiesce request and acknowledgement.
                                                                                                              The collar's side is proved by ``p1_rom0``
                                                                                                              to ``p1_rom2`` and checked in
-                                                                                                             ``rom_collar`` (``rom_infield``). The
-                                                                                                             in-field side is not listed here yet.
-G2    An in-field ROM mismatch sits in the ROM       serious  The mismatch raises ``infield_alarm`` like a   Not yet: the alarm pin on an in-field ROM
-      window, and the alarm pin is the OR of TE_FAIL          RAM check mismatch (interface 18.8).           fail.
-      and LOAD_ERR, so a corrupt boot ROM never
-      raises the alarm.
-G3    Test mode and the backdoor address select a    minor    A ROM select beside the slot field, and        Not yet: backdoor reads of each ROM and a
-      RAM slot by a 4-bit field that slots 0 to 15            backdoor writes to a ROM refused with PSLVERR  refused write. The collar's backdoor read
-      use up, so no ROM can be read by the backdoor.          (interface 18.9).                              is checked in ``rom_collar``
+                                                                                                             ``rom_collar`` (``rom_infield``).
+                                                                                                             In-field: ``rom_te_last_read`` (a
+                                                                                                             read-indexed fault on the last read of ROM
+                                                                                                             2, which follows RAM slot 5 and ROM 1,
+                                                                                                             ``infield_alarm`` high in the cycle
+                                                                                                             ``irq`` rises for TE_DONE, the tokens
+                                                                                                             released only after that read has reached
+                                                                                                             the macro, and a control run with the
+                                                                                                             fault on the first read) and the in-field
+                                                                                                             pin monitor of
+                                                                                                             ``dv/tests/tests_rom_te.svh``, which fails
+                                                                                                             on an engine read without the quiesce
+                                                                                                             request of its ROM.
+G2    An in-field ROM mismatch sits in the ROM       serious  The mismatch raises ``infield_alarm`` like a   ``rom_te_alarm``: the pin stays low
+      window, and the alarm pin is the OR of TE_FAIL          RAM check mismatch (interface 18.8).           through a key-on ROM fail, rises with an
+      and LOAD_ERR, so a corrupt boot ROM never                                                              in-field ROM fail, stays high through
+      raises the alarm.                                                                                      reads, interrupt clears and a second
+                                                                                                             key-on fail, equals the OR of TE_FAIL,
+                                                                                                             ROM_TE_FAIL and LOAD_ERR at each read, and
+                                                                                                             falls with the next accepted TE START.
+                                                                                                             ``rom_te_last_read`` samples it in the
+                                                                                                             cycle ``irq`` rises.
+G3    Test mode and the backdoor address select a    minor    A ROM select beside the slot field, and        ``rom_backdoor``: reads of words 0, N_r-1,
+      RAM slot by a 4-bit field that slots 0 to 15            backdoor writes to a ROM refused with PSLVERR  a middle word and random words of each ROM
+      use up, so no ROM can be read by the backdoor.          (interface 18.9).                              over APB and the TAP, every word of ROM 2,
+                                                                                                             and WRITE, DECODE, PORT, an absent ROM, a
+                                                                                                             ROM not in test mode and a read while BUSY
+                                                                                                             each refused with BD_DATA unchanged and no
+                                                                                                             read at the macro. The collar's backdoor
+                                                                                                             read is checked in ``rom_collar``
                                                                                                              (``rom_test_reads``).
-G4    An in-field START with TE_SLOTS 0 and one ROM  minor    Refused only when neither list names a         Not yet: a ROM-only in-field run and a ROM
-      listed is refused, and the status cannot name           memory, and the status names ROMs (interface   owner that never acknowledges.
-      a ROM session or a timed-out ROM.                       18.8).
+G4    An in-field START with TE_SLOTS 0 and one ROM  minor    Refused only when neither list names a         ``rom_te_only`` (TE_SLOTS 0 with ROM lists
+      listed is refused, and the status cannot name           memory, and the status names ROMs (interface   0x7 and 0x6, TE_STATUS.SLOT and
+      a ROM session or a timed-out ROM.                       18.8).                                         TE_STATUS.ROM read during each pass),
+                                                                                                             ``rom_te_qtimeout`` (a ROM owner that
+                                                                                                             never acknowledges, first, last and after
+                                                                                                             a RAM slot, named by the status) and
+                                                                                                             ``rom_te_refusals``.
 G5    ABORT in a ROM session compares the partial    minor    Only a complete stream is compared, and the    Key-on: ``rom_abort`` (ABORT in the
       stream and sets a fail bit on a good ROM.               done bit follows SLOT_DONE (interface 18.6).   quiesce and token waits, at the first
                                                                                                              read, in the up sweep, at the turn, around
@@ -381,38 +406,67 @@ G5    ABORT in a ROM session compares the partial    minor    Only a complete st
                                                                                                              passes, on good and faulty ROMs) and
                                                                                                              ``rom_core_reset`` (rst_n alone at six
                                                                                                              stages). The collar's side is checked in
-                                                                                                             ``rom_collar`` (``rom_cut_streams``). The
-                                                                                                             in-field side is not listed here yet.
+                                                                                                             ``rom_collar`` (``rom_cut_streams``).
+                                                                                                             In-field: ``rom_te_abort`` (ABORT before
+                                                                                                             the grant, after 1, 256, 510, 511 and 512
+                                                                                                             of the 512 reads of ROM 2 and at the
+                                                                                                             request of a second ROM, on a good and on
+                                                                                                             a faulty ROM) and ``rom_te_core_reset``
+                                                                                                             (rst_n alone in a pass, then a pass with
+                                                                                                             the model's signature from 0xFFFFFFFF).
 G6    With LOOPS 2 and a fault in the first pass     minor    ROM_SIG keeps the first failing signature of   ``rom_loops``: LOOPS 2 with a pass-indexed
       only, the measured register shows the good              the run (interface 18.6).                      fault in pass 1 only, then in pass 2 only,
       second signature beside a set fail bit.                                                                and LOOPS 3 with faults in passes 1 and 3,
                                                                                                              ROM_SIG against the model's first failing
                                                                                                              signature.
-G7    ROMs enabled at reset make a START of software serious  ROM_CFG resets with ENABLE clear (interface    Not yet: ``regs_start_refusal`` and
-      written for the RAM slots test the ROMs                 18.7).                                         ``regs_reset_values`` with the ROM window.
-      against an expected signature of 0, so a good
-      part fails.
+G7    ROMs enabled at reset make a START of software serious  ROM_CFG resets with ENABLE clear (interface    ``regs_reset_values`` (ROM_CFG reads 0x001
+      written for the RAM slots test the ROMs                 18.7).                                         after power-on), ``regs_start_refusal``
+      against an expected signature of 0, so a good                                                          (START with no RAM slot enabled still
+      part fails.                                                                                            refused), ``rom_regs`` (reset values after
+                                                                                                             por_n and rst_n) and ``rom_start_rules``.
 G8    The ABORT rule of a ROM session and the table  minor    One rule: a stream whose reads have all been   ``rom_abort``: ABORT with two, one and no
       of meetings disagreed on a session whose last           issued when the ABORT takes effect is          reads left at the pins and after the last
       read was issued before the ABORT.                       compared (interface 18.6, 18.10).              read. A stream read whole at the pins
                                                                                                              before the write must be compared, and one
                                                                                                              three or more reads short must not be.
-G9    ROM_EXP could be written during an in-field    minor    ROM_EXP and ROM_CFG are locked in both         Not yet: ROM registers written during both
-      pass, so the compare depended on the timing of          engines' runs (interface 18.7).                kinds of run.
-      an APB write.
-G10   An in-field pass overwrote a key-on failing    minor    In-field passes write ROM_TE_SIG, key-on       Not yet: a key-on fail followed by a good
-      signature while ROM_FAIL stayed set.                    passes ROM_SIG (interface 18.7).               in-field pass.
+                                                                                                             In-field: ``rom_te_abort`` with the ABORT
+                                                                                                             written after 510, 511 and 512 reads at
+                                                                                                             the pins. A pass whose 512 reads all
+                                                                                                             reached the pins is compared and one read
+                                                                                                             short is not. Both sides were met in the
+                                                                                                             run (511 and 512 reads).
+G9    ROM_EXP could be written during an in-field    minor    ROM_EXP and ROM_CFG are locked in both         ``rom_regs``: ROM_CFG and ROM_EXP written
+      pass, so the compare depended on the timing of          engines' runs (interface 18.7).                over APB and the TAP during a March run
+      an APB write.                                                                                          and during an in-field pass, each refused
+                                                                                                             and unchanged. ``rom_te_refusals`` does
+                                                                                                             the same over APB.
+G10   An in-field pass overwrote a key-on failing    minor    In-field passes write ROM_TE_SIG, key-on       ``rom_te_alarm``: a key-on fail of ROM 2,
+      signature while ROM_FAIL stayed set.                    passes ROM_SIG (interface 18.7).               an in-field fail and a second key-on fail,
+                                                                                                             then a good in-field pass, after which
+                                                                                                             ROM_FAIL and ROM_SIG still hold the key-on
+                                                                                                             failing signature and ROM_TE_SIG the good
+                                                                                                             one. ``rom_start_rules``: START clears
+                                                                                                             ROM_SIG and leaves ROM_TE_SIG.
 G11   Dropping ``rom_ready`` in the cycle of the     minor    ``rom_ready`` is low in the macro cycle of an  ``rom_collar`` (``rom_infield``: a mission
       engine's take let a mission read meet the               in-field read (interface 18.8).                request after each take waits exactly one
-      engine's read at the macro one cycle later.                                                            cycle), ``sm_rom_collar_chk``.
-G12   The in-field pass time ignored the peak of one minor    The pass time is ``2*N_r*max(W/N, 2)`` cycles  Not yet: in-field ROM pass time.
-      read every 2 cycles.                                    (interface 18.8).
+      engine's read at the macro one cycle later.                                                            cycle), ``sm_rom_collar_chk``. At the top
+                                                                                                             ``rom_te_traffic``: owners reading every
+                                                                                                             cycle and at random rates on ROMs of read
+                                                                                                             latency 1 and 2, each request served
+                                                                                                             within one cycle, and ``rom_ready`` low in
+                                                                                                             transparent mode only in the macro cycle
+                                                                                                             of an engine read.
+G12   The in-field pass time ignored the peak of one minor    The pass time is ``2*N_r*max(W/N, 2)`` cycles  ``rom_te_only`` prints each pass time
+      read every 2 cycles.                                    (interface 18.8).                              beside ``2*N_r*max(W/N, 2)`` and fails on
+                                                                                                             any read taken outside the share or any
+                                                                                                             cycle inside a pass in which the share
+                                                                                                             allowed a read that was not taken.
 G13   The CRC prose named no input reflection while  minor    The bit-serial step defines the signature, and ``rom_collar`` (the reference model's
       the step feeds bit 0 first, so software taking          the text says how it relates to zlib's CRC-32  self-check of the worked example and of
       a catalogue CRC computed another value.                 (interface 18.3).                              zlib's byte-wise register at four widths),
                                                                                                              ``rom_sig_good`` at the top, and the
                                                                                                              deliberate test bug T5 (a dropped x^26
                                                                                                              tap), which ``rom_sig_good`` fails.
-G14   The alarm rule of section 12 did not name the  minor    Interface 18.8 replaces the alarm rule of      Not yet: as G2.
+G14   The alarm rule of section 12 did not name the  minor    Interface 18.8 replaces the alarm rule of      As G2.
       ROM fail bits.                                          section 12.
 ===== ============================================== ======== ============================================== ==========================================
