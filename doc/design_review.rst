@@ -344,8 +344,7 @@ the feature above the ROM collar was written. The session bound of 2N + 48
 cycles, the CRC claim (a primitive polynomial and streams of at most
 2,359,296 bits), the XOR network of 61 inputs at most at 72 bits and the
 in-field time of 262,144 cycles for the largest ROM at 8 in 64 were
-recomputed and held. A row that says "Not yet" names the test that will
-cover it.
+recomputed and held.
 
 ===== ============================================== ======== ============================================== ==========================================
 Row   Failing case                                   Severity Fix                                            Covered by
