@@ -47,7 +47,7 @@ team changes per technology.
 Unit                                 Modules
 ==================================== ==================================================
 APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
-                                     ``sm_rom``
+                                     ``sm_rf_testmode``, ``sm_rf_geom``, ``sm_rom``
 Access manager and backdoor          ``sm_access``, ``sm_reg_decode``,
                                      ``sm_reg_target``
 ECC registers                        ``sm_ecc_regs``
@@ -65,7 +65,7 @@ Redundancy analyzer (per slot)       ``sm_bira``
 Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``,
                                      ``sm_repair_entry``
 Transparent in-field engine          ``sm_tengine``, ``sm_te_word``,
-                                     ``sm_te_share``
+                                     ``sm_te_share``, ``sm_te_rom``
 ROM collar and registers             ``sm_rom_slots``, ``sm_rom_collar``,
                                      ``sm_rom_sig``, ``sm_rom_regs``
 Reset sequencing                     ``sm_reset_ctrl``
@@ -488,8 +488,8 @@ TAP and its crossing                ``tap_``
 ``sm_access`` passes every register access that is not a backdoor register to
 ``sm_reg_decode``, which hands it to one target by address: the repair unit
 for 0x200 to 0x23F and 0x300 to 0x4FF, the in-field engine for 0x240 to
-0x27F, ``sm_ecc_regs`` for 0x280 to 0x2FF, and the register file for every
-other offset. Each target has the
+0x27F, ``sm_ecc_regs`` for 0x280 to 0x2FF, ``sm_rom_regs`` for 0x500 to
+0x56F, and the register file for every other offset. Each target has the
 protocol of the register file. It takes an access in the cycle ``valid`` is
 high (it is always ready) and answers in the next cycle with ``rvalid``,
 ``rdata`` (0 unless a read hits) and ``err``.
@@ -856,7 +856,11 @@ TE_STATUS.FAIL, TE_FAIL_ADDR and the TE_FAIL interrupt. The register file takes
 ``rr_rom_enable`` for the START rules and ``rr_rom_fail`` with the candidate
 vectors ``sch_unsched`` and ``sch_qtimed`` for STATUS.PASS and the QTIMEOUT
 interrupt. The access manager decodes BD_ADDR.ROM and drives the ROM bits of
-``acc_dir_req``.
+``acc_dir_req``. Where TESTMODE or BD_ADDR names a RAM slot or a ROM that is
+not built, the register file and the access manager use the index 31, which
+matches no candidate, so that no quiesce is raised and the backdoor command is
+refused as one whose memory is not in test mode. In the four-slot build this
+keeps a RAM slot number from 4 up away from ROM 0, whose candidate is 4.
 
 11. TAP and its crossing
 ========================
@@ -979,3 +983,24 @@ of the RESTORE's macro cycle, with the ARM take itself also pulling the
 output low. The session ends when the level is high and no further word
 is due. The run then waits in its finish state until no compare is pending
 and no record waits before it sets DONE and clears BUSY.
+
+The ROMs of ROM_TE_SLOTS are picked after the last RAM slot of the list, and
+``sess_slot`` then carries the candidate index ``S + r``. ``sm_te_rom`` runs
+the pass. It raises ``sig_init`` in the first request cycle of the session,
+before any read can be taken, and then takes one ``SM_DOP_SREAD`` read per
+share slot, stepping the address up to ``N_r-1`` and back down to 0. The
+address and direction are held across a hold, so the pass goes on at the
+next word after the new grant. Its takes enter the same share window as the
+word pipeline's, through the share module inside ``sm_te_word``. A four-stage
+delay line of the takes marks the reads not yet in the collar's ``S``, and the
+word-idle level is low while it holds a read or a read is being taken.
+
+The compare is raised in the first cycle in which every read has been taken
+and the delay line is empty, one cycle after the last read's ``dir_rvalid``.
+``sig_done`` and ``sig_fail`` of that ROM are registered in the next cycle,
+which gives the TE_FAIL event and the fail status, and the session ends in
+the cycle after that, so ROM_TE_FAIL and ROM_TE_SIG are final before the
+session's quiesce falls. On ABORT a pass whose every read was taken still
+waits for its compare, and any other pass ends as soon as its reads have
+returned, with no compare. The ROM outcome never sets TE_FAIL or the
+engine's alarm, which stay those of the RAM slots, and no record is made.
