@@ -363,8 +363,8 @@ package sm_ref_te_rom_pkg;
       $display("FAIL TE ROM model: TE START with PORT 3 allowed");
     end
     c.port      = 0;
-    c.ram_slots = 16'h0010;
-    c.ram_enable[4] = 1'b1;
+    c.ram_slots     = 16'h0002;
+    c.ram_enable[1] = 1'b1;
     c.rom_slots = 4'b1111;
     for (int r = 0; r < SM_ROM_MAX; r++) c.rom_enable[r] = 1'b1;
     c.requests(list);
