@@ -4,27 +4,24 @@
 package sm_ref_te_rom_pkg;
 
   import sm_ref_rom_pkg::*;
+  import sm_ref_te_pkg::TE_ST_DONE;
+  import sm_ref_te_pkg::TE_ST_FAIL;
+  import sm_ref_te_pkg::TE_ST_ABORTED;
+  import sm_ref_te_pkg::TE_ST_SLOT_LSB;
+  import sm_ref_te_pkg::TE_PORT_RSVD;
 
 `include "sm_defs.vh"
 `include "sm_config.vh"
 
   // ==========================================================================
-  // Register fields
+  // Register fields the ROM slots add
   // ==========================================================================
   // Written out from the interface text, not taken from the include files
-  localparam int TE_ROM_STATUS_BUSY    = 0;
-  localparam int TE_ROM_STATUS_DONE    = 1;
-  localparam int TE_ROM_STATUS_FAIL    = 2;
-  localparam int TE_ROM_STATUS_ABORTED = 3;
-  localparam int TE_ROM_STATUS_SLOT    = 8;
   localparam int TE_ROM_STATUS_ROM     = 12;
-
   localparam int TE_ROM_ADDR_SLOT      = 21;
   localparam int TE_ROM_ADDR_ROM       = 26;
   localparam int TE_ROM_ADDR_VALID     = 31;
-
   localparam int TE_ROM_SHARE_MAX      = 16;
-  localparam int TE_ROM_PORT_RESERVED  = 3;
 
   // One memory of the in-field lists
   typedef struct {
@@ -96,7 +93,7 @@ package sm_ref_te_rom_pkg;
       for (int r = 0; r < SM_ROM_MAX; r++)
         if (roms[r] && (!rom_enable[r] || rom_weight[r] > budget)) return 0;
       if (share_n == 0 || share_n > TE_ROM_SHARE_MAX || share_w < share_n) return 0;
-      if (port == TE_ROM_PORT_RESERVED) return 0;
+      if (port == TE_PORT_RSVD) return 0;
       return 1;
     endfunction
 
@@ -195,11 +192,11 @@ package sm_ref_te_rom_pkg;
 
     function bit [31:0] status_word();
       bit [31:0] v = '0;
-      v[TE_ROM_STATUS_DONE]      = 1'b1;
-      v[TE_ROM_STATUS_FAIL]      = any_fail();
-      v[TE_ROM_STATUS_ABORTED]   = aborted;
-      v[TE_ROM_STATUS_SLOT+:4]   = 4'(last.index);
-      v[TE_ROM_STATUS_ROM]       = last.rom;
+      v[TE_ST_DONE]          = 1'b1;
+      v[TE_ST_FAIL]          = any_fail();
+      v[TE_ST_ABORTED]       = aborted;
+      v[TE_ST_SLOT_LSB+:4]   = 4'(last.index);
+      v[TE_ROM_STATUS_ROM]   = last.rom;
       return v;
     endfunction
 

@@ -757,27 +757,25 @@ endtask
 
 // A ROM owner that never acknowledges
 task automatic test_rom_te_qtimeout();
-  struct {
-    bit [15:0] ram;
-    bit [3:0]  roms;
-    bit [3:0]  never;
-  } cases[3] = '{'{16'h0, 4'h6, 4'h4}, '{16'h0, 4'h6, 4'h2}, '{16'h0020, 4'h2, 4'h2}};
+  bit [15:0] case_ram[3]   = '{16'h0, 16'h0, 16'h0020};
+  bit [3:0]  case_roms[3]  = '{4'h6, 4'h6, 4'h2};
+  bit [3:0]  case_never[3] = '{4'h4, 4'h2, 4'h2};
   reg_write(SM_REG_QTIMEOUT, 32'd48);
   for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
-  foreach (cases[k]) begin
-    trm_cfg_t   c = trm_new_cfg(cases[k].ram, cases[k].roms, 16, 16);
+  foreach (case_ram[k]) begin
+    trm_cfg_t   c = trm_new_cfg(case_ram[k], case_roms[k], 16, 16);
     trm_model_t m = new();
     bit [31:0]  status;
     bit [31:0]  keyon_qtimed;
     bit [3:0]   slot_seen;
     string      what = $sformatf("RAM list %04h, ROM list %01h, rom owners %01h never acknowledge",
-                                 cases[k].ram, cases[k].roms, cases[k].never);
+                                 case_ram[k], case_roms[k], case_never[k]);
     trm_program_roms(c);
     reg_read(SM_REG_ROM_QTIMED, keyon_qtimed);
     trm_launch(c, what, 1'b0);
-    rom_owners_set(1'b1, cases[k].never, '0);
+    rom_owners_set(1'b1, case_never[k], '0);
     trm_follow(c, what, status, slot_seen);
-    trm_model_run(c, m, cases[k].never);
+    trm_model_run(c, m, case_never[k]);
     trm_check_end(m, status, what);
     trm_check_order(m, what);
     reg_check(SM_REG_ROM_QTIMED, keyon_qtimed, {what, ": key-on ROM_QTIMED"});
