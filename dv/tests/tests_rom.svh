@@ -976,5 +976,52 @@ task automatic rom_fault_detect(int first_index, int parts, int part, ref int to
   for (int n = 0; n < ROM_FD_CLASSES; n++)
     $display("fault class %s detected %3d of %3d", march_pad(rom_fd_class_name(n), 38),
              det_class[n], tot_class[n]);
+
+  // One fault of each class in ROM 2, in an in-field pass at 16 in 16
+  foreach (tot_class[n]) begin
+    tot_class[n] = 0;
+    det_class[n] = 0;
+  end
+  for (int cls = 0; cls < ROM_FD_CLASSES && R > 2; cls++) begin
+    sm_ref_te_rom_pkg::sm_ref_te_rom_cfg   c;
+    sm_ref_te_rom_pkg::sm_ref_te_rom_model m;
+    rom_fault_t                            placed;
+    rom_sig_t                              model_sig;
+    rom_sig_t                              good;
+    bit [31:0]                             fail;
+    bit [31:0]                             sig;
+
+    if (!march_in_part(first_index + rom_runs + cls, parts, part)) continue;
+    good = node.rom_stores[2].good_signature();
+    for (int draw = 0; draw < 64; draw++) begin
+      node.rom_stores[2].clear_faults();
+      placed = rom_fd_draw(2, cls);
+      node.rom_stores[2].add_fault(placed);
+      model_sig = node.rom_stores[2].session_signature(rom_words(2), 1);
+      if (model_sig != good) break;
+      inactive_draws++;
+    end
+    c = trm_new_cfg(16'h0, 4'b0100, 16, 16);
+    m = new();
+    trm_program_roms(c);
+    trm_run(c, m, $sformatf("in-field %s", rom_fd_class_name(cls)));
+    reg_read(SM_REG_ROM_TE_FAIL, fail);
+    reg_read(slot_reg(SM_REG_ROM_TE_SIG, 2), sig);
+    total++;
+    tot_class[cls]++;
+    if (fail[2]) begin
+      found++;
+      det_class[cls]++;
+    end else misses.push_back($sformatf("rom2 in-field %s", rom_fault_name(placed)));
+    if (sig == model_sig && fail[2] == (model_sig != good)) agree++;
+    else
+      tb_error($sformatf("rom2 in-field %s: ROM_TE_SIG %08h FAIL %b, model %08h",
+                         rom_fault_name(placed), sig, fail[2], model_sig));
+    node.rom_stores[2].clear_faults();
+  end
+  for (int n = 0; n < ROM_FD_CLASSES; n++)
+    $display("fault class %s detected %3d of %3d",
+             march_pad({rom_fd_class_name(n), ", in-field"}, 38), det_class[n], tot_class[n]);
   $display("ROM fault placement: %0d inactive draws taken again", inactive_draws);
+  rom_owners_set(1'b0);
 endtask
