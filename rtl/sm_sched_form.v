@@ -84,11 +84,13 @@ module sm_sched_form (
   // ==========================================================================
   // ROM candidates have no fold, and the fold rule never reaches them
   // because a ROM session holds ROMs only. The candidate field can name more
-  // entries than the list holds, so the pending set is padded with zeros
-  // and the pick never takes an absent one.
-  wire [C*SM_FOLD_W-1:0] sch_cfg_fold;
-  wire [PAD-1:0]         sch_cfg_rom;
-  wire [PAD-1:0]         sch_pending_pad;
+  // entries than the list holds, so every vector that the scan reads is
+  // padded with zeros and the pick never takes an absent entry.
+  wire [PAD*SM_FOLD_W-1:0]   sch_cfg_fold;
+  wire [PAD-1:0]             sch_cfg_rom;
+  wire [PAD-1:0]             sch_pending_pad;
+  wire [PAD*SM_WEIGHT_W-1:0] sch_weight_pad = {{((PAD - C) * SM_WEIGHT_W) {1'b0}}, slot_weight};
+  wire [PAD*SM_GROUP_W-1:0]  sch_group_pad = {{((PAD - C) * SM_GROUP_W) {1'b0}}, slot_group};
 
   genvar cfg_cand;
   generate
@@ -103,6 +105,7 @@ module sm_sched_form (
         assign sch_cfg_rom[cfg_cand] = 1'b1;
         assign sch_pending_pad[cfg_cand] = sch_pending_q[cfg_cand];
       end else begin : g_none
+        assign sch_cfg_fold[cfg_cand*SM_FOLD_W+:SM_FOLD_W] = {SM_FOLD_W{1'b0}};
         assign sch_cfg_rom[cfg_cand] = 1'b0;
         assign sch_pending_pad[cfg_cand] = 1'b0;
       end
@@ -161,8 +164,8 @@ module sm_sched_form (
   // Scan: one candidate per cycle, once around from the first member
   // ==========================================================================
   wire [SM_CAND_W-1:0]            sch_cand_slot     = sch_cand_q;
-  wire [SM_WEIGHT_W-1:0]          sch_cand_weight   = slot_weight[sch_cand_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
-  wire [SM_GROUP_W-1:0]           sch_cand_group    = slot_group[sch_cand_slot*SM_GROUP_W+:SM_GROUP_W];
+  wire [SM_WEIGHT_W-1:0]          sch_cand_weight   = sch_weight_pad[sch_cand_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
+  wire [SM_GROUP_W-1:0]           sch_cand_group    = sch_group_pad[sch_cand_slot*SM_GROUP_W+:SM_GROUP_W];
   wire [SM_FOLD_W-1:0]            sch_cand_fold     = sch_cfg_fold[sch_cand_slot*SM_FOLD_W+:SM_FOLD_W];
   wire                            sch_cand_rom      = sch_cfg_rom[sch_cand_slot];
   wire [C-1:0]                    sch_cand_onehot   = {{(C - 1) {1'b0}}, 1'b1} << sch_cand_slot;

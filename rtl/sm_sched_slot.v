@@ -33,6 +33,7 @@ module sm_sched_slot (
   `include "sm_defs.vh"
 
   localparam C = SM_CANDS;
+  localparam PAD = 1 << SM_CAND_W;
 
   // verilog_format: off (port table)
   input  wire                     clk;
@@ -96,12 +97,14 @@ module sm_sched_slot (
   reg  [23:0]                     sch_te_held_q;
   reg                             sch_te_drop_q;
 
+  // A candidate index can name entries past the list, which weigh nothing.
+  wire [PAD*SM_WEIGHT_W-1:0]      sch_te_weight_pad = {{((PAD - C) * SM_WEIGHT_W) {1'b0}}, slot_weight};
   wire [C-1:0]                    sch_te_onehot    = {{(C - 1) {1'b0}}, 1'b1} << sch_te_slot_q;
   wire                            sch_te_ack       = |(sch_te_onehot & quiesce_ack);
   wire                            sch_te_timeout   = ({1'b0, sch_te_count_q} + 17'd1) >= {1'b0, qtimeout};
   wire                            sch_te_limit     = (hold_limit != 24'd0) &&
                                                      (({1'b0, sch_te_held_q} + 25'd1) >= {1'b0, hold_limit});
-  wire [SM_WEIGHT_W-1:0]          sch_te_weight    = slot_weight[te_sess_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
+  wire [SM_WEIGHT_W-1:0]          sch_te_weight    = sch_te_weight_pad[te_sess_slot*SM_WEIGHT_W+:SM_WEIGHT_W];
   wire                            sch_te_tok_phase = (sch_te_state_q == T_TOKEN) ||
                                                      (sch_te_state_q == T_LIVE) ||
                                                      (sch_te_state_q == T_HOLD) ||
