@@ -373,7 +373,7 @@ collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0  
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
 seq        clk   16,372  270,536   +5.419     +0.418    +8.481     +0.140    0   228
-sched      clk   5,570   73,273    +3.800     +0.455    +5.663     +0.185    0   140
+sched      clk   6,438   84,620    +3.920     +0.427    +5.609     +0.175    0   81
 regfile    clk   7,984   112,146   +4.105     +0.469    +5.198     +0.160    0   245
 repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   359
 fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
@@ -405,13 +405,16 @@ manager's slot-kind vectors were then moved into local constants, and
 table. The row ``top4`` was laid out once more after that step as well, with
 ``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures with the
 run time of the table. The rows
-``bira0``, ``bira3``, ``seq``, ``sched``, ``regfile``, ``repair``,
+``bira0``, ``bira3``, ``seq``, ``regfile``, ``repair``,
 ``fail_cap``, ``tengine``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
 side by side with ``PNR_CORES=2``. None of their RTL files changed after
 that run, so their figures hold for the final RTL. Of these units only the
 register file has RTL files that changed with the ECC slots, and the other
-eleven gave the cells, area and slacks of release 1.0 again. The run times
+ten gave the cells, area and slacks of release 1.0 again. The row ``sched``
+was laid out again after the scheduler took the candidate list of RAM and
+ROM slots, by ``make pnr`` with ``PNR_UNITS=sched`` and ``PNR_CORES=2`` on a
+machine shared with other jobs. The run times
 depend on the load of the machine, which fell during the last runs.
 
 The whole block's worst setup path at both corners runs from the read data
