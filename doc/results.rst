@@ -377,7 +377,7 @@ sched      clk   5,570   73,273    +3.800     +0.455    +5.663     +0.185    0  
 regfile    clk   7,984   112,146   +4.105     +0.469    +5.198     +0.160    0   245
 repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   359
 fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
-tengine    clk   6,868   84,526    +4.845     +0.436    +5.514     +0.168    0   102
+tengine    clk   7,289   89,726    +3.644     +0.397    +5.012     +0.167    0   78
 access     clk   3,942   39,485    +3.834     +0.405    +5.077     +0.176    0   536
 apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
 tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   75
@@ -413,6 +413,12 @@ that run, so their figures hold for the final RTL. Of these units only the
 register file has RTL files that changed with the ECC slots, and the other
 eleven gave the cells, area and slacks of release 1.0 again. The run times
 depend on the load of the machine, which fell during the last runs.
+
+The row ``tengine`` was laid out again after the in-field engine gained its
+ROM passes, by ``make pnr`` with ``PNR_UNITS=tengine`` and ``PNR_CORES=2`` on
+a machine shared with other jobs. It grew from 6,868 to 7,289 cells, and its
+worst setup path at both corners now runs from ``reg_addr`` to the TE START
+pulse ``te_start``, an output of the unit.
 
 The whole block's worst setup path at both corners runs from the read data
 of the ECC slot 0 (``mem_rdata``) through its decoder to the corrected flag
