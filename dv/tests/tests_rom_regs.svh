@@ -408,7 +408,7 @@ endtask
 // ----------------------------------------------------------------------------
 // Cycles from the release of a reset until rom_ready and the ready of an idle
 // RAM slot are high again, -1 when not within the limit
-task automatic rrg_ready_after(string kind, output int rom_rise[SM_ROM_MAX], output int ram_rise);
+task automatic rrg_ready_after(int kind, output int rom_rise[SM_ROM_MAX], output int ram_rise);
   int count = 0;
   bit low_seen[SM_ROM_MAX];
   foreach (rom_rise[r]) begin
@@ -417,11 +417,11 @@ task automatic rrg_ready_after(string kind, output int rom_rise[SM_ROM_MAX], out
   end
   ram_rise = -1;
   case (kind)
-    "por": begin
+    RRG_POR: begin
       @(negedge por_n);
       wait (por_n === 1'b1);
     end
-    "rst": begin
+    RRG_RST: begin
       @(negedge rst_n);
       wait (rst_n === 1'b1);
     end
@@ -436,32 +436,44 @@ task automatic rrg_ready_after(string kind, output int rom_rise[SM_ROM_MAX], out
   end
 endtask
 
-task automatic rrg_pulse(string kind);
+task automatic rrg_pulse(int kind);
   real assert_ns  = real'($urandom_range(1400, 100)) / 100.0;
   real release_ns = real'($urandom_range(1400, 100)) / 100.0;
   case (kind)
-    "por":   pulse_por(4, assert_ns, release_ns);
-    "rst":   pulse_rst(4, assert_ns, release_ns);
+    RRG_POR: pulse_por(4, assert_ns, release_ns);
+    RRG_RST: pulse_rst(4, assert_ns, release_ns);
     default: pulse_trst(3, assert_ns * 4.0, release_ns * 4.0);
   endcase
 endtask
 
 // rom_ready low while por_n is low, and equal to the ready of an idle RAM
 // slot around a core reset, checked every cycle
-string       rrg_watch = "";
+localparam int RRG_POR  = 1;
+localparam int RRG_RST  = 2;
+localparam int RRG_TRST = 3;
+
+int          rrg_watch;
 int unsigned rrg_ready_in_reset;
 
 always @(posedge clk)
   for (int r = 0; r < SM_ROMS; r++)
     case (rrg_watch)
-      "por":  if (por_n !== 1'b1 && rom_ready[r] !== 1'b0) rrg_ready_in_reset++;
-      "rst":  if (rom_ready[r] !== func_ready[S-1]) rrg_ready_in_reset++;
-      "trst": if (rom_ready[r] !== 1'b1) rrg_ready_in_reset++;
+      RRG_POR:  if (por_n !== 1'b1 && rom_ready[r] !== 1'b0) rrg_ready_in_reset++;
+      RRG_RST:  if (rom_ready[r] !== func_ready[S-1]) rrg_ready_in_reset++;
+      RRG_TRST: if (rom_ready[r] !== 1'b1) rrg_ready_in_reset++;
       default: ;
     endcase
 
+function automatic string rrg_kind_name(int kind);
+  case (kind)
+    RRG_POR:  return "por";
+    RRG_RST:  return "rst";
+    default:  return "trst";
+  endcase
+endfunction
+
 task automatic test_rom_reset_first_access();
-  string kinds[3] = '{"por", "rst", "trst"};
+  int kinds[3] = '{RRG_POR, RRG_RST, RRG_TRST};
   for (int r = 0; r < SM_ROMS; r++) trm_clear_faults(r);
 
   foreach (kinds[k]) begin
@@ -479,18 +491,18 @@ task automatic test_rom_reset_first_access();
       rrg_pulse(kinds[k]);
       rrg_ready_after(kinds[k], rom_rise, ram_rise);
     join
-    rrg_watch = "";
+    rrg_watch = 0;
     tb_check(rrg_ready_in_reset == 0,
-             $sformatf("%s: rom_ready high under por_n, or unlike func_ready of RAM slot S-1, in %0d cycles",
-                       kinds[k], rrg_ready_in_reset));
+             $sformatf("%s: rom_ready high under por_n, or unlike func_ready of the last RAM slot, in %0d cycles",
+                       rrg_kind_name(kinds[k]), rrg_ready_in_reset));
     for (int r = 0; r < SM_ROMS; r++) begin
-      tb_note($sformatf("%s: rom%0d ready %0d cycles after the release, RAM slot S-1 %0d", kinds[k],
+      tb_note($sformatf("%s: rom%0d ready %0d cycles after the release, the last RAM slot %0d", rrg_kind_name(kinds[k]),
                         r, rom_rise[r], ram_rise));
-      if (kinds[k] == "rst")
+      if (kinds[k] == RRG_RST)
         tb_check(rom_rise[r] == ram_rise && rom_rise[r] >= 0,
                  $sformatf("rst: rom%0d ready %0d cycles after the release, RAM slot %0d", r,
                            rom_rise[r], ram_rise));
-      else if (kinds[k] == "trst")
+      else if (kinds[k] == RRG_TRST)
         tb_check(rom_rise[r] == 0, $sformatf("trst: rom%0d not ready after the TAP reset", r));
       else
         tb_check(rom_rise[r] >= 0, $sformatf("por: rom%0d not ready within 64 cycles", r));
@@ -498,10 +510,10 @@ task automatic test_rom_reset_first_access();
     wait_clk(8);
     for (int r = 0; r < SM_ROMS; r++)
       tb_check(node.rom_owners[r].reads > reads_before[r] + 4,
-               $sformatf("%s: rom%0d owner reads not served after the reset", kinds[k], r));
+               $sformatf("%s: rom%0d owner reads not served after the reset", rrg_kind_name(kinds[k]), r));
     rom_owners_set(1'b0);
     rom_owners_drain();
-    if (kinds[k] == "por") wait_fuse_quiet();
+    if (kinds[k] == RRG_POR) wait_fuse_quiet();
 
     // in mid ROM session
     begin
@@ -520,26 +532,26 @@ task automatic test_rom_reset_first_access();
         rrg_pulse(kinds[k]);
         rrg_ready_after(kinds[k], rom_rise, ram_rise);
       join
-      if (kinds[k] == "trst") begin
+      if (kinds[k] == RRG_TRST) begin
         wait_done(20000, ok);
         reg_check(SM_REG_ROM_DONE, 32'h4, "trst in a ROM session: ROM_DONE");
         reg_check(slot_reg(SM_REG_ROM_SIG, 2), trm_expected_sig(2),
                   "trst in a ROM session: ROM_SIG2");
       end else begin
         wait_clk(8);
-        if (kinds[k] == "por") wait_fuse_quiet();
+        if (kinds[k] == RRG_POR) wait_fuse_quiet();
         tb_check(rom_quiesce_req === '0 && run_done === 1'b0,
-                 $sformatf("%s in a ROM session: request or DONE after the reset", kinds[k]));
-        reg_check(SM_REG_ROM_DONE, 32'h0, $sformatf("%s in a ROM session: ROM_DONE", kinds[k]));
-        reg_check(SM_REG_ROM_FAIL, 32'h0, $sformatf("%s in a ROM session: ROM_FAIL", kinds[k]));
+                 $sformatf("%s in a ROM session: request or DONE after the reset", rrg_kind_name(kinds[k])));
+        reg_check(SM_REG_ROM_DONE, 32'h0, $sformatf("%s in a ROM session: ROM_DONE", rrg_kind_name(kinds[k])));
+        reg_check(SM_REG_ROM_FAIL, 32'h0, $sformatf("%s in a ROM session: ROM_FAIL", rrg_kind_name(kinds[k])));
         reg_check(slot_reg(SM_REG_ROM_SIG, 2), 32'h0,
-                  $sformatf("%s in a ROM session: ROM_SIG2", kinds[k]));
+                  $sformatf("%s in a ROM session: ROM_SIG2", rrg_kind_name(kinds[k])));
       end
       tb_check(rom_rise[1] >= 0, $sformatf("%s in a ROM session: rom1 not ready after it",
-                                           kinds[k]));
+                                           rrg_kind_name(kinds[k])));
       rom_owners_set(1'b0);
       rom_owners_drain();
-      rrg_keyon_good(2, $sformatf("key-on run of rom2 after %s", kinds[k]));
+      rrg_keyon_good(2, $sformatf("key-on run of rom2 after %s", rrg_kind_name(kinds[k])));
     end
   end
 endtask
