@@ -407,12 +407,12 @@ table. The row ``top4`` was laid out once more after that step as well, with
 ``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures with the
 run time of the table. The rows
 ``bira0``, ``bira3``, ``regfile``, ``repair``,
-``fail_cap``, ``tengine``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
+``fail_cap``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
 side by side with ``PNR_CORES=2``. None of their RTL files changed after
 that run, so their figures hold for the final RTL. Of these units only the
 register file has RTL files that changed with the ECC slots, and the other
-nine gave the cells, area and slacks of release 1.0 again. The rows ``seq``
+eight gave the cells, area and slacks of release 1.0 again. The rows ``seq``
 and ``sched`` were laid out again after the sequencer gained its ROM sessions
 and the scheduler took the candidate list of RAM and ROM slots, each by
 ``make pnr`` with ``PNR_UNITS`` naming its row and ``PNR_CORES=2`` on a
