@@ -294,9 +294,9 @@ endtask
 
 // TE and ROM registers, interrupts and the alarm after a run
 task automatic trm_check_end(trm_model_t m, bit [31:0] status, string what,
-                             bit [15:0] ram_qtimed = '0);
+                             bit [15:0] ram_qtimed = '0, bit [31:0] status_mask = 32'h1F1F);
   bit [31:0] data;
-  tb_check_eq(status & 32'h1F1F, m.status_word(), {what, ": TE_STATUS"});
+  tb_check_eq(status & status_mask, m.status_word() & status_mask, {what, ": TE_STATUS"});
   reg_read(SM_REG_ROM_TE_FAIL, data);
   tb_check_eq(data, m.rom_fail, {what, ": ROM_TE_FAIL"});
   reg_read(SM_REG_ROM_TE_QTIMED, data);
@@ -815,17 +815,15 @@ task automatic test_rom_te_abort();
       complete = trm_takes[2].size() == 2 * n;
       trm_model_run(c, m, '0);
       m.aborted = 1'b1;
-      tb_note($sformatf("%s: ABORT accepted in cycle %0d, %0d reads at the pins, pass %s", what,
-                        trm_abort_cycle, trm_takes[2].size(), complete ? "complete" : "cut"));
+      tb_note($sformatf("%s: ABORT accepted in cycle %0d, %0d session requests and %0d reads at the pins, pass %s",
+                        what, trm_abort_cycle, trm_order.size(), trm_takes[2].size(),
+                        complete ? "complete" : "cut"));
       if (!(rom_quiesce_req[2] === 1'b0 || trm_takes[2].size() == 0))
         tb_error({what, ": rom2 still requested"});
-      // the request of the last session, which a session ended before its
-      // request leaves unknown to the bench
-      if (stages[k] == -1 && trm_order.size() == 0) begin
-        status[11:8]          = m.status_word() >> 8;
-        status[SM_TST_ROM]    = m.status_word() >> SM_TST_ROM;
-      end
-      trm_check_end(m, status, what);
+      // SLOT and ROM name the last session request, so they are compared
+      // only where the request reached the pins
+      trm_check_end(m, status, what, '0,
+                    (stages[k] == -1 && trm_order.size() == 0) ? 32'h00FF : 32'h1F1F);
       tb_check(trm_abort_cycle >= 0, {what, ": ABORT write not seen at the APB pins"});
       if (stages[k] == -1) tb_check(trm_takes[2].size() == 0, {what, ": reads after the ABORT"});
       if (stages[k] == -2) tb_check(trm_takes[2].size() == 0 && m.sig_valid[1],
