@@ -444,8 +444,11 @@ task automatic test_rom_te_only();
     trm_cfg_t   c = trm_new_cfg(16'h0, lists[k] & 4'((1 << TRM_ROMS) - 1), shares[k],
                                 windows[k]);
     trm_model_t m = new();
+    // PORT does not apply to a ROM pass, so each run takes another value
+    c.port = k;
     trm_program_roms(c);
-    trm_run(c, m, $sformatf("ROM list %01h at %0d in %0d", lists[k], shares[k], windows[k]));
+    trm_run(c, m, $sformatf("ROM list %01h at %0d in %0d, PORT %0d", lists[k], shares[k],
+                            windows[k], k));
   end
 endtask
 
