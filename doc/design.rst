@@ -47,15 +47,15 @@ team changes per technology.
 Unit                                 Modules
 ==================================== ==================================================
 APB slave and register file          ``sm_apb``, ``sm_regfile``, ``sm_rf_prog``,
-                                     ``sm_rom``
+                                     ``sm_rf_testmode``, ``sm_rf_geom``, ``sm_rom``
 Access manager and backdoor          ``sm_access``, ``sm_reg_decode``,
                                      ``sm_reg_target``
 ECC registers                        ``sm_ecc_regs``
-Nested test-control sequencer        ``sm_seq``
+Nested test-control sequencer        ``sm_seq``, ``sm_seq_rom``
 Address generation                   ``sm_addr_gen`` (central), ``sm_addr_map`` (per slot)
 Background and expected data         ``sm_data_gen`` (central), ``sm_data_expand`` (per slot)
 Session scheduler and token keeper   ``sm_sched``, ``sm_sched_form``, ``sm_sched_slot``,
-                                     ``sm_token``
+                                     ``sm_sched_sum``, ``sm_token``
 Memory collar                        ``sm_collar``, ``sm_collar_test``,
                                      ``sm_collar_flight``, ``sm_collar_cmp``,
                                      ``sm_collar_spare``, ``sm_col_steer``,
@@ -65,9 +65,9 @@ Redundancy analyzer (per slot)       ``sm_bira``
 Repair registers and fuses           ``sm_repair``, ``sm_repair_fuse``,
                                      ``sm_repair_entry``
 Transparent in-field engine          ``sm_tengine``, ``sm_te_word``,
-                                     ``sm_te_share``
-ROM collar and registers             ``sm_rom_collar``, ``sm_rom_sig``,
-                                     ``sm_rom_regs``
+                                     ``sm_te_share``, ``sm_te_rom``
+ROM collar and registers             ``sm_rom_slots``, ``sm_rom_collar``,
+                                     ``sm_rom_sig``, ``sm_rom_regs``
 Reset sequencing                     ``sm_reset_ctrl``
 TAP and its crossing                 ``sm_tap``, ``sm_tap_cdc``
 Wrappers                             ``sm_sync``, ``sm_reset_sync``, ``sm_ram_2p``
@@ -116,6 +116,19 @@ The sequencer issues one operation per cycle with no bubble inside an element.
 It reads the next element while the current one runs, so an element change
 costs at most 8 cycles, and a session's start, drain and status update cost at
 most 32. A retention pause element waits with no access.
+
+A session that the scheduler offers with ``sess_rom`` set runs the signature
+program, entries 16 and 17 of ``sm_rom``, which the register window does not
+reach. ``sm_seq_rom`` gives such a session the solid background, one port
+pass on port A and the whole address range, so the run registers that do not
+apply to ROM sessions never reach the sweep. It raises ``rom_sig_init`` for
+the members in the cycle of the session's ack. The compare follows the last
+read by ``SM_CMP_LAT + 1`` cycles, and the drain ends two cycles after it,
+when the register unit holds the verdict. A ROM session without holds
+therefore takes ``2*N + 13`` cycles of SESS_CYC in the unit bench of
+``make test``. A stream is complete, and is compared and counted in
+SESS_COUNT, when its last read was issued before the cycle in which an ABORT
+reaches the sequencer.
 
 4.2 Address generation
 ----------------------
@@ -400,6 +413,14 @@ chip power manager all at once. It never holds tokens while waiting and never
 asks for more while it holds some, so instances sharing one pool cannot
 deadlock. The power manager grants in request order.
 
+The scheduler works on one candidate list, the RAM slots followed by the ROM
+slots (section 10.7). ``sm_sched_form`` picks the first member in two cycles
+and, in parallel mode, scans the list once from it, one candidate a cycle,
+wrapping at its end. A candidate of the other kind than the first member is
+passed over.
+``sm_sched_sum`` adds up the members' weights and takes their largest word
+count and width in two register steps, after the quiesce drops.
+
 ``sm_sched_slot`` handles the sessions of a single memory: the transparent
 sessions that the in-field engine requests and the test-mode slot of the
 backdoor. Transparent sessions take their tokens from the same keeper as the
@@ -445,6 +466,7 @@ APB slave                           ``apb_``
 Access manager                      ``acc_``
 Register file and ROM               ``rf_``
 Register decode                     ``rd_``
+ROM slot registers                  ``rr_``
 Reset sequencing                    ``rst_``
 Sequencer, address and data gen     ``seq_``
 Session scheduler and token keeper  ``sch_``
@@ -466,8 +488,8 @@ TAP and its crossing                ``tap_``
 ``sm_access`` passes every register access that is not a backdoor register to
 ``sm_reg_decode``, which hands it to one target by address: the repair unit
 for 0x200 to 0x23F and 0x300 to 0x4FF, the in-field engine for 0x240 to
-0x27F, ``sm_ecc_regs`` for 0x280 to 0x2FF, and the register file for every
-other offset. Each target has the
+0x27F, ``sm_ecc_regs`` for 0x280 to 0x2FF, ``sm_rom_regs`` for 0x500 to
+0x56F, and the register file for every other offset. Each target has the
 protocol of the register file. It takes an access in the cycle ``valid`` is
 high (it is always ready) and answers in the next cycle with ``rvalid``,
 ``rdata`` (0 unless a read hits) and ``err``.
@@ -707,7 +729,8 @@ Unit              Port                         Dir    Meaning
 ---------------
 
 The ports of ``sm_rom_collar`` (parameter ``ROM``, the row of the ROM table)
-are listed below. The collar takes the broadcast bus and the direct port of
+are listed below. The top places one collar for each row of the ROM table
+inside ``sm_rom_slots``, which also forms ``sig_init`` and ``sig_cmp``. The collar takes the broadcast bus and the direct port of
 a RAM collar with the fields a read needs, and the top forms ``sel``,
 ``test_mode``, ``transparent``, ``sig_init`` and ``sig_cmp`` of each ROM from
 the scheduler's and the in-field engine's candidate index.
@@ -833,7 +856,11 @@ TE_STATUS.FAIL, TE_FAIL_ADDR and the TE_FAIL interrupt. The register file takes
 ``rr_rom_enable`` for the START rules and ``rr_rom_fail`` with the candidate
 vectors ``sch_unsched`` and ``sch_qtimed`` for STATUS.PASS and the QTIMEOUT
 interrupt. The access manager decodes BD_ADDR.ROM and drives the ROM bits of
-``acc_dir_req``.
+``acc_dir_req``. Where TESTMODE or BD_ADDR names a RAM slot or a ROM that is
+not built, the register file and the access manager use the index 31, which
+matches no candidate, so that no quiesce is raised and the backdoor command is
+refused as one whose memory is not in test mode. In the four-slot build this
+keeps a RAM slot number from 4 up away from ROM 0, whose candidate is 4.
 
 11. TAP and its crossing
 ========================
@@ -956,3 +983,24 @@ of the RESTORE's macro cycle, with the ARM take itself also pulling the
 output low. The session ends when the level is high and no further word
 is due. The run then waits in its finish state until no compare is pending
 and no record waits before it sets DONE and clears BUSY.
+
+The ROMs of ROM_TE_SLOTS are picked after the last RAM slot of the list, and
+``sess_slot`` then carries the candidate index ``S + r``. ``sm_te_rom`` runs
+the pass. It raises ``sig_init`` in the first request cycle of the session,
+before any read can be taken, and then takes one ``SM_DOP_SREAD`` read per
+share slot, stepping the address up to ``N_r-1`` and back down to 0. The
+address and direction are held across a hold, so the pass goes on at the
+next word after the new grant. Its takes enter the same share window as the
+word pipeline's, through the share module inside ``sm_te_word``. A four-stage
+delay line of the takes marks the reads not yet in the collar's ``S``, and the
+word-idle level is low while it holds a read or a read is being taken.
+
+The compare is raised in the first cycle in which every read has been taken
+and the delay line is empty, one cycle after the last read's ``dir_rvalid``.
+``sig_done`` and ``sig_fail`` of that ROM are registered in the next cycle,
+which gives the TE_FAIL event and the fail status, and the session ends in
+the cycle after that, so ROM_TE_FAIL and ROM_TE_SIG are final before the
+session's quiesce falls. On ABORT a pass whose every read was taken still
+waits for its compare, and any other pass ends as soon as its reads have
+returned, with no compare. The ROM outcome never sets TE_FAIL or the
+engine's alarm, which stay those of the RAM slots, and no record is made.
