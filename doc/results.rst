@@ -6,8 +6,9 @@ This document gives the figures measured on release 1.0 of Stewartia-MBIST,
 each with the make target that read it, in sections 2 to 12. They were
 measured before the ECC slots of interface section 17 were begun. Section 13
 gives the figures measured on the RTL with ECC slots, and names the release
-figures that were measured again on it and those that were not. A figure from
-an earlier run is named as such. The release
+figures that were measured again on it and those that were not. Section 15
+gives the closure runs made for the ROM slots of interface section 18. A
+figure from an earlier run is named as such. The release
 runs were made on the RTL as it stood before a last change to comment lines
 only, and ``make format-equiv`` gives the same netlist for both. Section 4 of
 the README sets each target of the requirements beside its figure, and
@@ -308,9 +309,10 @@ layouts of section 8 time it on every unit and on the block whole.
 8. Layout
 =========
 
-Every row of this section was laid out on the final RTL with ECC slots
-(section 13.1), and section 13.4 gives the ECC collars and the whole block
-once more with their worst paths.
+Every row of this section but ``rom0`` was laid out on the final RTL with
+ECC slots (section 13.1), and section 13.4 gives the ECC collars and the
+whole block once more with their worst paths. The row ``rom0`` was laid out
+for the ROM slots (section 15.1).
 
 ``make pnr`` lays out every unit of ``sm_top`` on its own and the block
 whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
@@ -328,6 +330,9 @@ two-port, read latency 2), slot 6 (3,000 words of 40 bits, two-port, read
 latency 2, ECC with 33 data bits), slot 7 (256 words of 72 bits, single-port,
 read latency 1, ECC) and slot 13 (5,000 words of 56 bits, single-port, a word
 count that is not a power of two). The analyzer is laid out at slots 0 and 3.
+The ROM collar (row ``rom0``) is laid out at ROM 0 of the delivered table,
+16,384 words of 72 bits at read latency 2, which has the widest read
+pipeline of the three ROMs.
 
 The whole block (row ``top4``) is built from the same sources with the
 four-slot table of ``rtl/include/sm_config_reduced.vh``. Its slots are
@@ -371,6 +376,7 @@ collar2    clk   19,605  250,267   +0.290     +0.495    +2.133     +0.154    0  
 collar6    clk   14,272  186,687   +0.626     +0.447    +2.280     +0.146    0   517
 collar7    clk   15,731  209,632   +0.490     +0.439    +2.213     +0.147    0   658
 collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0   171
+rom0       clk   2,344   35,178    +3.189     +0.420    +3.353     +0.184    0   76
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
 seq        clk   15,986  271,556   +4.667     +0.393    +8.185     +0.156    0   147
@@ -977,3 +983,48 @@ the whole run, which misses the target of 100 minutes and passes CI's limit
 of 120 minutes, and an 8-core machine at least about 37 minutes, against
 the 38 minutes measured. README
 section 5 lists both misses.
+
+15. ROM slots
+=============
+
+This section gives the closure runs made for the ROM slots of interface
+section 18. Each names the commit of the RTL it ran on. A figure of an
+earlier section that is not named here was not measured again on the RTL
+with ROM slots.
+
+15.1 Layout of the ROM collar
+-----------------------------
+
+The row ``rom0`` of ``syn/pnr/units.mk`` lays out ``sm_rom_collar`` with
+the geometry of ROM 0 (16,384 words of 72 bits, read latency 2). Its
+functional and macro ports take the budgets of the block's ROM pins in
+``syn/sm_top.sdc``, which are those of the RAM ports, and every other port
+takes the unit budget of section 8. ``make pnr PNR_UNITS=rom0 PNR_CORES=2``
+passed every check of section 8 on the RTL of commit f8eeb9e, in which the
+collar and its signature register are unchanged since their unit tests were
+written. The following table gives its figures, with slacks in nanoseconds.
+
+============================ ==========
+Figure                       ``rom0``
+============================ ==========
+Cells after layout           2,344
+Cells after synthesis        1,687
+Registers                    257
+Cell area                    35,178 um2
+Setup slack, slow corner     +3.189
+Hold slack, slow corner      +0.420
+Setup slack, fast corner     +3.353
+Hold slack, fast corner      +0.184
+DRC violations               0
+Wiring faults                0
+Untimed ports                0
+Equivalence                  proved
+Run time                     76 s
+============================ ==========
+
+The worst setup path at both corners runs from the macro read data
+(``mem_rdata``) to the functional read data (``func_rdata``), which pass
+the collar through the width mask alone and take about 0.3 ns of the
+3.5 ns that the port delays and the clock uncertainty leave them. The worst
+hold path at both corners ends at the signature register.
+

@@ -11,6 +11,9 @@
 # perimeter of about 1,500 um at every second track, so its utilization is
 # low. Pins on every track touch one another.
 #
+# The ROM collar is laid out at ROM 0 of the delivered table (16,384 words
+# of 72 bits, read latency 2), the widest of its read pipelines.
+#
 # The rows top4 and top16 are sm_top whole, top4 built with the four-slot
 # table of rtl/include/sm_config_reduced.vh and top16 at full size. They take
 # the block's own constraints, syn/sm_top.sdc, where every other row takes
@@ -24,6 +27,7 @@ PNR_TABLE := \
   collar6:sm_collar:SLOT=6:clk:45:- \
   collar7:sm_collar:SLOT=7:clk:45:- \
   collar13:sm_collar:SLOT=13:clk:45:- \
+  rom0:sm_rom_collar:ROM=0:clk:45:- \
   bira0:sm_bira:SLOT=0:clk:45:- \
   bira3:sm_bira:SLOT=3:clk:45:- \
   seq:sm_seq:-:clk:45:- \

@@ -105,6 +105,12 @@ if {[string match "collar*" $unit]} {
   port_delays clk $mem_inputs $mem_outputs 9.40 1.50 1.00 0.20
 }
 
+if {[string match "rom*" $unit]} {
+  port_delays clk [get_ports {func_req func_addr*}] \
+    [get_ports {func_ready func_rvalid func_rdata*}] [expr {0.40 * $clk_period}] 2.50 0.30 0.30
+  port_delays clk [get_ports {mem_rdata*}] [get_ports {mem_en mem_addr*}] 9.40 1.50 1.00 0.20
+}
+
 # ----------------------------------------------------------------------------
 # Asynchronous resets
 # ----------------------------------------------------------------------------
