@@ -206,6 +206,19 @@ def shuf(items, count, seed, label):
 # ----------------------------------------------------------------------------
 # Catching test
 # ----------------------------------------------------------------------------
+def list_sources(flist):
+    # RTL files of a file list and of the lists it names with -f
+    with open(flist) as handle:
+        words = handle.read().split()
+    files = []
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words) and os.path.exists(words[index + 1]):
+            files += [w for w in list_sources(words[index + 1]) if w not in files]
+        elif word.startswith("rtl/") and word.endswith(".v") and word not in files:
+            files.append(word)
+    return files
+
+
 def bench_tests():
     mapping = {}
     unit_dir = os.path.join("dv", "unit")
@@ -213,8 +226,7 @@ def bench_tests():
         flist = os.path.join(unit_dir, unit, "tb.f")
         if not os.path.exists(flist):
             continue
-        with open(flist) as handle:
-            files = [w for w in handle.read().split() if w.startswith("rtl/") and w.endswith(".v")]
+        files = list_sources(flist)
         test_list = os.path.join(unit_dir, unit, "tests.list")
         test = "default"
         if os.path.exists(test_list):
@@ -281,6 +293,8 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--files", nargs="*", help="RTL files, all units when absent")
     parser.add_argument("--since", help="draw only from lines added or changed since this git revision")
+    parser.add_argument("--test", help="catching test of every drawn row, bench/test, in place of "
+                        "the first test of the smallest unit bench that holds the file")
     args = parser.parse_args()
 
     rows = read_table(args.table)
@@ -322,7 +336,7 @@ def main():
         new = (apply(operator, code, in_reset) + comment).strip()
         added.append({"id": f"M{next_id:03d}", "file": path, "line": str(number),
                       "class": kind, "operator": operator, "old": text.strip(),
-                      "new": new, "test": tests.get(path) or top_test(),
+                      "new": new, "test": args.test or tests.get(path) or top_test(),
                       "seed": str(args.seed)})
         next_id += 1
 
