@@ -15,12 +15,6 @@ task automatic rom_set(int r, bit enable, int weight = 1, int group = 0);
   reg_write(slot_reg(SM_REG_ROM_CFG, r), rom_cfg_word(enable, weight, group));
 endtask
 
-// ROM_EXP of every ROM in roms with the signature of its fault-free image
-task automatic rom_write_good_exp(bit [3:0] roms);
-  for (int r = 0; r < R; r++)
-    if (roms[r]) reg_write(slot_reg(SM_REG_ROM_EXP, r), node.rom_stores[r].good_signature());
-endtask
-
 // Owners of the ROMs: mode expected, acknowledgement and traffic
 task automatic rom_owners_set(bit expect_mode, bit [3:0] never_ack = '0, bit [3:0] traffic = '0,
                               int rate_pct = 100);
@@ -323,7 +317,8 @@ task automatic test_rom_faulty();
   bit [3:0]    all = 4'((1 << R) - 1);
   rom_owners_set(1'b0);
   for (int k = 0; k < RF_ALL_KINDS; k++) begin
-    bit [3:0] active;
+    bit [3:0]        active;
+    rom_fault_kind_e kind;
     // seed 1 takes the even classes, seed 2 the odd ones; ROM 0 only in
     // every other class of its seed to keep the run short
     bit [3:0] roms = all;
@@ -333,8 +328,8 @@ task automatic test_rom_faulty();
     active = rom_place_faults(rom_fault_kind_e'(k), roms);
     tb_check(active == roms, $sformatf("class %0d: faults active in %01h of %01h", k, active,
                                        roms));
-    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", rom_fault_kind_e'(k).name()), plan, e,
-            1'b1, 1);
+    kind = rom_fault_kind_e'(k);
+    rom_run(rom_only(roms, 1'b1), $sformatf("class %s", kind.name()), plan, e, 1'b1, 1);
     tb_check(e.fail == active, $sformatf("model: ROM_FAIL %01h for faults in %01h", e.fail,
                                          active));
     rom_check_no_records($sformatf("class %0d", k));
@@ -981,5 +976,52 @@ task automatic rom_fault_detect(int first_index, int parts, int part, ref int to
   for (int n = 0; n < ROM_FD_CLASSES; n++)
     $display("fault class %s detected %3d of %3d", march_pad(rom_fd_class_name(n), 38),
              det_class[n], tot_class[n]);
+
+  // One fault of each class in ROM 2, in an in-field pass at 16 in 16
+  foreach (tot_class[n]) begin
+    tot_class[n] = 0;
+    det_class[n] = 0;
+  end
+  for (int cls = 0; cls < ROM_FD_CLASSES && R > 2; cls++) begin
+    sm_ref_te_rom_pkg::sm_ref_te_rom_cfg   c;
+    sm_ref_te_rom_pkg::sm_ref_te_rom_model m;
+    rom_fault_t                            placed;
+    rom_sig_t                              model_sig;
+    rom_sig_t                              good;
+    bit [31:0]                             fail;
+    bit [31:0]                             sig;
+
+    if (!march_in_part(first_index + rom_runs + cls, parts, part)) continue;
+    good = node.rom_stores[2].good_signature();
+    for (int draw = 0; draw < 64; draw++) begin
+      node.rom_stores[2].clear_faults();
+      placed = rom_fd_draw(2, cls);
+      node.rom_stores[2].add_fault(placed);
+      model_sig = node.rom_stores[2].session_signature(rom_words(2), 1);
+      if (model_sig != good) break;
+      inactive_draws++;
+    end
+    c = trm_new_cfg(16'h0, 4'b0100, 16, 16);
+    m = new();
+    trm_program_roms(c);
+    trm_run(c, m, $sformatf("in-field %s", rom_fd_class_name(cls)));
+    reg_read(SM_REG_ROM_TE_FAIL, fail);
+    reg_read(slot_reg(SM_REG_ROM_TE_SIG, 2), sig);
+    total++;
+    tot_class[cls]++;
+    if (fail[2]) begin
+      found++;
+      det_class[cls]++;
+    end else misses.push_back($sformatf("rom2 in-field %s", rom_fault_name(placed)));
+    if (sig == model_sig && fail[2] == (model_sig != good)) agree++;
+    else
+      tb_error($sformatf("rom2 in-field %s: ROM_TE_SIG %08h FAIL %b, model %08h",
+                         rom_fault_name(placed), sig, fail[2], model_sig));
+    node.rom_stores[2].clear_faults();
+  end
+  for (int n = 0; n < ROM_FD_CLASSES; n++)
+    $display("fault class %s detected %3d of %3d",
+             march_pad({rom_fd_class_name(n), ", in-field"}, 38), det_class[n], tot_class[n]);
   $display("ROM fault placement: %0d inactive draws taken again", inactive_draws);
+  rom_owners_set(1'b0);
 endtask
