@@ -147,9 +147,10 @@ synth-reduced:
 # ----------------------------------------------------------------------------
 # The full-size netlist of make synth and the four-slot netlist run top-level
 # tests with the kit's cell models and no delays, and must leave reset with
-# every control output known.
+# every control output known. rom_four_slot runs the ROM of the four-slot
+# table key-on and in-field and compares its signature with the model's.
 GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000 ecc_backdoor_decode
-GL_REDUCED_TESTS ?= march_rom_par
+GL_REDUCED_TESTS ?= march_rom_par rom_four_slot
 GL_SEED          ?= 1
 
 gl-sim: synth synth-reduced
