@@ -30,14 +30,21 @@ def prove(row, config, args, source):
         if gold.read() == gate.read():
             return "error", "fault not planted"
 
-    log = os.path.join(folder, "eqy.log")
+    # An .eqy job compares the two copies partition by partition from any
+    # state. An .sby job holds its own miter of both copies, which starts from
+    # a reset, for a fault that only the reset state hides.
+    tool = "sby" if config.endswith(".sby") else "eqy"
+    if tool == "sby":
+        shutil.copy(config, folder)
+        config = os.path.basename(config)
+    log = os.path.join(folder, f"{tool}.log")
     try:
         with open(log, "w") as handle:
-            code = subprocess.run(["eqy", "-f", "-d", "work", config], cwd=folder,
+            code = subprocess.run([tool, "-f", "-d", "work", config], cwd=folder,
                                   stdout=handle, stderr=subprocess.STDOUT,
                                   stdin=subprocess.DEVNULL, timeout=args.timeout).returncode
     except FileNotFoundError:
-        return "error", "eqy is not installed"
+        return "error", f"{tool} is not installed"
     except subprocess.TimeoutExpired:
         return "error", f"no answer within {args.timeout:.0f} s"
 
@@ -62,7 +69,7 @@ def main():
 
     rows = {r["id"]: r for r in read_table(args.table)}
     ids = list(read_reasons(args.list))
-    configs = {name[:-4] for name in os.listdir(args.proofs) if name.endswith(".eqy")}
+    configs = {name[:-4] for name in os.listdir(args.proofs) if name.endswith((".eqy", ".sby"))}
     failures = 0
     proved = 0
     for stray in sorted(configs - set(ids)):
@@ -74,6 +81,8 @@ def main():
 
     for ident in ids:
         config = os.path.abspath(os.path.join(args.proofs, f"{ident}.eqy"))
+        if not os.path.exists(config):
+            config = config[:-4] + ".sby"
         if ident not in rows:
             status, detail = "error", f"not in {args.table}"
         elif not os.path.exists(config):
