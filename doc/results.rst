@@ -1035,3 +1035,94 @@ the collar through the width mask alone and take about 0.3 ns of the
 3.5 ns that the port delays and the clock uncertainty leave them. The worst
 hold path at both corners ends at the signature register.
 
+15.2 Mutation
+-------------
+
+Thirty rows, M074 to M103, were drawn by ``dv/mutants/draw.py`` with seed 6
+in three draws. The first took six rows from ``rtl/sm_rom_collar.v`` and
+``rtl/sm_rom_sig.v``, whose lines no row held, with ``rom_random`` of the ROM
+collar's bench as their test. The second took 20 rows from the lines that
+the ROM slots added or changed in the other units (``--since`` the RTL
+before the ROM slots), over ``sm_rom_regs``, ``sm_rf_testmode``,
+``sm_sched_sum``, ``sm_seq_rom``, ``sm_te_rom`` and the changed lines of the
+scheduler, sequencer, algorithm ROM, register file, register decode, access
+manager and in-field engine. It left ``sm_te_rom`` and ``sm_seq_rom``
+without a control row, so a third draw took four rows from those two files.
+``sm_rom_slots`` and ``sm_rf_geom`` hold no candidate line. Thirteen earlier
+rows whose lines had moved took their new line numbers, their text
+unchanged.
+
+``make mutants`` ran the 30 new rows and the 13 moved rows on the RTL of the
+merge of commit e148373, one job at a time, in 72 s (97 s of CPU time). The
+13 moved rows were killed again. The new rows ended as the following table
+shows.
+
+====== ============================ ================ ===================== ==========
+Row    Line                         Operator         Test                  Result
+====== ============================ ================ ===================== ==========
+M074   ``sm_rom_collar.v:137``      swap_logic       ``rom_random``        killed
+M075   ``sm_rom_sig.v:91``          stuck_reset      ``rom_random``        equivalent
+M076   ``sm_rom_collar.v:264``      stuck_reset      ``rom_random``        killed
+M077   ``sm_rom_sig.v:80``          stuck_reset      ``rom_random``        killed
+M078   ``sm_rom_sig.v:58``          drop_term        ``rom_random``        killed
+M079   ``sm_rom_collar.v:170``      drop_term        ``rom_random``        killed
+M080   ``sm_regfile.v:678``         stuck_reset      ``regs_seed1``        killed
+M081   ``sm_tengine.v:388``         invert_condition ``basic``             killed
+M082   ``sm_sched_form.v:124``      invert_condition ``sched_seed1``       killed
+M083   ``sm_sched.v:327``           swap_logic       ``sched_seed1``       killed
+M084   ``sm_sched_sum.v:142``       invert_condition ``sched_seed1``       killed
+M085   ``sm_reg_decode.v:105``      swap_logic       ``regs_seed1``        killed
+M086   ``sm_seq.v:602``             invert_condition ``seq_seed1``         killed
+M087   ``sm_sched_slot.v:259``      stuck_reset      ``sched_seed1``       equivalent
+M088   ``sm_rom_regs.v:309``        invert_condition ``regs_seed1``        killed
+M089   ``sm_rf_testmode.v:85``      stuck_reset      ``regs_seed1``        killed
+M090   ``sm_rom_regs.v:182``        drop_term        ``regs_seed1``        killed
+M091   ``sm_access.v:348``          drop_term        ``regs_seed1``        killed
+M092   ``sm_sched_form.v:150``      drop_term        ``sched_seed1``       killed
+M093   ``sm_rf_testmode.v:81``      drop_term        ``regs_seed1``        killed
+M094   ``sm_rom.v:66``              off_by_one       ``seq_seed1``         killed
+M095   ``sm_sched_slot.v:291``      drop_term        ``sched_seed1``       killed
+M096   ``sm_reg_decode.v:114``      drop_term        ``regs_seed1``        killed
+M097   ``sm_sched_sum.v:118``       drop_term        ``sched_seed1``       killed
+M098   ``sm_seq_rom.v:142``         drop_term        ``seq_seed1``         killed
+M099   ``sm_regfile.v:333``         drop_invert      ``regs_seed1``        killed
+M100   ``sm_seq_rom.v:119``         stuck_reset      ``seq_seed1``         killed
+M101   ``sm_te_rom.v:151``          stuck_reset      ``basic``             waived
+M102   ``sm_te_rom.v:117``          drop_term        ``rom_basic``         killed
+M103   ``sm_te_rom.v:159``          drop_term        ``basic``             survived
+====== ============================ ================ ===================== ==========
+
+The tests are those of each file's unit bench (``dv/unit``). M102 survived
+the engine bench's first test ``basic``, which runs no ROM pass, and was
+killed by ``rom_basic``, which the table now names. The 26 killed rows joined
+``dv/mutants/ci.list``. The unit benches build and run them in about 2 s of
+CPU time each, so they add well under a minute to CI.
+
+M075 and M087 are reset values that are loaded again before they are read.
+M075 holds the signature result at all ones after a reset, which only
+``sig_result`` outside ``sig_done`` shows, where the collar gives it no
+meaning and ``sm_rom_regs`` does not read it. Its proof
+(``dv/mutants/equiv/M075.eqy``) compares the signature unit with its result
+seen through ``done``. M087 resets the scheduler's test-mode slot to 31,
+which is read only once a test-mode request has loaded it. The partitions
+of eqy cannot prove it from any state, because a slot value that names no
+candidate hides every other test-mode register from the ports, so its proof
+(``dv/mutants/equiv/M087.sby``) is a SymbiYosys miter of both copies that
+starts from a reset and compares every output in every later cycle, which
+``abc pdr`` proved in 27 s. ``dv/mutants/equiv.py`` runs such ``.sby`` jobs
+beside the ``.eqy`` ones. To show that the two proofs can fail, each was run
+once with a second fault that shows at a port (the done flag or the
+test-mode request reset to 1), and each then failed.
+
+M101 holds the engine's ROM compare flag at 1 after a reset. The flag is
+read only in a ROM session, which only a START reaches, and the START
+clears it. It cannot be proved from any state for the same reason as M087,
+and no reset miter of the whole engine was built, so it is waived in
+``dv/mutants/waivers.list``, the second waiver of the table beside M056.
+M103 makes a signature fail of any ROM count for the ROM under test. The
+engine tests one ROM at a time and a key-on run never overlaps an in-field
+run, so no top-level test can show it, and it needs a test of the engine
+bench that raises another ROM's fail during a ROM pass. It is the one
+survivor of the table, so a full ``make mutants`` fails on it until such a
+test names it. It is not in ``dv/mutants/ci.list``.
+
