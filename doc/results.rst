@@ -1111,7 +1111,7 @@ candidate hides every other test-mode register from the ports, so its proof
 starts from a reset and compares every output in every later cycle, which
 ``abc pdr`` proved in 27 s. ``dv/mutants/equiv.py`` runs such ``.sby`` jobs
 beside the ``.eqy`` ones. ``make mutants-equiv`` then proved all five listed
-rows (M006, M010, M043, M075 and M087) in 244 s, of which the two new proofs
+rows (M006, M010, M043, M075 and M087) in 244 s. The two new proofs took
 took about a minute. To show that the two proofs can fail, each was run
 once with a second fault that shows at a port (the done flag or the
 test-mode request reset to 1), and each then failed.
