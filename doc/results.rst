@@ -1108,12 +1108,12 @@ which is read only once a test-mode request has loaded it. The partitions
 of eqy cannot prove it from any state, because a slot value that names no
 candidate hides every other test-mode register from the ports, so its proof
 (``dv/mutants/equiv/M087.sby``) is a SymbiYosys miter of both copies that
-starts from a reset and compares every output in every later cycle, which
-``abc pdr`` proved in 27 s. ``dv/mutants/equiv.py`` runs such ``.sby`` jobs
+starts from a reset and compares every output in every later cycle, proved
+by ``abc pdr``. ``dv/mutants/equiv.py`` runs such ``.sby`` jobs
 beside the ``.eqy`` ones. ``make mutants-equiv`` then proved all five listed
 rows (M006, M010, M043, M075 and M087) in 244 s. The two new proofs took
-took about a minute. To show that the two proofs can fail, each was run
-once with a second fault that shows at a port (the done flag or the
+25 s and 27 s when each was run alone. To show that the two proofs can
+fail, each was run once with a second fault that shows at a port (the done flag or the
 test-mode request reset to 1), and each then failed.
 
 M101 holds the engine's ROM compare flag at 1 after a reset. The flag is
