@@ -309,10 +309,11 @@ layouts of section 8 time it on every unit and on the block whole.
 8. Layout
 =========
 
-Every row of this section but ``rom0`` was laid out on the final RTL with
-ECC slots (section 13.1), and section 13.4 gives the ECC collars and the
-whole block once more with their worst paths. The row ``rom0`` was laid out
-for the ROM slots (section 15.1).
+Every row of this section but ``rom0`` and ``top4`` was laid out on the
+final RTL with ECC slots (section 13.1), and section 13.4 gives the ECC
+collars and the whole block of that RTL with their worst paths. The rows
+``rom0`` and ``top4`` were laid out for the ROM slots (sections 15.1 and
+15.3).
 
 ``make pnr`` lays out every unit of ``sm_top`` on its own and the block
 whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
@@ -391,8 +392,8 @@ tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0  
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
            tck                     +40.648    +0.729    +42.166    +0.188
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   106,946 1,550,210 +0.651     +0.420    +2.279     +0.118    0   2,108
-           tck                     +14.236    +0.549    +14.725    +0.205
+top4       clk   110,386 1,602,510 +0.576     +0.384    +2.233     +0.127    0   260
+           tck                     +14.256    +0.545    +14.733    +0.205
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -410,8 +411,9 @@ manager's slot-kind vectors were then moved into local constants, and
 ``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to
 84, with the same synthesis, cells, area and slacks and the run time of the
 table. The row ``top4`` was laid out once more after that step as well, with
-``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures with the
-run time of the table. The rows
+``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures. It was
+laid out again with the ROM slots (section 15.3), and the table gives that
+run. The rows
 ``bira0``, ``bira3``, ``regfile``, ``repair``,
 ``fail_cap``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
@@ -432,20 +434,20 @@ worst setup path at both corners now runs from ``reg_addr`` to the TE START
 pulse ``te_start``, an output of the unit.
 
 The whole block's worst setup path at both corners runs from the read data
-of the ECC slot 0 (``mem_rdata``) through its decoder to the corrected flag
-``func_corr[0]``. Its worst hold path at the fast
-corner lies inside the register file. Its cell count is that after layout,
-with the clock tree, buffers, hold delay cells and tap cells, which is why
-it exceeds the 81,814 cells of ``make synth-reduced``.
+of the ECC slot 0 (``mem_rdata``) through its decoder to its functional read
+data (``func_rdata``). Its worst hold path at the fast corner lies inside
+the test path of the same collar. Its cell count is that after layout, with
+the clock tree, buffers, hold delay cells and tap cells, which is why it
+exceeds the 84,363 cells of ``make synth-reduced``.
 
 Some ports have nothing to time, and the check counts them apart instead of
 failing on them. The collar of a single-port slot leaves its port-B inputs
 unread and ties its port-B outputs. The in-field engine, the repair unit and
 the access manager read only some bits of their wide buses, and the APB slave
-does not read ``penable``. The whole block leaves 960 inputs unread and ties
-1,367 outputs, which are the data bits above each slot's width (above the
-data bits on the ECC slot) and port B of its single-port slots, its flags
-included. The three reset pins are false paths in the reset
+does not read ``penable``. The whole block leaves 992 inputs unread and ties
+1,397 outputs, which are the data bits above the width of each slot and of
+its ROM (above the data bits on the ECC slot) and port B of its single-port
+slots, its flags included. The three reset pins are false paths in the reset
 controller, the TAP and the whole block, as described above.
 
 The equivalence check of the whole block takes unknown values of the RTL as
@@ -1127,4 +1129,86 @@ run, so no top-level test can show it, and it needs a test of the engine
 bench that raises another ROM's fail during a ROM pass. It is the one
 survivor of the table, so a full ``make mutants`` fails on it until such a
 test names it. It is not in ``dv/mutants/ci.list``.
+
+15.3 Synthesis and whole-block layout
+-------------------------------------
+
+``make synth``, ``make synth-reduced`` and ``make pnr PNR_UNITS=top4
+PNR_CORES=2`` ran on the RTL of commit e148373, in which every unit had its
+ROM slots and no RTL file changed for the 20 minutes before the runs. The
+two syntheses ran as the first steps of ``make gl-sim`` (section 15.4), and
+the layout ran beside it on a machine shared with other jobs at a load of
+about 5 to 7. The following table sets their figures beside those of the final
+RTL with ECC slots (sections 13.3 and 13.4), with slacks in nanoseconds.
+
+=============================== =========== =========== ============ ============
+Figure                          ROM slots   ECC slots   ROM slots    ECC slots
+                                full size   full size   four slots   four slots
+=============================== =========== =========== ============ ============
+Cells after synthesis           267,271     251,843     84,363       81,814
+Registers                       38,018      34,469      13,569       13,094
+Cell area after synthesis, um2  3,970,504   3,683,307   1,308,495    1,265,581
+clk setup, synthesis estimate   +0.086      +0.066      +0.201       +0.209
+tck setup, synthesis estimate   +14.788     +14.789     +14.791      +14.791
+Cells after layout                                      110,386      106,946
+Cell area after layout, um2                             1,602,510    1,550,210
+clk setup, slow corner                                  +0.576       +0.651
+clk hold, slow corner                                   +0.384       +0.420
+clk setup, fast corner                                  +2.233       +2.279
+clk hold, fast corner                                   +0.127       +0.118
+tck setup, slow corner                                  +14.256      +14.236
+tck hold, slow corner                                   +0.545       +0.549
+tck setup, fast corner                                  +14.733      +14.725
+tck hold, fast corner                                   +0.205       +0.205
+DRC violations                                          0            0
+Equivalence                                             proved       proved
+=============================== =========== =========== ============ ============
+
+Both syntheses and the layout passed. The ten worst clk endpoints of the
+full-size estimate are all read paths of the ECC slot 2 from its macro data,
+from the port B uncorrectable flag (+0.086 ns) through the read data of both
+ports to the corrected flags (+0.126 ns). At four slots the ten worst are
+read paths of the ECC slot 0 (+0.201 ns on ``func_corr``). The layout's
+worst setup path at both corners runs from the read data of slot 0 to its
+``func_rdata``, and every check of section 8 passed, the equivalence of the
+routed netlist included. The layout took 260 s: 20 s of synthesis, 120 s of
+layout, 7 s of timing and 113 s of equivalence.
+
+Synthesis also gives an estimate of its own with layout wires, a clock tree
+and port buffers, which the make targets do not read. For the full-size
+build it put the path from the macro data of slot 7 to its corrected flag
+0.12 ns past the clock, and for the four-slot build it met the clock with
+0.02 ns to spare. The full-size block is not laid out (README, section 5),
+so no routed figure checks that estimate.
+
+15.4 Gate-level run
+-------------------
+
+``make gl-sim`` now runs ``rom_four_slot`` on the four-slot netlist besides
+``march_rom_par``. The test checks that writes to the registers of the
+absent ROMs 1 to 3, and TESTMODE naming them, are refused with PSLVERR. It
+then runs ROM 0 of the four-slot table (300 words of 40 bits) after the four
+RAM slots in a sequential and in a parallel key-on
+run, and checks the order of the quiesce requests, ROM_DONE, ROM_FAIL and
+ROM_SIG against the signature of the reference model. It then runs the
+in-field engine over RAM slot 3 and ROM 0, and over ROM 0 alone.
+
+``make gl-sim`` passed on the RTL of commit e148373 in 130 s, both
+syntheses included, on a machine at a load of about 5 to 7. No control output,
+the ROM ready, read valid, macro enable and quiesce outputs among them, was
+unknown after reset in any run, as the following table shows.
+
+========================= ========== ==== ========== ======== ======
+Test                      Netlist    Seed clk cycles Run time Result
+========================= ========== ==== ========== ======== ======
+``regs_reset_values``     full size  1    1,261      2 s      passed
+``mission_traffic``       full size  1    3,757      3 s      passed
+``march_corner_1000``     full size  1    42,447     24 s     passed
+``ecc_backdoor_decode``   full size  1    87,013     50 s     passed
+``march_rom_par``         four slots 1    14,017     2 s      passed
+``rom_four_slot``         four slots 1    10,064     2 s      passed
+========================= ========== ==== ========== ======== ======
+
+The full-size netlist runs no ROM test. Its ROM outputs are checked for
+unknown values in each of its four tests, none of which is a ROM test.
 
