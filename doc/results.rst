@@ -1098,7 +1098,7 @@ The tests are those of each file's unit bench (``dv/unit``). M102 survived
 the engine bench's first test ``basic``, which runs no ROM pass, and was
 killed by ``rom_basic``, which the table now names. The 26 killed rows joined
 ``dv/mutants/ci.list``. The unit benches build and run them in about 2 s of
-CPU time each, so they add well under a minute to CI. ``make mutants-ci
+CPU time each, so they add about a minute of CPU time to CI. ``make mutants-ci
 JOBS=1`` then killed all 90 rows of the list on the same RTL in 530 s
 (926 s of CPU time), the 64 earlier rows included.
 
