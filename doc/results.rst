@@ -999,7 +999,11 @@ section 5 lists both misses.
 This section gives the closure runs made for the ROM slots of interface
 section 18. Each names the commit of the RTL it ran on. A figure of an
 earlier section that is not named here was not measured again on the RTL
-with ROM slots.
+with ROM slots. For this section ``make pnr`` ran the rows ``rom0`` and
+``top4`` only, ``make mutants`` ran the new and moved rows and
+``make mutants-ci`` the CI list, and ``make mutants-planted``,
+``make pnr PNR_UNITS=top16``, ``make test``, ``make coverage`` and
+``make formal`` were not run.
 
 15.1 Layout of the ROM collar
 -----------------------------
