@@ -6,8 +6,9 @@ This document gives the figures measured on release 1.0 of Stewartia-MBIST,
 each with the make target that read it, in sections 2 to 12. They were
 measured before the ECC slots of interface section 17 were begun. Section 13
 gives the figures measured on the RTL with ECC slots, and names the release
-figures that were measured again on it and those that were not. A figure from
-an earlier run is named as such. The release
+figures that were measured again on it and those that were not. Section 15
+gives the closure runs made for the ROM slots of interface section 18. A
+figure from an earlier run is named as such. The release
 runs were made on the RTL as it stood before a last change to comment lines
 only, and ``make format-equiv`` gives the same netlist for both. Section 4 of
 the README sets each target of the requirements beside its figure, and
@@ -308,9 +309,11 @@ layouts of section 8 time it on every unit and on the block whole.
 8. Layout
 =========
 
-Every row of this section was laid out on the final RTL with ECC slots
-(section 13.1), and section 13.4 gives the ECC collars and the whole block
-once more with their worst paths.
+Every row of this section but ``rom0`` and ``top4`` was laid out on the
+final RTL with ECC slots (section 13.1), and section 13.4 gives the ECC
+collars and the whole block of that RTL with their worst paths. The rows
+``rom0`` and ``top4`` were laid out for the ROM slots (sections 15.1 and
+15.3).
 
 ``make pnr`` lays out every unit of ``sm_top`` on its own and the block
 whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
@@ -328,6 +331,9 @@ two-port, read latency 2), slot 6 (3,000 words of 40 bits, two-port, read
 latency 2, ECC with 33 data bits), slot 7 (256 words of 72 bits, single-port,
 read latency 1, ECC) and slot 13 (5,000 words of 56 bits, single-port, a word
 count that is not a power of two). The analyzer is laid out at slots 0 and 3.
+The ROM collar (row ``rom0``) is laid out at ROM 0 of the delivered table,
+16,384 words of 72 bits at read latency 2, which has the widest read
+pipeline of the three ROMs.
 
 The whole block (row ``top4``) is built from the same sources with the
 four-slot table of ``rtl/include/sm_config_reduced.vh``. Its slots are
@@ -371,6 +377,7 @@ collar2    clk   19,605  250,267   +0.290     +0.495    +2.133     +0.154    0  
 collar6    clk   14,272  186,687   +0.626     +0.447    +2.280     +0.146    0   517
 collar7    clk   15,731  209,632   +0.490     +0.439    +2.213     +0.147    0   658
 collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0   171
+rom0       clk   2,344   35,178    +3.189     +0.420    +3.353     +0.184    0   76
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
 seq        clk   15,986  271,556   +4.667     +0.393    +8.185     +0.156    0   147
@@ -385,8 +392,8 @@ tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0  
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
            tck                     +40.648    +0.729    +42.166    +0.188
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   106,946 1,550,210 +0.651     +0.420    +2.279     +0.118    0   2,108
-           tck                     +14.236    +0.549    +14.725    +0.205
+top4       clk   110,386 1,602,510 +0.576     +0.384    +2.233     +0.127    0   260
+           tck                     +14.256    +0.545    +14.733    +0.205
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -404,8 +411,9 @@ manager's slot-kind vectors were then moved into local constants, and
 ``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to
 84, with the same synthesis, cells, area and slacks and the run time of the
 table. The row ``top4`` was laid out once more after that step as well, with
-``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures with the
-run time of the table. The rows
+``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures. It was
+laid out again with the ROM slots (section 15.3), and the table gives that
+run. The rows
 ``bira0``, ``bira3``, ``regfile``, ``repair``,
 ``fail_cap``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
@@ -426,20 +434,20 @@ worst setup path at both corners now runs from ``reg_addr`` to the TE START
 pulse ``te_start``, an output of the unit.
 
 The whole block's worst setup path at both corners runs from the read data
-of the ECC slot 0 (``mem_rdata``) through its decoder to the corrected flag
-``func_corr[0]``. Its worst hold path at the fast
-corner lies inside the register file. Its cell count is that after layout,
-with the clock tree, buffers, hold delay cells and tap cells, which is why
-it exceeds the 81,814 cells of ``make synth-reduced``.
+of the ECC slot 0 (``mem_rdata``) through its decoder to its functional read
+data (``func_rdata``). Its worst hold path at the fast corner lies inside
+the test path of the same collar. Its cell count is that after layout, with
+the clock tree, buffers, hold delay cells and tap cells, which is why it
+exceeds the 84,363 cells of ``make synth-reduced``.
 
 Some ports have nothing to time, and the check counts them apart instead of
 failing on them. The collar of a single-port slot leaves its port-B inputs
 unread and ties its port-B outputs. The in-field engine, the repair unit and
 the access manager read only some bits of their wide buses, and the APB slave
-does not read ``penable``. The whole block leaves 960 inputs unread and ties
-1,367 outputs, which are the data bits above each slot's width (above the
-data bits on the ECC slot) and port B of its single-port slots, its flags
-included. The three reset pins are false paths in the reset
+does not read ``penable``. The whole block leaves 992 inputs unread and ties
+1,397 outputs, which are the data bits above the width of each slot and of
+its ROM (above the data bits on the ECC slot) and port B of its single-port
+slots, its flags included. The three reset pins are false paths in the reset
 controller, the TAP and the whole block, as described above.
 
 The equivalence check of the whole block takes unknown values of the RTL as
@@ -984,3 +992,229 @@ the whole run, which misses the target of 100 minutes and exceeds CI's limit
 of 120 minutes, and an 8-core machine at least about 37 minutes, against
 the 38 minutes measured. README
 section 5 lists both misses.
+
+15. ROM slots
+=============
+
+This section gives the closure runs made for the ROM slots of interface
+section 18. Each names the commit of the RTL it ran on. A figure of an
+earlier section that is not named here was not measured again on the RTL
+with ROM slots. For this section ``make pnr`` ran the rows ``rom0`` and
+``top4`` only, ``make mutants`` ran the new and moved rows and
+``make mutants-ci`` the CI list, and ``make mutants-planted``,
+``make pnr PNR_UNITS=top16``, ``make test``, ``make coverage`` and
+``make formal`` were not run.
+
+15.1 Layout of the ROM collar
+-----------------------------
+
+The row ``rom0`` of ``syn/pnr/units.mk`` lays out ``sm_rom_collar`` with
+the geometry of ROM 0 (16,384 words of 72 bits, read latency 2). Its
+functional and macro ports take the budgets of the block's ROM pins in
+``syn/sm_top.sdc``, which are those of the RAM ports, and every other port
+takes the unit budget of section 8. ``make pnr PNR_UNITS=rom0 PNR_CORES=2``
+passed every check of section 8 on the RTL of commit f8eeb9e, in which the
+collar and its signature register are unchanged since their unit tests were
+written. The following table gives its figures, with slacks in nanoseconds.
+
+============================ ==========
+Figure                       ``rom0``
+============================ ==========
+Cells after layout           2,344
+Cells after synthesis        1,687
+Registers                    257
+Cell area                    35,178 um2
+Setup slack, slow corner     +3.189
+Hold slack, slow corner      +0.420
+Setup slack, fast corner     +3.353
+Hold slack, fast corner      +0.184
+DRC violations               0
+Wiring faults                0
+Untimed ports                0
+Equivalence                  proved
+Run time                     76 s
+============================ ==========
+
+The worst setup path at both corners runs from the macro read data
+(``mem_rdata``) to the functional read data (``func_rdata``), which pass
+the collar through the width mask alone and take about 0.3 ns of the
+3.5 ns that the port delays and the clock uncertainty leave them. The worst
+hold path at both corners ends at the signature register.
+
+15.2 Mutation
+-------------
+
+Thirty rows, M074 to M103, were drawn by ``dv/mutants/draw.py`` with seed 6
+in three draws. The first took six rows from ``rtl/sm_rom_collar.v`` and
+``rtl/sm_rom_sig.v``, whose lines no row held, with ``rom_random`` of the ROM
+collar's bench as their test. The second took 20 rows from the lines that
+the ROM slots added or changed in the other units (``--since`` the RTL
+before the ROM slots), over ``sm_rom_regs``, ``sm_rf_testmode``,
+``sm_sched_sum``, ``sm_seq_rom``, ``sm_te_rom`` and the changed lines of the
+scheduler, sequencer, algorithm ROM, register file, register decode, access
+manager and in-field engine. It left ``sm_te_rom`` and ``sm_seq_rom``
+without a control row, so a third draw took four rows from those two files.
+``sm_rom_slots`` and ``sm_rf_geom`` hold no candidate line. Thirteen earlier
+rows whose lines had moved took their new line numbers, their text
+unchanged.
+
+``make mutants`` ran the 30 new rows and the 13 moved rows on the RTL of the
+merge of commit e148373, one job at a time, in 72 s (97 s of CPU time). The
+13 moved rows were killed again. The new rows ended as the following table
+shows.
+
+====== ============================ ================ ===================== ==========
+Row    Line                         Operator         Test                  Result
+====== ============================ ================ ===================== ==========
+M074   ``sm_rom_collar.v:137``      swap_logic       ``rom_random``        killed
+M075   ``sm_rom_sig.v:91``          stuck_reset      ``rom_random``        equivalent
+M076   ``sm_rom_collar.v:264``      stuck_reset      ``rom_random``        killed
+M077   ``sm_rom_sig.v:80``          stuck_reset      ``rom_random``        killed
+M078   ``sm_rom_sig.v:58``          drop_term        ``rom_random``        killed
+M079   ``sm_rom_collar.v:170``      drop_term        ``rom_random``        killed
+M080   ``sm_regfile.v:678``         stuck_reset      ``regs_seed1``        killed
+M081   ``sm_tengine.v:388``         invert_condition ``basic``             killed
+M082   ``sm_sched_form.v:124``      invert_condition ``sched_seed1``       killed
+M083   ``sm_sched.v:327``           swap_logic       ``sched_seed1``       killed
+M084   ``sm_sched_sum.v:142``       invert_condition ``sched_seed1``       killed
+M085   ``sm_reg_decode.v:105``      swap_logic       ``regs_seed1``        killed
+M086   ``sm_seq.v:602``             invert_condition ``seq_seed1``         killed
+M087   ``sm_sched_slot.v:259``      stuck_reset      ``sched_seed1``       equivalent
+M088   ``sm_rom_regs.v:309``        invert_condition ``regs_seed1``        killed
+M089   ``sm_rf_testmode.v:85``      stuck_reset      ``regs_seed1``        killed
+M090   ``sm_rom_regs.v:182``        drop_term        ``regs_seed1``        killed
+M091   ``sm_access.v:348``          drop_term        ``regs_seed1``        killed
+M092   ``sm_sched_form.v:150``      drop_term        ``sched_seed1``       killed
+M093   ``sm_rf_testmode.v:81``      drop_term        ``regs_seed1``        killed
+M094   ``sm_rom.v:66``              off_by_one       ``seq_seed1``         killed
+M095   ``sm_sched_slot.v:291``      drop_term        ``sched_seed1``       killed
+M096   ``sm_reg_decode.v:114``      drop_term        ``regs_seed1``        killed
+M097   ``sm_sched_sum.v:118``       drop_term        ``sched_seed1``       killed
+M098   ``sm_seq_rom.v:142``         drop_term        ``seq_seed1``         killed
+M099   ``sm_regfile.v:333``         drop_invert      ``regs_seed1``        killed
+M100   ``sm_seq_rom.v:119``         stuck_reset      ``seq_seed1``         killed
+M101   ``sm_te_rom.v:151``          stuck_reset      ``basic``             waived
+M102   ``sm_te_rom.v:117``          drop_term        ``rom_basic``         killed
+M103   ``sm_te_rom.v:159``          drop_term        ``basic``             survived
+====== ============================ ================ ===================== ==========
+
+The tests are those of each file's unit bench (``dv/unit``). M102 survived
+the engine bench's first test ``basic``, which runs no ROM pass, and was
+killed by ``rom_basic``, which the table now names. The 26 killed rows joined
+``dv/mutants/ci.list``. The unit benches build and run them in about 2 s of
+CPU time each, so they add about a minute of CPU time to CI. ``make mutants-ci
+JOBS=1`` then killed all 90 rows of the list on the same RTL in 530 s
+(926 s of CPU time), the 64 earlier rows included.
+
+M075 and M087 are reset values that are loaded again before they are read.
+M075 holds the signature result at all ones after a reset, which only
+``sig_result`` outside ``sig_done`` shows, where the collar gives it no
+meaning and ``sm_rom_regs`` does not read it. Its proof
+(``dv/mutants/equiv/M075.eqy``) compares the signature unit with its result
+seen through ``done``. M087 resets the scheduler's test-mode slot to 31,
+which is read only once a test-mode request has loaded it. The partitions
+of eqy cannot prove it from any state, because a slot value that names no
+candidate hides every other test-mode register from the ports, so its proof
+(``dv/mutants/equiv/M087.sby``) is a SymbiYosys miter of both copies that
+starts from a reset and compares every output in every later cycle, proved
+by ``abc pdr``. ``dv/mutants/equiv.py`` runs such ``.sby`` jobs
+beside the ``.eqy`` ones. ``make mutants-equiv`` then proved all five listed
+rows (M006, M010, M043, M075 and M087) in 244 s. The two new proofs took
+25 s and 27 s when each was run alone. To show that the two proofs can
+fail, each was run once with a second fault that shows at a port (the done flag or the
+test-mode request reset to 1), and each then failed.
+
+M101 holds the engine's ROM compare flag at 1 after a reset. The flag is
+read only in a ROM session, which only a START reaches, and the START
+clears it. It cannot be proved from any state for the same reason as M087,
+and no reset miter of the whole engine was built, so it is waived in
+``dv/mutants/waivers.list``, the second waiver of the table beside M056.
+M103 makes a signature fail of any ROM count for the ROM under test. The
+engine tests one ROM at a time and a key-on run never overlaps an in-field
+run, so no top-level test can show it, and it needs a test of the engine
+bench that raises another ROM's fail during a ROM pass. It is the one
+survivor of the table, so a full ``make mutants`` fails on it until such a
+test names it. It is not in ``dv/mutants/ci.list``.
+
+15.3 Synthesis and whole-block layout
+-------------------------------------
+
+``make synth``, ``make synth-reduced`` and ``make pnr PNR_UNITS=top4
+PNR_CORES=2`` ran on the RTL of commit e148373, in which every unit had its
+ROM slots and no RTL file changed for the 20 minutes before the runs. The
+two syntheses ran as the first steps of ``make gl-sim`` (section 15.4), and
+the layout ran beside it on a machine shared with other jobs at a load of
+about 5 to 7. The following table sets their figures beside those of the final
+RTL with ECC slots (sections 13.3 and 13.4), with slacks in nanoseconds.
+
+=============================== =========== =========== ============ ============
+Figure                          ROM slots   ECC slots   ROM slots    ECC slots
+                                full size   full size   four slots   four slots
+=============================== =========== =========== ============ ============
+Cells after synthesis           267,271     251,843     84,363       81,814
+Registers                       38,018      34,469      13,569       13,094
+Cell area after synthesis, um2  3,970,504   3,683,307   1,308,495    1,265,581
+clk setup, synthesis estimate   +0.086      +0.066      +0.201       +0.209
+tck setup, synthesis estimate   +14.788     +14.789     +14.791      +14.791
+Cells after layout                                      110,386      106,946
+Cell area after layout, um2                             1,602,510    1,550,210
+clk setup, slow corner                                  +0.576       +0.651
+clk hold, slow corner                                   +0.384       +0.420
+clk setup, fast corner                                  +2.233       +2.279
+clk hold, fast corner                                   +0.127       +0.118
+tck setup, slow corner                                  +14.256      +14.236
+tck hold, slow corner                                   +0.545       +0.549
+tck setup, fast corner                                  +14.733      +14.725
+tck hold, fast corner                                   +0.205       +0.205
+DRC violations                                          0            0
+Equivalence                                             proved       proved
+=============================== =========== =========== ============ ============
+
+Both syntheses and the layout passed. The ten worst clk endpoints of the
+full-size estimate are all read paths of the ECC slot 2 from its macro data,
+from the port B uncorrectable flag (+0.086 ns) through the read data of both
+ports to the corrected flags (+0.126 ns). At four slots the ten worst are
+read paths of the ECC slot 0 (+0.201 ns on ``func_corr``). The layout's
+worst setup path at both corners runs from the read data of slot 0 to its
+``func_rdata``, and every check of section 8 passed, the equivalence of the
+routed netlist included. The layout took 260 s: 20 s of synthesis, 120 s of
+layout, 7 s of timing and 113 s of equivalence.
+
+Synthesis also gives an estimate of its own with layout wires, a clock tree
+and port buffers, which the make targets do not read. For the full-size
+build it put the path from the macro data of slot 7 to its corrected flag
+0.12 ns past the clock, and for the four-slot build it met the clock with
+0.02 ns to spare. The full-size block is not laid out (README, section 5),
+so no routed figure checks that estimate.
+
+15.4 Gate-level run
+-------------------
+
+``make gl-sim`` now runs ``rom_four_slot`` on the four-slot netlist besides
+``march_rom_par``. The test checks that writes to the registers of the
+absent ROMs 1 to 3, and TESTMODE naming them, are refused with PSLVERR. It
+then runs ROM 0 of the four-slot table (300 words of 40 bits) after the four
+RAM slots in a sequential and in a parallel key-on
+run, and checks the order of the quiesce requests, ROM_DONE, ROM_FAIL and
+ROM_SIG against the signature of the reference model. It then runs the
+in-field engine over RAM slot 3 and ROM 0, and over ROM 0 alone.
+
+``make gl-sim`` passed on the RTL of commit e148373 in 130 s, both
+syntheses included, on a machine at a load of about 5 to 7. No control output,
+the ROM ready, read valid, macro enable and quiesce outputs among them, was
+unknown after reset in any run, as the following table shows.
+
+========================= ========== ==== ========== ======== ======
+Test                      Netlist    Seed clk cycles Run time Result
+========================= ========== ==== ========== ======== ======
+``regs_reset_values``     full size  1    1,261      2 s      passed
+``mission_traffic``       full size  1    3,757      3 s      passed
+``march_corner_1000``     full size  1    42,447     24 s     passed
+``ecc_backdoor_decode``   full size  1    87,013     50 s     passed
+``march_rom_par``         four slots 1    14,017     2 s      passed
+``rom_four_slot``         four slots 1    10,064     2 s      passed
+========================= ========== ==== ========== ======== ======
+
+The full-size netlist runs no ROM test. Its ROM outputs are checked for
+unknown values in each of its four tests, none of which is a ROM test.
+
