@@ -27,15 +27,15 @@ RUN_COSTS         ?= dv/run_costs.tsv
 
 # The wall-clock limits are guards only, because every bench ends a stuck
 # run by its own cycle watchdog. No job shares a core, so a run takes about
-# its CPU time on 2 cores as on 8, and each limit is at least two and a half
-# times the longest of its kind: ecc_enc_time seed 2 (256 s in make test,
-# 936 s of CPU time with the Verilator options of make coverage) and the
-# coverage build of the top-level bench (512 s of CPU time, 334 s with 2
-# C++ jobs). A mutant runs a test of at most about 80 s (collar_seed1 in
-# make test), and its limit leaves room for the test's watchdog, which a
+# its CPU time on 2 cores as on 8, and each limit is about three times the
+# longest of its kind in dv/run_costs.tsv: ecc_te_traffic (128 s in make
+# test), te_slot0_time (298 s with the Verilator options of make coverage)
+# and the coverage build of the two-instance bench (429 s, all of it on one
+# slot at worst). A mutant runs a test of at most about 80 s (collar_seed1
+# in make test), and its limit leaves room for the test's watchdog, which a
 # mutant may reach.
-TEST_TIMEOUT      ?= 900
-VLT_TIMEOUT       ?= 2400
+TEST_TIMEOUT      ?= 400
+VLT_TIMEOUT       ?= 900
 VLT_BUILD_TIMEOUT ?= 1200
 MUTANT_TIMEOUT    ?= 900
 
