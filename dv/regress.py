@@ -276,7 +276,7 @@ def judge(run, code, log):
 def simulate(run, args):
     folder = os.path.join(args.build, run.bench.name)
     run.log = os.path.join(folder, f"{run.name}.{run.seed}.log")
-    plusargs = list(run.plusargs)
+    plusargs = list(run.plusargs) + args.plusarg
     if run.bench.named:
         plusargs.insert(0, f"+TEST={run.name}")
     command = shlex.split(args.run) + [run.bench.flist, "tb",
@@ -505,6 +505,8 @@ def main():
     parser.add_argument("--build-only", action="store_true", help="build the benches, run nothing")
     parser.add_argument("--results", help="tab-separated results file")
     parser.add_argument("--leave-out", help="list of runs this regression leaves out, with reasons")
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg added to every run")
     parser.add_argument("--drop-caches", action="store_true",
                         help="remove each bench's build cache once its last test has run")
     args = parser.parse_args()

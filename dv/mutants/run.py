@@ -15,6 +15,7 @@ import jobs  # noqa: E402
 
 COLUMNS = ["id", "file", "line", "class", "operator", "old", "new", "test", "seed"]
 MAX_WAIVED = 2
+STOP_AT_FAIL = "+STOP_AT_FAIL"
 
 
 def read_table(path):
@@ -118,7 +119,7 @@ def plant(row, folder):
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-def regress(args, root, build, tests, jobs_at_once=1):
+def regress(args, root, build, tests, jobs_at_once=1, plusargs=()):
     # With more than one job the regression takes its further slots from
     # make itself, and with one it runs in the slot held for it here
     results = os.path.join(build, "results.tsv")
@@ -127,6 +128,8 @@ def regress(args, root, build, tests, jobs_at_once=1):
                                            "--jobs", str(jobs_at_once),
                                            "--timeout", str(args.timeout),
                                            "--drop-caches"]
+    for plusarg in plusargs:
+        command += ["--plusarg", plusarg]
     for test in tests:
         command += ["--select", test]
     os.makedirs(build, exist_ok=True)
@@ -171,7 +174,10 @@ def plant_and_run(group, args, source, folder):
         problem = plant(part, folder)
         if problem:
             return "error", f"{part['file']}:{part['line']} {problem}"
-    statuses = regress(args, folder, os.path.join(folder, "test"), [row["test"]]).get(row["test"])
+    # One failure decides a mutant, so a bench that honours STOP_AT_FAIL
+    # ends the run there
+    statuses = regress(args, folder, os.path.join(folder, "test"), [row["test"]],
+                       plusargs=[STOP_AT_FAIL]).get(row["test"])
     if not statuses:
         return "error", "no result"
     if "build" in statuses:

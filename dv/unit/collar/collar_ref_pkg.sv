@@ -22,6 +22,8 @@ package collar_ref_pkg;
         n_shown++;
         $display("%0t FAIL %s", $time, what);
       end
+      // Mutant runs end at the first failure, which decides their verdict
+      if ($test$plusargs("STOP_AT_FAIL")) $fatal(1, "run stopped at its first failure");
     end
   endfunction
 
