@@ -56,7 +56,7 @@ fault-detect    runs the fault-detection campaign in its four parts and prints
 bira-maps       runs the analyzer acceptance on 100,000 random fault maps and
                 prints the figures
 coverage        runs every test in Verilator with coverage, less the further
-                seeds of ``dv/coverage/left_out.list``, and prints the line
+                runs of ``dv/coverage/left_out.list``, and prints the line
                 and branch coverage of the RTL and the cover points of the test
                 plan (``dv/README.rst``, section 10)
 mutants         runs every row of the mutation table
@@ -973,3 +973,56 @@ the whole run, which misses the target of 100 minutes and passes CI's limit
 of 120 minutes, and an 8-core machine at least about 37 minutes, against
 the 38 minutes measured. README
 section 5 lists both misses.
+
+After these runs the CPU time of the jobs was cut in the four ways of the
+following table. Each figure was measured on a machine of 8 cores shared
+with other work, with at most two jobs of these measurements at once, and
+the CPU times of the regressions were read from their results files. CPU
+time under such load differs from that of the CI run above (the clean run
+of ``collar_seed1`` took 47.6 s against 66.9 s there), so the saving in the
+CI run is an estimate, scaled to the CPU times of ``dv/run_costs.tsv``.
+
+=================================== =============================== ===================== ==========
+Change                              Measured by                     Measured              Estimated
+                                                                                          saving
+=================================== =============================== ===================== ==========
+23 further runs of long tests left  ``make test-verilator`` with    2,066 s of the        2,955 s
+out of ``make coverage``            the options of                  5,765 s of runs, the
+(``dv/README.rst`` section 10.6)    ``make coverage`` on the        same coverage
+                                    benches ``top``, ``collar`` and figures without them
+                                    ``bira``, ``dv/coverage/
+                                    compare.py``
+``-O2`` for the Verilator build of  ``dv/verilator.sh compile`` and 14.0 % less CPU time  500 s
+the top-level bench                 three runs (``dv/README.rst``   in the runs, 92 s
+                                    section 8.3)                    more in the build
+Verilator run-time library through  ``dv/verilator.sh compile`` of  13 s to 17 s less for 200 s
+a compiler cache                    four unit benches (section 8.3) each bench after the
+                                                                    first
+A collar mutant ends at its first   ``make mutants-ci JOBS=1``      325 s for the 64 CI   600 s
+failed check                                                        mutants and their
+                                                                    clean run, all 64
+                                                                    killed
+=================================== =============================== ===================== ==========
+
+The first saving is the CPU time of the 23 runs in ``dv/run_costs.tsv``.
+The second is 14 % of the 4,450 s of the top-level runs that stay in
+``make coverage``, less the longer build. The third takes 14 of the 16
+benches as built after the cache is filled. The fourth scales the 325 s by
+the ratio of the two clean runs of ``collar_seed1`` and sets it against the
+1,060 s of the table above.
+
+Together they bring the jobs to about 13,000 s of CPU time, against about
+17,200 s before. No whole CI run has measured this figure. With the 400 s
+of the first make call, a 2-core machine would need at least about 111
+minutes, still above the target of 100 minutes, and an 8-core machine at
+least about 28 minutes before the tail of the longest runs. The aim of about
+11,000 s of CPU time for the jobs, with room for the top-level tests of the
+ROM slots, is missed by about 2,000 s. The simulator runs of ``make test``
+(about 6,060 s) were not shortened, and the longest runs in both simulators
+(``te_slot0_time``, ``ecc_te_traffic``, ``march_cpl_pair_coupling`` and
+others) keep every cycle.
+
+The wall-clock limit of one run is now 400 s in the simulator
+(``TEST_TIMEOUT``) and 900 s in Verilator (``VLT_TIMEOUT``), about three
+times the longest run of each (``ecc_te_traffic`` in ``make test``, 128 s,
+and ``te_slot0_time`` in ``make coverage``, 298 s).
