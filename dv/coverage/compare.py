@@ -62,7 +62,12 @@ def read_runs(folders, plan):
         for path in sorted(glob.glob(os.path.join(folder, "*", "cache", "coverage", "*.dat"))):
             bench = path.split(os.sep)[-4]
             test, seed = os.path.basename(path)[:-len(".dat")].rsplit(".", 1)
-            runs[(f"{bench}/{test}", int(seed))] = items(report.read_data([path]), plan)
+            # A bench without RTL, such as the reference model's, leaves an
+            # empty database
+            with open(path, errors="replace") as handle:
+                empty = not any(report.POINT.match(line) for line in handle)
+            points = [] if empty else report.read_data([path])
+            runs[(f"{bench}/{test}", int(seed))] = items(points, plan)
     if not runs:
         raise SystemExit("compare: no coverage database found")
     return runs
