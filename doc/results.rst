@@ -1011,6 +1011,17 @@ benches as built after the cache is filled. The fourth scales the 325 s by
 the ratio of the two clean runs of ``collar_seed1`` and sets it against the
 1,060 s of the table above.
 
+The runs and builds that ``make coverage`` now makes were all measured in
+these runs, in two calls of ``make test-verilator`` with its options and
+list (``JOBS=2``). The 299 runs passed in 3,902 s of CPU time, the
+top-level ones built at ``-O1``, and the 16 builds took 1,347 s, the
+top-level one at ``-O2`` and 13 with the compiler cache, while the
+``collar`` and ``bira`` benches were built before the cache was added. The
+merged databases gave the figures of the CI run above (``dv/README.rst``
+section 10.6). The same jobs had taken 10,103 s in that CI run, at a higher
+load, under which the top-level runs that stay took about a third more CPU
+time than here.
+
 Together they bring the jobs to about 13,000 s of CPU time, against about
 17,200 s before. No whole CI run has measured this figure. With the 400 s
 of the first make call, a 2-core machine would need at least about 111
