@@ -213,8 +213,10 @@ module sm_rom_collar_chk #(
   // ==========================================================================
   // Signature
   // ==========================================================================
+  // The reset net can start low without an edge in two-state runs, so the
+  // reset branch first acts at the first clock edge. Check from the next one.
   a_sig_reset :
-  assert property (@(posedge clk) !rst_n |-> sig == SM_SIG_INIT);
+  assert property (@(posedge clk) !rst_n && $past(!rst_n) |-> sig == SM_SIG_INIT);
 
   a_sig_changes :
   assert property (@(posedge clk) disable iff (!rst_n)
