@@ -20,8 +20,8 @@ module te_rom_model #(
     input  logic [ROMS-1:0]      transparent,
     input  logic [ROMS-1:0]      sig_init,
     input  logic [ROMS-1:0]      sig_cmp,
-    output logic [ROMS-1:0]      sig_done,
-    output logic [ROMS-1:0]      sig_fail,
+    output wire  [ROMS-1:0]      sig_done,
+    output wire  [ROMS-1:0]      sig_fail,
     input  logic                 any_take,
     input  logic                 run_start,
     input  logic                 grant,
@@ -46,6 +46,8 @@ module te_rom_model #(
   int          share_w;
   bit          exact_check;     // every allowed read is taken at once
   bit          stopped;         // ABORT accepted, no read may be expected
+  int          stray_pct;       // chance per cycle of a stray result of another ROM
+  bit          stray_window;    // stray results around the pass's own compare
   int          errors;
 
   // ==========================================================================
@@ -67,6 +69,9 @@ module te_rom_model #(
   longint      run_base;
   longint      pending_due [R][$];
   int          pending_addr[R][$];
+  int          own_rom;           // ROM of the last signature start
+  int          own_tail;          // -1 until the own compare, then cycles left
+  int          strays     [R];    // stray results driven on each ROM
 
   function automatic void error(input string msg);
     errors++;
@@ -124,8 +129,11 @@ module te_rom_model #(
       fails[r]    = 0;
       inits[r]    = 0;
       reads[r]    = 0;
+      strays[r]   = 0;
     end
-    stopped = 0;
+    stopped  = 0;
+    own_rom  = -1;
+    own_tail = 0;
   endfunction
 
   // ==========================================================================
@@ -146,19 +154,30 @@ module te_rom_model #(
   logic            grant_q;
   logic [ROMS-1:0] ready_draw;
   logic [ROMS-1:0] took_q;
+  logic [ROMS-1:0] cmp_done_q;
+  logic [ROMS-1:0] cmp_fail_q;
+  logic [ROMS-1:0] stray_done_q;
+  logic [ROMS-1:0] stray_fail_q;
 
   // Ready follows transparent mode in the same cycle, as in the collar
   assign dir_ready = transparent & ready_draw & ~took_q;
 
+  // A stray result stands for another ROM's compare, which the engine did
+  // not ask for and must ignore.
+  assign sig_done  = cmp_done_q | stray_done_q;
+  assign sig_fail  = cmp_fail_q | stray_fail_q;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      ready_draw <= '0;
-      took_q     <= '0;
-      dir_rvalid <= '0;
-      dir_rdata  <= '0;
-      sig_done   <= '0;
-      sig_fail   <= '0;
-      grant_q    <= 1'b0;
+      ready_draw   <= '0;
+      took_q       <= '0;
+      dir_rvalid   <= '0;
+      dir_rdata    <= '0;
+      cmp_done_q   <= '0;
+      cmp_fail_q   <= '0;
+      stray_done_q <= '0;
+      stray_fail_q <= '0;
+      grant_q      <= 1'b0;
       for (int r = 0; r < R; r++) begin
         sig[r] = 32'hFFFF_FFFF;
         pending_due[r].delete();
@@ -203,14 +222,16 @@ module te_rom_model #(
       end
 
       // signature start, compare and read data entering S
-      sig_done <= '0;
-      sig_fail <= '0;
+      cmp_done_q <= '0;
+      cmp_fail_q <= '0;
       dir_rvalid <= '0;
       dir_rdata  <= '0;
       for (int r = 0; r < R; r++) begin
         if (sig_init[r]) begin
           if (pending_due[r].size() > 0) error($sformatf("ROM %0d: signature start with a read out", r));
           inits[r]++;
+          own_rom    = r;
+          own_tail   = -1;
           reads[r]   = 0;
           entered[r] = 0;
           sig[r]     = 32'hFFFF_FFFF;
@@ -224,8 +245,9 @@ module te_rom_model #(
           compares[r]++;
           last_sig[r] = sig[r];
           if (sig[r] != expected[r]) fails[r]++;
-          sig_done[r] <= 1'b1;
-          sig_fail[r] <= (sig[r] != expected[r]);
+          if (r == own_rom) own_tail = 2;
+          cmp_done_q[r] <= 1'b1;
+          cmp_fail_q[r] <= (sig[r] != expected[r]);
         end
         if (pending_due[r].size() > 0 && pending_due[r][0] == cycle + 1) begin
           automatic int          addr = pending_addr[r].pop_front();
@@ -247,6 +269,29 @@ module te_rom_model #(
         end
       end
 
+      // stray results of the other ROMs
+      stray_done_q <= '0;
+      stray_fail_q <= '0;
+      if (own_rom >= 0) begin
+        bit near;
+        near = stray_window
+            && ((own_tail < 0 && entered[own_rom] == 2 * sm_cfg_rom_words(own_rom)) || own_tail > 0);
+        if (own_tail > 0) own_tail--;
+        for (int r = 0; r < R; r++) begin
+          if (r == own_rom) continue;
+          if (near) begin
+            stray_done_q[r] <= 1'b1;
+            stray_fail_q[r] <= 1'b1;
+            strays[r]++;
+          end else if ($urandom_range(0, 99) < stray_pct) begin
+            automatic int kind = $urandom_range(0, 3);
+            stray_done_q[r] <= (kind != 2);
+            stray_fail_q[r] <= (kind != 3);
+            strays[r]++;
+          end
+        end
+      end
+
       // not ready in the macro cycle of a take
       for (int r = 0; r < R; r++) begin
         took_q[r]     <= (taken == r);
@@ -263,6 +308,8 @@ module te_rom_model #(
     share_w       = 64;
     exact_check   = 0;
     stopped       = 0;
+    stray_pct     = 0;
+    stray_window  = 0;
     errors        = 0;
     cycle         = 0;
     run_base      = 0;

@@ -497,6 +497,7 @@
       "rom_start":     test_rom_start_rules();
       "rom_status":    test_rom_status();
       "rom_reset":     test_rom_reset();
+      "rom_stray":     test_rom_stray();
       default:         fail($sformatf("no test %s", name));
     endcase
   endtask

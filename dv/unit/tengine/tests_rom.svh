@@ -354,3 +354,42 @@
     wait_idle(400000, "ROM pass after reset");
     check_rom_run('0, R'(1) << r, '0, 1'b0, "ROM pass after reset");
   endtask
+
+  // ==========================================================================
+  // Compare results of other ROMs
+  // ==========================================================================
+  // The other ROMs raise done and fail at random through every pass and on
+  // every cycle from the last read to the cycle after the own result. Only a
+  // pass's own compare may fail it.
+  task automatic rom_stray_run(input logic [R-1:0] roms, input int fault_rom, input string what);
+    int total;
+    foreach (u_rom.faults[k]) u_rom.faults[k].delete();
+    if (fault_rom >= 0) u_rom.add_fault(fault_rom, 2, 0);
+    rom_prepare(8, 16, 100);
+    u_rom.stray_pct    = 25;
+    u_rom.stray_window = 1'b1;
+    rom_start('0, roms);
+    wait_idle(1500000, what);
+    u_rom.stray_pct    = 0;
+    u_rom.stray_window = 1'b0;
+    check_rom_run('0, roms, '0, 1'b0, what);
+    total = 0;
+    foreach (u_rom.strays[r]) total += u_rom.strays[r];
+    if (total < 100) fail($sformatf("%s: only %0d stray results driven", what, total));
+  endtask
+
+  task automatic test_rom_stray();
+    int r;
+    r = R - 1;
+    if (R < 2) begin
+      fail("rom_stray needs two ROMs");
+      return;
+    end
+
+    rom_stray_run(R'(1) << r, -1, "clean pass among stray fails");
+    rom_stray_run(R'(1) << r, r, "failing pass among stray fails");
+    rom_stray_run('1, -1, "clean passes among stray fails");
+    rom_stray_run('1, r, "last ROM fails among stray fails");
+    rom_stray_run('1, 0, "first ROM fails among stray fails");
+    foreach (u_rom.faults[k]) u_rom.faults[k].delete();
+  endtask
