@@ -1159,7 +1159,7 @@ M099   ``sm_regfile.v:333``         drop_invert      ``regs_seed1``        kille
 M100   ``sm_seq_rom.v:119``         stuck_reset      ``seq_seed1``         killed
 M101   ``sm_te_rom.v:151``          stuck_reset      ``basic``             waived
 M102   ``sm_te_rom.v:117``          drop_term        ``rom_basic``         killed
-M103   ``sm_te_rom.v:159``          drop_term        ``basic``             survived
+M103   ``sm_te_rom.v:159``          drop_term        ``rom_stray``         killed
 ====== ============================ ================ ===================== ==========
 
 The tests are those of each file's unit bench (``dv/unit``). M102 survived
@@ -1195,10 +1195,17 @@ and no reset miter of the whole engine was built, so it is waived in
 ``dv/mutants/waivers.list``, the second waiver of the table beside M056.
 M103 makes a signature fail of any ROM count for the ROM under test. The
 engine tests one ROM at a time and a key-on run never overlaps an in-field
-run, so no top-level test can show it, and it needs a test of the engine
-bench that raises another ROM's fail during a ROM pass. It is the one
-survivor of the table, so a full ``make mutants`` fails on it until such a
-test names it. It is not in ``dv/mutants/ci.list``.
+run, so no top-level test can show it. It survived ``basic`` and is now
+killed by the engine bench's test ``rom_stray``, which the table names. In
+that test the ROM model raises ``sig_done`` and ``sig_fail`` of the ROMs
+other than the one under test at random through each pass, and in every
+cycle from the pass's last read to the cycle after its own compare result.
+The test checks TE_STATUS, TE_FAIL_ADDR, the TE_FAIL events and the alarm of
+clean and failing passes against the compares of the model. ``make mutants
+MUTANTS=M103 JOBS=1`` killed M103 on the RTL of commit cad5717 in 4 s of
+CPU time. Among the errors, the clean pass of ROM 2 read TE_STATUS.FAIL set
+and TE_FAIL_ADDR naming ROM 2. M103 then joined ``dv/mutants/ci.list``,
+which now holds 91 rows. The run of the whole list above predates it.
 
 15.3 Synthesis and whole-block layout
 -------------------------------------
