@@ -852,7 +852,9 @@ its output register and ``seq_rom_sig_cmp`` at least ``SM_CMP_LAT + 1``
 cycles after the last read left it. The engine raises ``te_rom_sig_init``
 before its first take and ``te_rom_sig_cmp`` at least one cycle after the last
 read's ``dir_rvalid``, and it takes ``rc_sig_done`` and ``rc_sig_fail`` for
-TE_STATUS.FAIL, TE_FAIL_ADDR and the TE_FAIL interrupt. The register file takes
+TE_STATUS.FAIL, TE_FAIL_ADDR and the TE_FAIL interrupt only from the ROM of
+its own compare, in the cycle after its ``te_rom_sig_cmp``, and ignores any
+other. The register file takes
 ``rr_rom_enable`` for the START rules and ``rr_rom_fail`` with the candidate
 vectors ``sch_unsched`` and ``sch_qtimed`` for STATUS.PASS and the QTIMEOUT
 interrupt. The access manager decodes BD_ADDR.ROM and drives the ROM bits of
