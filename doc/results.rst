@@ -1289,3 +1289,65 @@ Test                      Netlist    Seed clk cycles Run time Result
 The full-size netlist runs no ROM test. Its ROM outputs are checked for
 unknown values in each of its four tests, none of which is a ROM test.
 
+
+15.5 Test time, in-field passes and fault detection
+---------------------------------------------------
+
+The figures of this section were measured on the merged RTL with ROM slots
+(commit 15b3763). The session times of the following table were read from
+SESS_CYC by ``rom_test_time`` (seed 1) in a ``make test`` run, against the
+bound ``2*N + 8*2 + 32`` of interface section 18.4, where N is the largest
+word count of the session.
+
+============================ ====== ======== =======
+Session                      N      SESS_CYC Bound
+============================ ====== ======== =======
+ROM 1 alone                  1,000  2,013    2,048
+ROM 2 alone                  256    525      560
+ROMs 0, 1 and 2 together     16,384 32,781   32,816
+============================ ====== ======== =======
+
+Every session ends 35 cycles under its bound, 13 cycles beyond its 2N reads,
+the compare included. ``rom_te_only`` (seed 1) timed the in-field ROM passes
+of the following table from the first to the last read at the pins, beside
+the estimate ``2*N_r*max(W/N, 2)`` of interface section 18.8. The densest
+window of each pass held at most N reads.
+
+=========== ====== ====== ========== ==========
+Share       ROM    Reads  Cycles     Estimate
+=========== ====== ====== ========== ==========
+16 in 16    0      32,768 65,534     65,536
+16 in 16    1      2,000  3,998      4,000
+16 in 16    2      512    1,022      1,024
+16 in 64    1      2,000  7,966      8,000
+16 in 64    2      512    2,014      2,048
+8 in 64     1      2,000  15,950     16,000
+8 in 64     2      512    4,046      4,096
+=========== ====== ====== ========== ==========
+
+In ``dual_rom_pool`` (seed 1) the two instances shared a pool of 9 tokens
+with ROM and RAM sessions in both, and the longest wait for a grant was 989
+cycles in each instance against the aging bound of 1,000.
+
+``make fault-detect`` adds nine ROM fault classes to the March campaign of
+section 13.2. Each class is placed in 9 key-on runs over the three ROMs of
+the delivered table and in one in-field run on ROM 2 at a share of 16 in 16,
+and a fault counts as detected when ROM_FAIL or ROM_TE_FAIL of its ROM is
+set and the measured signature equals the reference model's signature of
+the faulty read stream. The run reported 1,002 of 1,002 (100.00 %), and
+the design and the model agreed on every fault. The ROM classes were counted
+as follows.
+
+=============================================== ======== ========
+ROM fault class                                 Key-on   In-field
+=============================================== ======== ========
+cell flip                                       9 of 9   1 of 1
+bit line stuck at 0, bit line stuck at 1        9 of 9   1 of 1
+                                                each     each
+word line reads all 0, word line reads all 1    9 of 9   1 of 1
+                                                each     each
+decoder: an address reads another word          9 of 9   1 of 1
+decoder: two words read as AND, or as OR        9 of 9   1 of 1
+                                                each     each
+decoder: no word selected                       9 of 9   1 of 1
+=============================================== ======== ========
