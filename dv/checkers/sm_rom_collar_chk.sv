@@ -213,8 +213,17 @@ module sm_rom_collar_chk #(
   // ==========================================================================
   // Signature
   // ==========================================================================
+  // A reset that is low from time zero has no falling edge, so the reset
+  // branch of S first runs at the first clock edge. S is checked only at an
+  // edge whose previous edge also saw the reset.
+  bit reset_seen;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk) reset_seen <= !rst_n;
+
   a_sig_reset :
-  assert property (@(posedge clk) !rst_n |-> sig == SM_SIG_INIT);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> sig == SM_SIG_INIT);
 
   a_sig_changes :
   assert property (@(posedge clk) disable iff (!rst_n)
