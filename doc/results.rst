@@ -1052,8 +1052,9 @@ the ROM slots added or changed in the other units (``--since`` the RTL
 before the ROM slots), over ``sm_rom_regs``, ``sm_rf_testmode``,
 ``sm_sched_sum``, ``sm_seq_rom``, ``sm_te_rom`` and the changed lines of the
 scheduler, sequencer, algorithm ROM, register file, register decode, access
-manager and in-field engine. It left ``sm_te_rom`` and ``sm_seq_rom``
-without a control row, so a third draw took four rows from those two files.
+manager and in-field engine. It drew no row from ``sm_te_rom`` and only a
+data row from ``sm_seq_rom``, so a third draw took four rows from those two
+files.
 ``sm_rom_slots`` and ``sm_rf_geom`` hold no candidate line. Thirteen earlier
 rows whose lines had moved took their new line numbers, their text
 unchanged.
