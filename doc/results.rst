@@ -58,7 +58,7 @@ fault-detect    runs the fault-detection campaign in its four parts and prints
 bira-maps       runs the analyzer acceptance on 100,000 random fault maps and
                 prints the figures
 coverage        runs every test in Verilator with coverage, less the further
-                seeds of ``dv/coverage/left_out.list``, and prints the line
+                runs of ``dv/coverage/left_out.list``, and prints the line
                 and branch coverage of the RTL and the cover points of the test
                 plan (``dv/README.rst``, section 10)
 mutants         runs every row of the mutation table
@@ -988,10 +988,74 @@ mutant builds and runs                 104        1,060 s
 
 These jobs need about 17,200 s of CPU time, and the first make call adds
 about 400 s. A 2-core machine therefore needs at least about 146 minutes for
-the whole run, which misses the target of 100 minutes and passes CI's limit
+the whole run, which misses the target of 100 minutes and exceeds CI's limit
 of 120 minutes, and an 8-core machine at least about 37 minutes, against
 the 38 minutes measured. README
 section 5 lists both misses.
+
+After these runs the CPU time of the jobs was cut in the four ways of the
+following table. Each figure was measured on a machine of 8 cores shared
+with other work, with at most two jobs of these measurements at once, and
+the CPU times of the regressions were read from their results files. CPU
+time under such load differs from that of the CI run above (the clean run
+of ``collar_seed1`` took 47.6 s against 66.9 s there), so the saving in the
+CI run is an estimate, scaled to the CPU times of ``dv/run_costs.tsv``.
+
+=================================== =============================== ===================== ==========
+Change                              Measured by                     Measured              Estimated
+                                                                                          saving
+=================================== =============================== ===================== ==========
+23 further runs of long tests left  ``make test-verilator`` with    2,066 s of the        2,955 s
+out of ``make coverage``            the options of                  5,765 s of runs, the
+(``dv/README.rst`` section 10.6)    ``make coverage`` on the        same coverage
+                                    benches ``top``, ``collar`` and figures without them
+                                    ``bira``, ``dv/coverage/
+                                    compare.py``
+``-O2`` for the Verilator build of  ``dv/verilator.sh compile`` and 14.0 % less CPU time  500 s
+the top-level bench                 three runs (``dv/README.rst``   in the runs, 92 s
+                                    section 8.3)                    more in the build
+Verilator run-time library through  ``dv/verilator.sh compile`` of  13 s to 17 s less for 200 s
+a compiler cache                    four unit benches (section 8.3) each bench after the
+                                                                    first
+A collar mutant ends at its first   ``make mutants-ci JOBS=1``      325 s for the 64 CI   600 s
+failed check                                                        mutants and their
+                                                                    clean run, all 64
+                                                                    killed
+=================================== =============================== ===================== ==========
+
+The first saving is the CPU time of the 23 runs in ``dv/run_costs.tsv``.
+The second is 14 % of the 4,450 s of the top-level runs that stay in
+``make coverage``, less the longer build. The third takes 14 of the 16
+benches as built after the cache is filled. The fourth scales the 325 s by
+the ratio of the two clean runs of ``collar_seed1`` and sets it against the
+1,060 s of the table above.
+
+The runs and builds that ``make coverage`` now makes were all measured in
+these runs, in two calls of ``make test-verilator`` with its options and
+list (``JOBS=2``). The 299 runs passed in 3,902 s of CPU time, the
+top-level ones built at ``-O1``, and the 16 builds took 1,347 s, the
+top-level one at ``-O2`` and 13 with the compiler cache, while the
+``collar`` and ``bira`` benches were built before the cache was added. The
+merged databases gave the figures of the CI run above (``dv/README.rst``
+section 10.6). The same jobs had taken 10,103 s in that CI run, at a higher
+load, under which the top-level runs that stay took about a third more CPU
+time than here.
+
+Together they bring the jobs to about 13,000 s of CPU time, against about
+17,200 s before. No whole CI run has measured this figure. With the 400 s
+of the first make call, a 2-core machine would need at least about 111
+minutes, still above the target of 100 minutes, and an 8-core machine at
+least about 28 minutes before the tail of the longest runs. The aim of about
+11,000 s of CPU time for the jobs, with room for the top-level tests of the
+ROM slots, is missed by about 2,000 s. The simulator runs of ``make test``
+(about 6,060 s) were not shortened, and the longest runs in both simulators
+(``te_slot0_time``, ``ecc_te_traffic``, ``march_cpl_pair_coupling`` and
+others) keep every cycle.
+
+The wall-clock limit of one run is now 400 s in the simulator
+(``TEST_TIMEOUT``) and 900 s in Verilator (``VLT_TIMEOUT``), about three
+times the longest run of each (``ecc_te_traffic`` in ``make test``, 128 s,
+and ``te_slot0_time`` in ``make coverage``, 298 s).
 
 15. ROM slots
 =============
@@ -1096,7 +1160,7 @@ M099   ``sm_regfile.v:333``         drop_invert      ``regs_seed1``        kille
 M100   ``sm_seq_rom.v:119``         stuck_reset      ``seq_seed1``         killed
 M101   ``sm_te_rom.v:151``          stuck_reset      ``basic``             waived
 M102   ``sm_te_rom.v:117``          drop_term        ``rom_basic``         killed
-M103   ``sm_te_rom.v:159``          drop_term        ``basic``             survived
+M103   ``sm_te_rom.v:159``          drop_term        ``rom_stray``         killed
 ====== ============================ ================ ===================== ==========
 
 The tests are those of each file's unit bench (``dv/unit``). M102 survived
@@ -1132,10 +1196,17 @@ and no reset miter of the whole engine was built, so it is waived in
 ``dv/mutants/waivers.list``, the second waiver of the table beside M056.
 M103 makes a signature fail of any ROM count for the ROM under test. The
 engine tests one ROM at a time and a key-on run never overlaps an in-field
-run, so no top-level test can show it, and it needs a test of the engine
-bench that raises another ROM's fail during a ROM pass. It is the one
-survivor of the table, so a full ``make mutants`` fails on it until such a
-test names it. It is not in ``dv/mutants/ci.list``.
+run, so no top-level test can show it. It survived ``basic`` and is now
+killed by the engine bench's test ``rom_stray``, which the table names. In
+that test the ROM model raises ``sig_done`` and ``sig_fail`` of the ROMs
+other than the one under test at random through each pass, and in every
+cycle from the pass's last read to the cycle after its own compare result.
+The test checks TE_STATUS, TE_FAIL_ADDR, the TE_FAIL events and the alarm of
+clean and failing passes against the compares of the model. ``make mutants
+MUTANTS=M103 JOBS=1`` killed M103 on the RTL of commit cad5717 in 4 s of
+CPU time. Among the errors, the clean pass of ROM 2 read TE_STATUS.FAIL set
+and TE_FAIL_ADDR naming ROM 2. M103 then joined ``dv/mutants/ci.list``,
+which now holds 91 rows. The run of the whole list above predates it.
 
 15.3 Synthesis and whole-block layout
 -------------------------------------
