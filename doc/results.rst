@@ -1206,7 +1206,10 @@ clean and failing passes against the compares of the model. ``make mutants
 MUTANTS=M103 JOBS=1`` killed M103 on the RTL of commit cad5717 in 4 s of
 CPU time. Among the errors, the clean pass of ROM 2 read TE_STATUS.FAIL set
 and TE_FAIL_ADDR naming ROM 2. M103 then joined ``dv/mutants/ci.list``,
-which now holds 91 rows. The run of the whole list above predates it.
+which now holds 91 rows. The run of the whole list above predates it, and a
+second ``make mutants-ci JOBS=2`` on the merge of commit ad843f9, whose RTL
+is that of commit e148373, killed all 91 rows in 297 s (417 s of CPU
+time).
 
 15.3 Synthesis and whole-block layout
 -------------------------------------
