@@ -208,6 +208,9 @@ endtask
 // Session of 1,000 words (slot 1) holding slots of 777 (odd), 512, 256, 128,
 // 100 and 64 words, then a 777-word session where the pair half of the last
 // step is not issued, then a window that cuts pairs of slot 1 in two.
+// +PARTS and +PART spread the runs over several list lines. The index
+// polarity + 1 - forward puts both directions and every trigger and forced
+// value in each of two parts.
 task automatic march_cpl_pair_coupling();
   bit [15:0] group_even;
   bit [15:0] group_odd;
@@ -215,6 +218,8 @@ task automatic march_cpl_pair_coupling();
   int        expected;
   int        detected;
   int        run;
+  int        parts;
+  int        part;
 
   group_even = 16'h56A2;   // slots 1, 5, 7, 9, 10, 12, 14
   group_odd  = 16'h56A0;   // slots 5, 7, 9, 10, 12, 14
@@ -222,24 +227,29 @@ task automatic march_cpl_pair_coupling();
   expected   = 0;
   detected   = 0;
   run        = 0;
+  if (!march_parts(parts, part)) return;
 
   for (int polarity = 0; polarity < 4; polarity++)
     for (int forward = 1; forward >= 0; forward--) begin
-      cpl_pair_run($sformatf("N=1000 run %0d", run), group_even, 0, 16'h3FFF, polarity,
-                   1'(forward), run % 3, -1, total, expected, detected);
-      cpl_pair_run($sformatf("N=777 run %0d", run), group_odd, 0, 16'h3FFF, polarity,
-                   1'(forward), (run + 1) % 3, -1, total, expected, detected);
+      if (march_in_part(polarity + 1 - forward, parts, part)) begin
+        cpl_pair_run($sformatf("N=1000 run %0d", run), group_even, 0, 16'h3FFF, polarity,
+                     1'(forward), run % 3, -1, total, expected, detected);
+        cpl_pair_run($sformatf("N=777 run %0d", run), group_odd, 0, 16'h3FFF, polarity,
+                     1'(forward), (run + 1) % 3, -1, total, expected, detected);
+      end
       run++;
     end
 
   for (int forward = 1; forward >= 0; forward--) begin
+    if (!march_in_part(1 - forward, parts, part)) continue;
     cpl_pair_run($sformatf("window run %0d", 1 - forward), group_even, 3, 990,
                  $urandom_range(3, 0), 1'(forward), 2, 1, total, expected, detected);
   end
 
-  $display("complement-pair coupling: %0d faults, %0d detectable by the background rule, %0d detected",
-           total, expected, detected);
-  if (total < 100) tb_error($sformatf("only %0d faults injected", total));
+  $display("complement-pair coupling, part %0d of %0d: %0d faults, %0d detectable by the background rule, %0d detected",
+           part, parts, total, expected, detected);
+  // the floor of 100 faults holds for the parts together
+  if (total * parts < 100) tb_error($sformatf("only %0d faults injected", total));
   if (detected != expected)
     tb_error($sformatf("%0d detectable faults, %0d detected", expected, detected));
 endtask
