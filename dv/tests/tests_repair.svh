@@ -164,13 +164,13 @@ endfunction
 // ============================================================================
 // March C- on the given memories in one parallel session, solid background
 task automatic rp_march(bit [15:0] slots, bit raw, bit bira_en, string what,
-                        int max_cycles = 600000, bit log_en = 1'b0);
+                        int max_cycles = 600000, bit log_en = 1'b0, int addr_hi = 16'h3FFF);
   bit ok;
   reg_write(SM_REG_REPAIR_MODE, {30'd0, bira_en, raw});
   reg_write(SM_REG_MODE, mode_word(1'b1, SM_ALGO_MARCHC, log_en));
   reg_write(SM_REG_BGSEL, 32'h1);
   reg_write(SM_REG_LOOPS, 32'h1);
-  set_window(0, 16'h3FFF);
+  set_window(0, addr_hi);
   set_slots(slots);
   reg_write_expect(SM_REG_CTRL, 32'h1 << SM_CMD_START, 1'b0, {what, ": START"});
   wait_done(max_cycles, ok);
@@ -489,8 +489,12 @@ endtask
 // ============================================================================
 // R4: a core reset keeps the soft repair
 // ============================================================================
+// Both runs stop at word 9215, above the highest faulty cell and below
+// the end of slot 0. The other slots lie wholly inside the window, and the
+// rest of slot 0 would only add fault-free words to both runs.
 task automatic test_repair_core_reset_keeps();
-  bit [15:0] slots = 16'h1421;   // slots 0, 5, 10, 12
+  bit [15:0] slots  = 16'h1421;   // slots 0, 5, 10, 12
+  int        last   = 9215;
   bit [15:0] repairable;
   rr_alloc   alloc[S];
   int        order[S][$];
@@ -501,7 +505,7 @@ task automatic test_repair_core_reset_keeps();
   rp_maps[10] = rp_cells(10, '{776, 0}, '{0, 47});
   rp_maps[12] = rp_cells(12, '{9, 9, 10}, '{1, 2, 12});
 
-  rp_march(slots, 1'b1, 1'b1, "raw test");
+  rp_march(slots, 1'b1, 1'b1, "raw test", 600000, 1'b0, last);
   rp_check_run(slots, 1'b1, 1'b1, "raw test", alloc, order, repairable);
   tb_check(repairable == slots, $sformatf("every memory repairable: %04h", repairable));
   rp_merge(repairable, alloc, order, "core reset");
@@ -513,7 +517,7 @@ task automatic test_repair_core_reset_keeps();
   rp_expect_status(8'h02, 8'h7F, "REPAIR_STATUS after the core reset");
   reg_check(SM_REG_REPAIRABLE, 32'h0, "REPAIRABLE cleared by the core reset");
 
-  rp_march(slots, 1'b0, 1'b0, "re-test after the core reset", 600000, 1'b1);
+  rp_march(slots, 1'b0, 1'b0, "re-test after the core reset", 600000, 1'b1, last);
   rp_expect_pass(slots, "re-test after the core reset");
 endtask
 
