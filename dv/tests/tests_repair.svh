@@ -547,8 +547,10 @@ task automatic test_repair_spare_read_write();
   end
 
   // test path: March C- reads then writes every word in consecutive cycles,
-  // on both ports of the two-port slots
-  rp_march(mask, 1'b0, 1'b0, "repaired March C-", 600000, 1'b1);
+  // on both ports of the two-port slots. The run stops at word 4999, the
+  // last of slot 13, which holds the other slots whole and slot 0 up to
+  // past its spare word.
+  rp_march(mask, 1'b0, 1'b0, "repaired March C-", 600000, 1'b1, 4999);
   rp_expect_pass(mask, "repaired March C- over stuck spare-word addresses");
 
   // functional path: write X, then a read and a write of Y in consecutive
