@@ -1050,14 +1050,18 @@ least about 28 minutes before the tail of the longest runs. The aim of about
 ROM slots, is missed by about 2,000 s. The simulator runs of ``make test``
 (about 6,060 s) were not shortened by these changes.
 
-Two long top-level tests were then shortened without dropping a check or
-changing the RTL. ``march_cpl_pair_coupling`` runs in two parts, seeds 1
+Three long top-level tests were then shortened without dropping a check
+or changing the RTL. ``march_cpl_pair_coupling`` runs in two parts, seeds 1
 and 2, which together run its 18 sessions once, where each seed ran all 18
 before (``dv/README.rst`` section 7.7). ``repair_core_reset_keeps`` runs its
 raw test and re-test over the address window 0 to 9,215, which holds every
-faulty cell (``dv/README.rst`` section 9). Both pass, and each failed once
-an expected value was corrupted in a copy of the testbench (one detection
-verdict of the coupling test, the REPAIRABLE value of the repair test).
+faulty cell (``dv/README.rst`` section 9), and ``repair_spare_read_write``
+runs its repaired March C- over the window 0 to 4,999, which holds every
+spare-word address and slots 3, 5, 11 and 13 whole. All three pass, and
+each failed once an expected value was corrupted in a copy of the testbench
+(one detection verdict of the coupling test, REPAIRABLE of the core-reset
+test, SLOT_FAIL of the spare-word test). The spare-word test also failed
+with the spare word of slot 0 loaded one word below its stuck word.
 The following table gives the simulator's CPU time of each run, user and
 system, with the run before and the run after the change started together
 on a machine of 8 cores shared with other work (load average 13 to 17), and
@@ -1070,6 +1074,7 @@ Run                             CPU      CPU      Simulated    Simulated
 =============================== ======== ======== ============ ============
 ``march_cpl_pair_coupling`` 2   81.2 s   49.8 s   10.230 ms    5.121 ms
 ``repair_core_reset_keeps`` 1   54.7 s   38.5 s   5.149 ms     2.909 ms
+``repair_spare_read_write`` 1   30.8 s   19.9 s   2.590 ms     0.811 ms
 =============================== ======== ======== ============ ============
 
 Under this load the CPU time of one run changed by up to a factor of two
@@ -1077,15 +1082,16 @@ between repeats (part 2 of the coupling test took 49.8 s here and 24.4 s
 in another pair), so the simulated time is the better measure of the cut.
 Part 1 of the coupling test simulates 5.121 ms as well. Scaled by the
 simulated time, the runs of ``dv/run_costs.tsv`` drop by about 117 s for the
-coupling test (234.6 s before) and about 27 s for the repair test (62.7 s
-before) in the simulator. The Verilator runs were not measured. ``make coverage`` now runs
+coupling test (234.6 s before), about 27 s for the core-reset test (62.7 s
+before) and about 39 s for the spare-word test (57.3 s before) in the
+simulator. The Verilator runs were not measured. ``make coverage`` now runs
 both parts of the coupling test where it ran seed 2 alone, so its Verilator
-time stays about the same, and the repair test would drop by about 51 s of
-its 117.4 s on the same scaling. The aim of about 11,000 s is still missed
-by about 1,800 s. The other long tests were read and left whole, because
-their rows claim a figure over a whole memory (``te_slot0_time``,
-``march_test_time``, ``march_rom_full``), a whole campaign
-(``march_fault_detect``) or whole in-field runs, whose length the
+time stays about the same, and the two repair tests would drop by about
+51 s of 117.4 s and 44 s of 64.3 s on the same scaling. The aim of about
+11,000 s is still missed by about 1,700 s. The other long tests were read
+and left whole, because their rows claim a figure over a whole memory
+(``te_slot0_time``, ``march_test_time``, ``march_rom_full``), a whole
+campaign (``march_fault_detect``) or whole in-field runs, whose length the
 specification fixes by the slot and the share (``ecc_te_traffic``,
 ``te_inflight``).
 
