@@ -1088,8 +1088,8 @@ simulator. The Verilator runs were not measured. ``make coverage`` now runs
 both parts of the coupling test where it ran seed 2 alone, so its Verilator
 time stays about the same, and the two repair tests would drop by about
 51 s of 117.4 s and 44 s of 64.3 s on the same scaling. The aim of about
-11,000 s is still missed by about 1,700 s. The other long tests were read
-and left whole, because their rows claim a figure over a whole memory
+11,000 s is still missed by about 1,700 s. The other long tests were left
+whole, because their rows claim a figure over a whole memory
 (``te_slot0_time``, ``march_test_time``, ``march_rom_full``), a whole
 campaign (``march_fault_detect``) or whole in-field runs, whose length the
 specification fixes by the slot and the share (``ecc_te_traffic``,
