@@ -1041,6 +1041,10 @@ section 10.6). The same jobs had taken 10,103 s in that CI run, at a higher
 load, under which the top-level runs that stay took about a third more CPU
 time than here.
 
+The build at ``-O2`` was later withdrawn, because two runs of the top-level
+bench failed at that level in a whole coverage run and passed at ``-O1``
+(``dv/README.rst`` section 8.1), so its saving is not in the CI run.
+
 Together they bring the jobs to about 13,000 s of CPU time, against about
 17,200 s before. No whole CI run has measured this figure. With the 400 s
 of the first make call, a 2-core machine would need at least about 111

@@ -457,7 +457,7 @@ def tail(path):
 
 def report(run, known):
     label = f"{run.ident} seed={run.seed}" if run.seed else run.ident
-    reason = known.get(run.ident)
+    reason = known.get(f"{run.ident}:{run.seed}", known.get(run.ident))
     if run.status == "pass":
         note = "  (listed as a known issue)" if reason else ""
         print(f"PASS   {label:44s} {run.seconds:7.1f} s{note}")
