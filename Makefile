@@ -27,15 +27,15 @@ RUN_COSTS         ?= dv/run_costs.tsv
 
 # The wall-clock limits are guards only, because every bench ends a stuck
 # run by its own cycle watchdog. No job shares a core, so a run takes about
-# its CPU time on 2 cores as on 8, and each limit is at least two and a half
-# times the longest of its kind: ecc_enc_time seed 2 (256 s in make test,
-# 936 s of CPU time with the Verilator options of make coverage) and the
-# coverage build of the top-level bench (512 s of CPU time, 334 s with 2
-# C++ jobs). A mutant runs a test of at most about 80 s (collar_seed1 in
-# make test), and its limit leaves room for the test's watchdog, which a
+# its CPU time on 2 cores as on 8, and each limit is about three times the
+# longest of its kind in dv/run_costs.tsv: ecc_te_traffic (128 s in make
+# test), te_slot0_time (298 s with the Verilator options of make coverage)
+# and the coverage build of the two-instance bench (429 s, all of it on one
+# slot at worst). A mutant runs a test of at most about 80 s (collar_seed1
+# in make test), and its limit leaves room for the test's watchdog, which a
 # mutant may reach.
-TEST_TIMEOUT      ?= 900
-VLT_TIMEOUT       ?= 2400
+TEST_TIMEOUT      ?= 400
+VLT_TIMEOUT       ?= 900
 VLT_BUILD_TIMEOUT ?= 1200
 MUTANT_TIMEOUT    ?= 900
 
@@ -67,24 +67,19 @@ lint-slang:
 	slang -q --top $(TOP) -f $(RTL_FLIST) -Wextra -Werror --error-limit=0
 	@echo "lint: slang clean on $(RTL_FLIST)"
 
-# The ROM collar is not yet instantiated by the top, so it is linted alone
-# at every ROM row of the delivered table and at the four-slot table's row
-ROM_FLIST    := rtl/sm_rom_collar.f
-LINT_ROMS    := 0 1 2
+# The whole top is linted with the delivered table only, which holds every
+# ROM row but the four-slot table's. That row is linted through the ROM
+# collars' wrapper with the four-slot table.
+ROM_FLIST    := rtl/sm_rom_collar.f rtl/sm_rom_slots.v
 
 lint-rom:
 	@mkdir -p $(BUILD)/lint
-	@set -e; \
-	for rom in $(LINT_ROMS); do \
-	  verilator --lint-only -Wall --top-module sm_rom_collar -GROM=$$rom \
-	    --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) -f $(ROM_FLIST) >/dev/null; \
-	  slang -q --top sm_rom_collar -G ROM=$$rom -f $(ROM_FLIST) -Wextra -Werror --error-limit=0; \
-	done; \
-	verilator --lint-only -Wall --top-module sm_rom_collar -GROM=0 +define+$(REDUCED_DEFINE) \
-	  --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) -f $(ROM_FLIST) >/dev/null; \
-	slang -q --top sm_rom_collar -G ROM=0 -D $(REDUCED_DEFINE) -f $(ROM_FLIST) -Wextra -Werror \
-	  --error-limit=0
-	@echo "lint: Verilator and slang clean on $(ROM_FLIST) at ROM rows $(LINT_ROMS) and the four-slot row"
+	verilator --lint-only -Wall --top-module sm_rom_slots +define+$(REDUCED_DEFINE) \
+	  --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) $(addprefix -f ,$(filter %.f,$(ROM_FLIST))) \
+	  $(filter %.v,$(ROM_FLIST))
+	slang -q --top sm_rom_slots -D $(REDUCED_DEFINE) $(addprefix -f ,$(filter %.f,$(ROM_FLIST))) \
+	  $(filter %.v,$(ROM_FLIST)) -Wextra -Werror --error-limit=0
+	@echo "lint: Verilator and slang clean on the ROM collars of the four-slot table"
 
 lint-format:
 	@rtl/lint/format_check.sh $(FORMAT_FLAGS) $(BUILD)/lint/format $(RTL_SOURCES)
@@ -152,9 +147,10 @@ synth-reduced:
 # ----------------------------------------------------------------------------
 # The full-size netlist of make synth and the four-slot netlist run top-level
 # tests with the kit's cell models and no delays, and must leave reset with
-# every control output known.
+# every control output known. rom_four_slot runs the ROM of the four-slot
+# table key-on and in-field and compares its signature with the model's.
 GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000 ecc_backdoor_decode
-GL_REDUCED_TESTS ?= march_rom_par
+GL_REDUCED_TESTS ?= march_rom_par rom_four_slot
 GL_SEED          ?= 1
 
 gl-sim: synth synth-reduced

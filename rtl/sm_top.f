@@ -11,14 +11,19 @@ rtl/sm_reg_decode.v
 rtl/sm_reg_target.v
 rtl/sm_rom.v
 rtl/sm_rf_prog.v
+rtl/sm_rf_testmode.v
+rtl/sm_rf_geom.v
 rtl/sm_regfile.v
 rtl/sm_ecc_regs.v
+rtl/sm_rom_regs.v
 rtl/sm_token.v
 rtl/sm_sched_form.v
 rtl/sm_sched_slot.v
+rtl/sm_sched_sum.v
 rtl/sm_sched.v
 rtl/sm_addr_gen.v
 rtl/sm_data_gen.v
+rtl/sm_seq_rom.v
 rtl/sm_seq.v
 rtl/sm_addr_map.v
 rtl/sm_data_expand.v
@@ -36,6 +41,7 @@ rtl/sm_collar.v
 rtl/sm_fail_cap.v
 rtl/sm_te_share.v
 rtl/sm_te_word.v
+rtl/sm_te_rom.v
 rtl/sm_tengine.v
 rtl/sm_bira.v
 rtl/sm_repair_entry.v
@@ -43,4 +49,5 @@ rtl/sm_repair_fuse.v
 rtl/sm_repair.v
 rtl/sm_rom_sig.v
 rtl/sm_rom_collar.v
+rtl/sm_rom_slots.v
 rtl/sm_top.v

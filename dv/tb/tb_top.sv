@@ -13,6 +13,19 @@ module tb;
   import sm_tb_fuse_pkg::*;
   import sm_ref_repair_pkg::*;
   import sm_ref_ecc_pkg::*;
+  import sm_ref_rom_pkg::rom_sig_t;
+  import sm_ref_rom_pkg::rom_word_t;
+  import sm_ref_rom_pkg::rom_words;
+  import sm_ref_rom_pkg::rom_width;
+  import sm_ref_rom_pkg::rom_rd_lat;
+  import sm_ref_rom_pkg::rom_session_bound;
+  import sm_ref_rom_pkg::cand_cfg_t;
+  import sm_ref_rom_pkg::cand_sess_t;
+  import sm_ref_rom_pkg::cand_plan_t;
+  import sm_ref_rom_pkg::cand_default;
+  import sm_ref_rom_pkg::cand_plan;
+  import sm_ref_rom_pkg::cand_sess_text;
+  import sm_tb_rom_pkg::*;
 
   localparam int  S          = SM_SLOTS;
   localparam real CLK_PERIOD = 15.625;
@@ -124,6 +137,18 @@ module tb;
 
   wire  [S-1:0]             quiesce_mode  = node.quiesce_mode;
   wire  [S-1:0]             quiesce_ack   = node.quiesce_ack;
+
+  wire  [SM_ROMS-1:0]           rom_req          = node.rom_req;
+  wire  [SM_ROMS*SM_ADDR_W-1:0] rom_addr         = node.rom_addr;
+  wire  [SM_ROMS-1:0]           rom_ready        = node.rom_ready;
+  wire  [SM_ROMS-1:0]           rom_rvalid       = node.rom_rvalid;
+  wire  [SM_ROMS*SM_DATA_W-1:0] rom_rdata        = node.rom_rdata;
+  wire  [SM_ROMS-1:0]           rom_mem_en       = node.rom_mem_en;
+  wire  [SM_ROMS*SM_ADDR_W-1:0] rom_mem_addr     = node.rom_mem_addr;
+  wire  [SM_ROMS*SM_DATA_W-1:0] rom_mem_rdata    = node.rom_mem_rdata;
+  wire  [SM_ROMS-1:0]           rom_quiesce_req  = node.rom_quiesce_req;
+  wire  [SM_ROMS-1:0]           rom_quiesce_mode = node.rom_quiesce_mode;
+  wire  [SM_ROMS-1:0]           rom_quiesce_ack  = node.rom_quiesce_ack;
 
   wire                      fuse_rd_req   = node.fuse_rd_req;
   wire  [6:0]               fuse_rd_addr  = node.fuse_rd_addr;

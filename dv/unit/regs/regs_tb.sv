@@ -8,6 +8,8 @@ module tb;
 `include "sm_defs.vh"
 
   localparam int S = SM_SLOTS;
+  localparam int R = SM_ROMS;
+  localparam int C = SM_CANDS;
 
   // ==========================================================================
   // Clock, reset and bench state
@@ -67,10 +69,10 @@ module tb;
   logic                     sch_tokens_held = 0;
   logic                     sch_wait_over = 0;
   logic [31:0]              sch_wait_cycles = 0;
-  logic [S-1:0]             sch_unsched = 0;
-  logic [S-1:0]             sch_qtimed = 0;
+  logic [C-1:0]             sch_unsched = 0;
+  logic [C-1:0]             sch_qtimed = 0;
   logic [S-1:0]             sch_slot_done = 0;
-  logic [S-1:0]             sch_slot_test = 0;
+  logic [C-1:0]             sch_slot_test = 0;
   logic                     te_done_event = 0;
   logic                     te_fail_event = 0;
   logic                     rep_loading = 0;
@@ -117,6 +119,27 @@ module tb;
   wire                      ecc_err;
   wire                      ecc_event;
   wire                      enc_path;
+  wire                      rom_valid;
+  wire                      rom_ready;
+  wire                      rom_rvalid;
+  wire  [31:0]              rom_rdata;
+  wire                      rom_err;
+
+  // ROM compares and in-field events, one bit per ROM
+  logic                     te_start = 0;
+  logic [R-1:0]             te_rom_qtimed = 0;
+  logic [R-1:0]             seq_rom_sig_cmp = 0;
+  logic [R-1:0]             te_rom_sig_cmp = 0;
+  logic [R-1:0]             rc_sig_done = 0;
+  logic [R-1:0]             rc_sig_fail = 0;
+  logic [R*32-1:0]          rc_sig_result = 0;
+  wire  [R-1:0]             rr_rom_enable;
+  wire  [R*4-1:0]           rr_rom_weight;
+  wire  [R*4-1:0]           rr_rom_group;
+  wire  [R*32-1:0]          rr_rom_exp;
+  wire  [R-1:0]             rr_rom_te_slots;
+  wire                      rr_rom_fail;
+  wire                      rr_te_alarm;
 
   // collar ECC events, one bit per slot
   logic [S-1:0]             ev_corr_a = 0;
@@ -126,16 +149,16 @@ module tb;
   logic [S-1:0]             ev_partial = 0;
   logic [S-1:0]             ev_enc_fail = 0;
 
-  wire  [S-1:0]             dir_req;
+  wire  [C-1:0]             dir_req;
   wire  [SM_DOP_W-1:0]      dir_op;
   wire                      dir_port;
   wire  [SM_ADDR_W-1:0]     dir_addr;
   wire  [SM_DATA_W-1:0]     dir_wdata;
   wire  [SM_BE_W-1:0]       dir_be;
-  logic [S-1:0]             dir_stall = 0;
-  wire  [S-1:0]             dir_ready = sch_slot_test & ~dir_stall & {S{rst_n}};
-  logic [S-1:0]             dir_rvalid;
-  logic [S*SM_DATA_W-1:0]   dir_rdata;
+  logic [C-1:0]             dir_stall = 0;
+  wire  [C-1:0]             dir_ready = sch_slot_test & ~dir_stall & {C{rst_n}};
+  logic [C-1:0]             dir_rvalid;
+  logic [C*SM_DATA_W-1:0]   dir_rdata;
   logic [S-1:0]             dir_corr;
   logic [S-1:0]             dir_uncorr;
 
@@ -153,7 +176,7 @@ module tb;
   wire  [23:0]              hold_limit;
   wire  [15:0]              qtimeout;
   wire                      testmode_en;
-  wire  [SM_SLOT_W-1:0]     testmode_slot;
+  wire  [SM_CAND_W-1:0]     testmode_slot;
   wire  [S*SM_WEIGHT_W-1:0] slot_weight;
   wire  [S*SM_GROUP_W-1:0]  slot_group;
   wire  [S-1:0]             slot_enable;
@@ -271,7 +294,45 @@ module tb;
       .ecc_ready (ecc_ready),
       .ecc_rvalid(ecc_rvalid),
       .ecc_rdata (ecc_rdata),
-      .ecc_err   (ecc_err)
+      .ecc_err   (ecc_err),
+      .rom_valid (rom_valid),
+      .rom_ready (rom_ready),
+      .rom_rvalid(rom_rvalid),
+      .rom_rdata (rom_rdata),
+      .rom_err   (rom_err)
+  );
+
+  sm_rom_regs u_rom_regs (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .reg_valid   (rom_valid),
+      .reg_write   (reg_write),
+      .reg_addr    (reg_addr),
+      .reg_wdata   (reg_wdata),
+      .reg_strb    (reg_strb),
+      .reg_ready   (rom_ready),
+      .reg_rvalid  (rom_rvalid),
+      .reg_rdata   (rom_rdata),
+      .reg_err     (rom_err),
+      .busy        (run_busy),
+      .te_busy     (te_busy),
+      .start       (cmd_start),
+      .te_start    (te_start),
+      .unsched     (sch_unsched[C-1:S]),
+      .qtimed      (sch_qtimed[C-1:S]),
+      .te_qtimed   (te_rom_qtimed),
+      .seq_sig_cmp (seq_rom_sig_cmp),
+      .te_sig_cmp  (te_rom_sig_cmp),
+      .sig_done    (rc_sig_done),
+      .sig_fail    (rc_sig_fail),
+      .sig_result  (rc_sig_result),
+      .rom_enable  (rr_rom_enable),
+      .rom_weight  (rr_rom_weight),
+      .rom_group   (rr_rom_group),
+      .rom_exp     (rr_rom_exp),
+      .rom_te_slots(rr_rom_te_slots),
+      .rom_fail    (rr_rom_fail),
+      .te_alarm    (rr_te_alarm)
   );
 
   wire [SM_PADDR_W-1:0] rep_word;
@@ -395,6 +456,8 @@ module tb;
       .rep_event       (rep_event),
       .rep_bira_en     (rep_bira_en),
       .ecc_event       (ecc_event),
+      .rr_rom_enable   (rr_rom_enable),
+      .rr_rom_fail     (rr_rom_fail),
       .run_busy        (run_busy),
       .irq             (irq),
       .run_done        (run_done),
@@ -434,19 +497,19 @@ module tb;
   // ==========================================================================
   // A decoded read returns the decoded data bits and its two flags, which
   // are random in every other cycle.
-  logic [SM_DIR_LAT-1:0] dir_pipe  [S];
-  logic [SM_DIR_LAT-1:0] dir_dec_pipe [S];
-  logic [SM_DATA_W-1:0]  dir_words [S][SM_DIR_LAT];
-  logic [1:0]            dir_flags [S][SM_DIR_LAT];
+  logic [SM_DIR_LAT-1:0] dir_pipe  [C];
+  logic [SM_DIR_LAT-1:0] dir_dec_pipe [C];
+  logic [SM_DATA_W-1:0]  dir_words [C][SM_DIR_LAT];
+  logic [1:0]            dir_flags [C][SM_DIR_LAT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int s = 0; s < S; s++) begin
+      for (int s = 0; s < C; s++) begin
         dir_pipe[s]     <= '0;
         dir_dec_pipe[s] <= '0;
       end
     end else begin
-      for (int s = 0; s < S; s++) begin
+      for (int s = 0; s < C; s++) begin
         bit take;
         bit [71:0] word;
         bit corr;
@@ -481,10 +544,12 @@ module tb;
   end
 
   always @* begin
-    for (int s = 0; s < S; s++) begin
+    for (int s = 0; s < C; s++) begin
       dir_rvalid[s] = dir_pipe[s][SM_DIR_LAT-1];
       dir_rdata[s*SM_DATA_W+:SM_DATA_W] = dir_pipe[s][SM_DIR_LAT-1] ? dir_words[s][SM_DIR_LAT-1] :
                                           SM_DATA_W'({$urandom, $urandom, $urandom});
+    end
+    for (int s = 0; s < S; s++) begin
       if (dir_dec_pipe[s][SM_DIR_LAT-1]) {dir_uncorr[s], dir_corr[s]} = dir_flags[s][SM_DIR_LAT-1];
       else {dir_uncorr[s], dir_corr[s]} = 2'($urandom);
     end
@@ -493,7 +558,7 @@ module tb;
   // Blocking, like the writes of the stall tasks, because Verilator refuses
   // blocking and nonblocking writes to one variable. Only clk's rising edge
   // samples the stalls.
-  always @(negedge clk) if (stall_en) dir_stall = S'($urandom);
+  always @(negedge clk) if (stall_en) dir_stall = C'($urandom);
 
   // ==========================================================================
   // Command pulse and reset monitors
@@ -697,7 +762,19 @@ module tb;
     check(wait_limit == model.get(A_WAIT_LIMIT), "wait_limit output");
     check(hold_limit == model.get(A_HOLD_LIMIT), "hold_limit output");
     check(qtimeout == model.get(A_QTIMEOUT), "qtimeout output");
-    check(testmode_en == tm[8] && testmode_slot == tm[3:0], "testmode outputs");
+    check(testmode_en == tm[8] && testmode_slot == SM_CAND_W'(model.tm_cand()),
+          $sformatf("testmode outputs %0d/%0d, expected %0d/%0d", testmode_en, testmode_slot, tm[8],
+                    model.tm_cand()));
+    for (int r = 0; r < R; r++) begin
+      bit [31:0] cfg;
+      cfg = model.store[A_ROM_CFG+4*r];
+      check(rr_rom_weight[r*4+:4] == cfg[3:0] && rr_rom_group[r*4+:4] == cfg[7:4] &&
+            rr_rom_enable[r] == cfg[8] && rr_rom_exp[r*32+:32] == model.store[A_ROM_EXP+4*r] &&
+            rr_rom_te_slots[r] == model.store[A_ROM_TE_SLOTS][r],
+            $sformatf("ROM %0d setting outputs", r));
+    end
+    check(rr_rom_fail == (model.rom_fail != 0), "rom_fail output");
+    check(rr_te_alarm == (model.rom_te_fail != 0), "te_alarm output");
     for (int s = 0; s < S; s++) begin
       bit [31:0] cfg;
       cfg = model.store[A_SLOT_CFG+4*s];
@@ -746,10 +823,10 @@ module tb;
     sch_tokens_held = model.tokens_held;
     sch_wait_over   = model.wait_over_in;
     sch_wait_cycles = model.wait_cycles;
-    sch_unsched     = model.unsched;
-    sch_qtimed      = model.qtimed;
+    sch_unsched     = C'(model.unsched);
+    sch_qtimed      = C'(model.qtimed);
     sch_slot_done   = model.slot_done;
-    sch_slot_test   = model.slot_test;
+    sch_slot_test   = C'(model.slot_test);
     fifo.overflow   = model.overflow;
     rep_loading     = model.rep_loading;
     rep_busy        = model.rep_busy;
@@ -797,9 +874,57 @@ module tb;
     settle();
   endtask
 
+  // A ROM compare: sig_cmp of the key-on or in-field engine, then the
+  // collar's answer in the next cycle, as sm_rom_collar gives it.
+  task automatic rom_compare(input int rom, input bit in_field, input bit fail,
+                             input bit [31:0] sig);
+    @(negedge clk);
+    if (in_field) te_rom_sig_cmp[rom] = 1;
+    else seq_rom_sig_cmp[rom] = 1;
+    @(negedge clk);
+    seq_rom_sig_cmp = 0;
+    te_rom_sig_cmp  = 0;
+    rc_sig_done[rom] = 1;
+    rc_sig_fail[rom] = fail;
+    rc_sig_result[rom*32+:32] = sig;
+    if (rst_n) model.rom_compare(rom, in_field, fail, sig);
+    @(negedge clk);
+    rc_sig_done   = 0;
+    rc_sig_fail   = R'($urandom);
+    rc_sig_result = {R{$urandom}};
+  endtask
+
+  // one-cycle in-field events: TE START accepted, ROM quiesce timeouts
+  task automatic te_events(input bit start_pulse, input bit [R-1:0] timed_out);
+    @(negedge clk);
+    te_start      = start_pulse;
+    te_rom_qtimed = timed_out;
+    if (rst_n) begin
+      if (start_pulse) model.te_start();
+      model.rom_te_qtimed |= 4'(timed_out);
+    end
+    @(negedge clk);
+    te_start      = 0;
+    te_rom_qtimed = 0;
+  endtask
+
+  task automatic random_rom_event();
+    case ($urandom_range(0, 5))
+      0, 1, 2: rom_compare($urandom_range(0, R - 1), $urandom_range(0, 1), $urandom_range(0, 2) == 0,
+                           $urandom);
+      3: te_events(1, R'($urandom) & R'($urandom));
+      4: te_events(0, R'(1) << $urandom_range(0, R - 1));
+      default: te_events(1, 0);
+    endcase
+  endtask
+
   task automatic random_status();
     if ($urandom_range(0, 5) == 0) begin
       unit_event($urandom_range(5, 7));
+      return;
+    end
+    if ($urandom_range(0, 4) == 0) begin
+      random_rom_event();
       return;
     end
     case ($urandom_range(0, 12))
@@ -812,8 +937,8 @@ module tb;
       6: model.tokens_held = 1'($urandom);
       7: model.set_wait_over(1'($urandom));
       8: model.wait_cycles = $urandom;
-      9: model.unsched = 16'($urandom) & 16'($urandom) & 16'($urandom);
-      10: model.set_qtimed(model.qtimed | (16'(1) << $urandom_range(0, S - 1)));
+      9: model.unsched = C'($urandom) & C'($urandom) & C'($urandom);
+      10: model.set_qtimed(model.qtimed | (32'(1) << $urandom_range(0, C - 1)));
       11: begin
         model.te_busy     = ($urandom_range(0, 5) == 0);
         model.rep_loading = ($urandom_range(0, 7) == 0);
@@ -841,6 +966,7 @@ module tb;
 
   task automatic t_reset_values();
     for (int a = 0; a < MAP_END; a += 4) rd_check(12'(a));
+    for (int a = ROM_LO; a < ROM_END; a += 4) rd_check(12'(a));
     rd_check(12'h200);
     rd_check(12'h3FC);
     rd_check(12'hFFC);
@@ -855,7 +981,7 @@ module tb;
       bit [31:0] mask;
       bit [31:0] rst;
       reg_info(all_addrs[i], kind, mask, rst);
-      if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD) begin
+      if (kind == K_RW || kind == K_RWL || kind == K_RWLT || kind == K_BD || kind == K_RWT) begin
         wr(all_addrs[i], 32'hFFFF_FFFF);
         rd_check(all_addrs[i]);
         wr(all_addrs[i], 32'h0);
@@ -1828,6 +1954,205 @@ module tb;
   endtask
 
   // ==========================================================================
+  // ROM slot window
+  // ==========================================================================
+  task automatic rom_read_all();
+    for (int a = ROM_LO; a < ROM_END; a += 4) rd_check(12'(a));
+    rd_check(A_STATUS);
+    rd_check(A_INT_STATUS);
+  endtask
+
+  task automatic t_rom_window();
+    bit [31:0] rdata;
+    bit [31:0] refused_targets[3] = '{32'h12_0007, 32'h13_0007, 32'h01_0007};
+    set_good_config();
+    wr(A_INT_STATUS, 32'h1FF);
+
+    // settings, absent ROM 3 refused, absent mask bits ignored
+    for (int r = 0; r < ROM_MAX; r++) begin
+      wr(A_ROM_CFG + 12'(4 * r), 32'hFFFF_F000 | 32'(r * 16 + 3));
+      wr(A_ROM_EXP + 12'(4 * r), $urandom);
+      wr(A_ROM_EXP + 12'(4 * r), $urandom, 4'($urandom));
+    end
+    wr(A_ROM_TE_SLOTS, 32'hFFFF_FFFF);
+    wr(A_ROM_TE_SLOTS, 32'h0000_0002, 4'h1);
+    wr(A_ROM_TE_SLOTS, 32'h0000_0005, 4'h2);
+    rom_read_all();
+    check_outputs();
+
+    // unmapped words of the window and read-only words
+    wr(12'h51C, 32'h1);
+    rd_check(12'h51C);
+    rd_check(12'h570);
+    wr(12'h570, 32'h1);
+    rd_check(12'h5FC);
+    wr(A_ROM_DONE, 32'hF);
+    wr(A_ROM_GEOM, 32'h0);
+    wr(A_ROM_SIG + 4, 32'h0);
+    wr(A_ROM_TE_SIG + 8, 32'h0);
+    wr(A_ROM_GEOM + 12, 32'h0, 4'h0);
+
+    // START with nothing enabled, then with a ROM alone whatever the
+    // pattern registers hold
+    for (int slot = 0; slot < S; slot++) wr(A_SLOT_CFG + 12'(4 * slot), 32'h001);
+    for (int r = 0; r < R; r++) wr(A_ROM_CFG + 12'(4 * r), 32'h001);
+    wr(A_CTRL, 1);
+    rd_check(A_STATUS);
+    wr(A_BGSEL, 0);
+    wr(A_ADDR_LO, 32'h200);
+    wr(A_ADDR_HI, 32'h100);
+    wr(A_MODE, 32'h46);
+    model.bira_en = 1;
+    drive_status();
+    wr(A_ROM_CFG + 12'(4 * (R - 1)), 32'h123);
+    wr(A_CTRL, 1);
+    rd_check(A_STATUS);
+    check_outputs();
+
+    // locked while BUSY except ROM_TE_SLOTS
+    wr(A_ROM_CFG, 32'h1FF);
+    wr(A_ROM_EXP + 4, 32'h1234_5678);
+    wr(A_ROM_TE_SLOTS, 32'h6);
+    rd_check(A_ROM_TE_SLOTS);
+    wr(A_TESTMODE, 32'h010);
+
+    // verdicts of key-on compares: the first failing signature is kept
+    rom_compare(0, 0, 0, 32'hAE4F_B2A7);
+    rom_read_all();
+    rom_compare(1, 0, 1, 32'h1111_1111);
+    rom_compare(1, 0, 0, 32'h2222_2222);
+    rom_compare(1, 0, 1, 32'h3333_3333);
+    rom_compare(2, 0, 0, 32'h4444_4444);
+    rom_compare(2, 0, 0, 32'h5555_5555);
+    rom_read_all();
+    check_outputs();
+    finish_run(0);
+    rom_read_all();
+
+    // a ROM dropped or skipped by the scheduler fails the run and raises
+    // QTIMEOUT
+    model.set_qtimed(32'(1) << (S + 2));
+    drive_status();
+    rom_read_all();
+    model.set_qtimed(0);
+    model.unsched = 32'(1) << (S + 1);
+    drive_status();
+    rom_read_all();
+    model.unsched = 0;
+    drive_status();
+
+    // START clears the key-on verdicts, not the in-field ones
+    rom_compare(2, 1, 1, 32'h6666_6666);
+    te_events(0, 3'b101);
+    wr(A_CTRL, 1);
+    rom_read_all();
+    check_outputs();
+    rom_compare(0, 0, 0, 32'h7777_7777);
+    finish_run(0);
+    rom_read_all();
+    check_outputs();
+
+    // in-field compares: every signature is kept, TE START clears
+    rom_compare(0, 1, 0, 32'h8888_8888);
+    rom_compare(1, 1, 1, 32'h9999_9999);
+    rom_compare(1, 1, 0, 32'hAAAA_AAAA);
+    rom_read_all();
+    check_outputs();
+    te_events(1, 0);
+    rom_read_all();
+    check_outputs();
+
+    // an in-field run locks ROM_TE_SLOTS, ROM_CFG and ROM_EXP
+    model.te_busy = 1;
+    drive_status();
+    wr(A_ROM_TE_SLOTS, 32'h1);
+    wr(A_ROM_CFG + 4, 32'h1F1);
+    wr(A_ROM_EXP, 32'h1);
+    rd_check(A_ROM_TE_SLOTS);
+    wr(A_CTRL, 1);
+    te_events(1, 3'b010);
+    rom_read_all();
+    model.te_busy = 0;
+    drive_status();
+    check_outputs();
+
+    // TESTMODE naming a ROM: candidate index, refusal of an absent ROM
+    wr(A_TESTMODE, 32'h110);
+    check_outputs();
+    model.slot_test = 32'(1) << S;
+    drive_status();
+    rd_check(A_STATUS);
+    wr(A_TESTMODE, 32'h113);
+    wr(A_TESTMODE, 32'h11F);
+    wr(A_TESTMODE, 32'h11E);
+    rd_check(A_TESTMODE);
+    check_outputs();
+    wr(A_TESTMODE, 32'h01B);
+    check_outputs();
+    wr(A_TESTMODE, 32'h100, 4'h2);
+    rd_check(A_TESTMODE);
+    wr(A_TESTMODE, 32'h002);
+    check_outputs();
+    wr(A_TESTMODE, 32'h112);
+    model.slot_test = 32'(1) << (S + 2);
+    drive_status();
+    rd_check(A_STATUS);
+
+    // backdoor reads of a ROM in test mode
+    for (int i = 0; i < 12; i++) begin
+      int r;
+      r = $urandom_range(0, R - 1);
+      model.slot_test = 32'(1) << (S + r);
+      drive_status();
+      wr(A_BD_ADDR, 32'h10_0000 | 32'(r) << 16 | 32'($urandom_range(0, 3)) << 18 |
+         32'($urandom_range(0, sm_cfg_rom_words(r) - 1)));
+      if ($urandom_range(0, 1)) wr(A_BD_CMD, 32'h1);
+      else tap(1, A_BD_CMD, 32'h1);
+      rd_check(A_BD_DATA0);
+      rd_check(A_BD_DATA1);
+      rd_check(A_BD_DATA2);
+      rd_check(A_BD_FLAGS);
+    end
+    // refused: WRITE, DECODE, PORT, another ROM, an absent ROM, a RAM slot
+    // of the same number, busy
+    model.slot_test = 32'(1) << (S + 1);
+    drive_status();
+    wr(A_BD_ADDR, 32'h11_0007);
+    wr(A_BD_CMD, 32'h1FF3);
+    wr(A_BD_CMD, 32'h5);
+    wr(A_BD_CMD, 32'hD);
+    wr(A_BD_CMD, 32'h9);
+    foreach (refused_targets[i]) begin
+      wr(A_BD_ADDR, refused_targets[i]);
+      wr(A_BD_CMD, 32'h1);
+    end
+    wr(A_BD_ADDR, 32'h11_0007);
+    model.sess_active = 1;
+    drive_status();
+    wr(A_BD_CMD, 32'h1);
+    model.sess_active = 0;
+    drive_status();
+    wr(A_BD_CMD, 32'h1);
+    rd_check(A_BD_DATA0);
+    rd_check(A_BD_ADDR);
+    model.slot_test = 0;
+    drive_status();
+    wr(A_TESTMODE, 32'h0);
+
+    // a core reset returns every ROM register to its reset value
+    rom_compare(1, 0, 1, 32'hBBBB_BBBB);
+    rom_compare(1, 1, 1, 32'hCCCC_CCCC);
+    do_reset();
+    drive_status();
+    rom_read_all();
+    check_outputs();
+    model.bira_en = 0;
+    drive_status();
+    set_good_config();
+    rd(A_STATUS, rdata);
+  endtask
+
+  // ==========================================================================
   // Random traffic
   // ==========================================================================
   function automatic bit [11:0] pick_addr();
@@ -1842,10 +2167,22 @@ module tb;
     if (w == A_MODE) return 32'($urandom_range(0, 127)) & ($urandom_range(0, 3) ? 32'h3B : 32'h7F);
     if (w == A_BGSEL) return $urandom_range(0, 4) ? 32'h1F : 32'($urandom_range(0, 31));
     if (w == A_PROG) return 32'($urandom_range(0, 18));
-    if (w == A_TESTMODE) return $urandom_range(0, 3) ? 32'(slot_pick()) : 32'h100;
+    if (w == A_TESTMODE) begin
+      case ($urandom_range(0, 5))
+        0: return 32'h100;
+        1: return 32'h110 | 32'($urandom_range(0, 15));
+        2: return 32'h010 | 32'($urandom_range(0, 15));
+        default: return 32'(slot_pick());
+      endcase
+    end
+    if (w == A_ROM_TE_SLOTS) return 32'($urandom_range(0, 15)) | ($urandom_range(0, 7) ? 0 : $urandom);
+    if (w >= A_ROM_CFG && w < A_ROM_EXP)
+      return $urandom_range(0, 1) ? 32'($urandom_range(0, 511)) : $urandom;
     if (w >= A_UCODE && w < A_ROM) return $urandom_range(0, 3) ? ($urandom & 32'h4F00_0249) : $urandom;
     if (w == A_ADDR_LO) return 32'($urandom_range(0, 40));
-    if (w == A_BD_ADDR) return 32'(slot_pick() << 16 | $urandom_range(0, 63));
+    if (w == A_BD_ADDR)
+      return ($urandom_range(0, 3) ? 0 : 32'h10_0000 | 32'($urandom_range(0, 3)) << 18) |
+          32'(slot_pick() << 16 | $urandom_range(0, 63));
     if (w == A_BD_CMD) return {19'd0, 9'($urandom), 2'($urandom_range(0, 2) ? 0 : $urandom),
                                2'($urandom_range(0, 3) | ($urandom_range(0, 3) ? 1 : 0))};
     return $urandom;
@@ -1886,7 +2223,7 @@ module tb;
         model.seq_busy = $urandom_range(0, 3) == 0;
         model.sess_active = $urandom_range(0, 3) == 0;
         model.te_busy = $urandom_range(0, 3) == 0;
-        model.slot_test = $urandom_range(0, 1) ? 16'(1) << slot_pick() : 16'($urandom);
+        model.slot_test = $urandom_range(0, 1) ? 32'(1) << $urandom_range(0, C - 1) : C'($urandom);
         drive_status();
       end else if (choice < 88) push_records($urandom_range(1, 12));
       else if (choice < 90) begin
@@ -1921,12 +2258,17 @@ module tb;
     model = new();
     fifo  = new();
     mem   = new();
-    for (int a = 0; a < MAP_END; a += 4) begin
-      kind_e     kind;
-      bit [31:0] mask;
-      bit [31:0] rst;
-      reg_info(12'(a), kind, mask, rst);
-      if (kind != K_NONE) all_addrs.push_back(12'(a));
+    if (R != ROMS || S != SLOTS) $fatal(1, "the bench model is written for the delivered table");
+    begin
+      bit [11:0] words[$];
+      map_words(words);
+      foreach (words[i]) begin
+        kind_e     kind;
+        bit [31:0] mask;
+        bit [31:0] rst;
+        reg_info(words[i], kind, mask, rst);
+        if (kind != K_NONE) all_addrs.push_back(words[i]);
+      end
     end
     $display("regs unit testbench, %0d mapped words", all_addrs.size());
 
@@ -1962,6 +2304,8 @@ module tb;
     t_ecc_start();
     phase("ecc_backdoor");
     t_ecc_backdoor();
+    phase("rom_window");
+    t_rom_window();
     phase("reset_traffic");
     t_reset_traffic();
     phase("random");
