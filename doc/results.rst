@@ -382,11 +382,11 @@ bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0  
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
 seq        clk   15,986  271,556   +4.667     +0.393    +8.185     +0.156    0   147
 sched      clk   6,438   84,620    +3.920     +0.427    +5.609     +0.175    0   81
-regfile    clk   7,984   112,146   +4.105     +0.469    +5.198     +0.160    0   245
+regfile    clk   8,005   112,660   +4.003     +0.396    +5.148     +0.170    0   79
 repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   359
 fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
 tengine    clk   7,289   89,726    +3.644     +0.397    +5.012     +0.167    0   78
-access     clk   3,942   39,485    +3.834     +0.405    +5.077     +0.176    0   536
+access     clk   4,368   43,983    +3.744     +0.453    +5.047     +0.147    0   68
 apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
 tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   75
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
@@ -414,13 +414,15 @@ table. The row ``top4`` was laid out once more after that step as well, with
 ``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures. It was
 laid out again with the ROM slots (section 15.3), and the table gives that
 run. The rows
-``bira0``, ``bira3``, ``regfile``, ``repair``,
+``bira0``, ``bira3``, ``repair``,
 ``fail_cap``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
 side by side with ``PNR_CORES=2``. None of their RTL files changed after
-that run, so their figures hold for the final RTL. Of these units only the
-register file has RTL files that changed with the ECC slots, and the other
-eight gave the cells, area and slacks of release 1.0 again. The rows ``seq``
+that run, so their figures hold for the final RTL, and they gave the cells,
+area and slacks of release 1.0 again. The rows ``regfile`` and ``access``
+were laid out again on the RTL with ROM slots (commit 7de8759) by
+``make pnr PNR_UNITS="regfile access" PNR_CORES=1`` beside a CI run, and the
+table gives that run. The rows ``seq``
 and ``sched`` were laid out again after the sequencer gained its ROM sessions
 and the scheduler took the candidate list of RAM and ROM slots, each by
 ``make pnr`` with ``PNR_UNITS`` naming its row and ``PNR_CORES=2`` on a
