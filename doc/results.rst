@@ -409,7 +409,7 @@ machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 ``PNR_CORES=2``, and ``collar13 access`` with ``PNR_CORES=3``. The access
 manager's slot-kind vectors were then moved into local constants, and
 ``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to
-84, with the same synthesis, cells, area and slacks. Both rows ran again
+84, with the same synthesis, cells, area and slacks. It was laid out again
 with the ROM slots, as given below. The row ``top4`` was laid out once more after that step as well, with
 ``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures. It was
 laid out again with the ROM slots (section 15.3), and the table gives that
