@@ -1101,6 +1101,36 @@ campaign (``march_fault_detect``) or whole in-field runs, whose length the
 specification fixes by the slot and the share (``ecc_te_traffic``,
 ``te_inflight``).
 
+With these cuts and the ROM slots of section 15 in place, ``bash .ci/run``
+ran on a clean clone of commit 07b3edc with an empty HOME on 2026-12-22, on
+6 cores (``taskset -c 2-7``) of the 8-core machine, while the 2-core run
+below used the other two. It passed in 1,863 s: ``make lint elab formal
+mutants-equiv`` took 112 s and ``make test mutants-ci coverage`` 1,751 s.
+``make test`` passed 378 runs with none failed, ``make coverage`` passed 343
+Verilator runs with three listed runs failing (README section 5), line and
+branch coverage was 100.0 % over the RTL files, with 2,777 of 2,777 lines
+and 1,233 of 1,233 branches, and 261 of 261 cover points were hit. The 91
+CI mutants were killed and the 31 proofs ended as expected. The jobs used
+the CPU time of the following table, read from the results of the
+regressions.
+
+====================================== ========== ========
+Jobs                                   Runs       CPU time
+====================================== ========== ========
+simulator runs of ``make test``        378        4,046 s
+Verilator builds of ``make coverage``  16         1,255 s
+Verilator runs of ``make coverage``    346        4,356 s
+====================================== ========== ========
+
+The mutant runs are not in the table, because their results give no CPU
+time. ``make mutants-ci JOBS=2`` took 417 s of CPU time for the same 91
+rows in an earlier run (section 15.2). The jobs therefore need about
+10,100 s of CPU time, against about 17,200 s in the first attempt. With the
+first make call, a 2-core machine would need about 88 minutes or more, and
+the 6-core run above, at 31 minutes, is close to the aim of about 30 minutes
+for 8 cores. The CPU time of a run depends on the load of the machine, and
+no 8-core run alone on the machine was made with these changes.
+
 The wall-clock limit of one run is now 400 s in the simulator
 (``TEST_TIMEOUT``) and 900 s in Verilator (``VLT_TIMEOUT``), about three
 times the longest run of each (``ecc_te_traffic`` in ``make test``, 128 s,
