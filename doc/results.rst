@@ -1131,6 +1131,19 @@ the 6-core run above, at 31 minutes, is close to the aim of about 30 minutes
 for 8 cores. The CPU time of a run depends on the load of the machine, and
 no 8-core run alone on the machine was made with these changes.
 
+The 2-core run (``taskset -c 0,1``) ran on a clean clone of commit 15b3763,
+an earlier state of the same work, with an empty HOME on 2026-12-21 and
+2026-12-22. It took 5,158 s (86 minutes): the first make call 239 s and the
+second 4,919 s. It failed on five Verilator runs of ``make coverage``, which
+led to the two changes after it. Two runs failed only with the top-level
+bench built at ``-O2``, which was withdrawn, and three are the runs now
+listed as failing in Verilator only (README section 5). Everything else
+passed: 378 simulator runs, 340 Verilator runs, 91 mutants and 31 proofs.
+The commit that CI runs differs from it by the top-level bench at ``-O1``
+(about 500 s more CPU time, estimated above), by the three shortened tests
+(about 280 s less) and by documents, so its 2-core time is estimated at
+about 90 minutes, not measured.
+
 The wall-clock limit of one run is now 400 s in the simulator
 (``TEST_TIMEOUT``) and 900 s in Verilator (``VLT_TIMEOUT``), about three
 times the longest run of each (``ecc_te_traffic`` in ``make test``, 128 s,
