@@ -34,15 +34,6 @@ case "$verb" in
       bench_waivers=("$(dirname "$flist")/waivers.vlt")
     fi
 
-    # A bench folder may raise the optimization of the code run every cycle
-    # and of the run-time library in opt_levels, where its runs outweigh its
-    # build. VLT_OPT_FAST and VLT_OPT_GLOBAL override it.
-    opt_fast=-O1
-    opt_global=-O1
-    if [ -f "$(dirname "$flist")/opt_levels" ]; then
-      read -r opt_fast opt_global < <(grep -v '^#' "$(dirname "$flist")/opt_levels")
-    fi
-
     # The run-time library is compiled alike for every bench of one option
     # set, so a compiler cache shared by the benches of the build folder
     # compiles it once (dv/objcache.sh). It is used where the machine has one.
@@ -65,7 +56,7 @@ case "$verb" in
       --x-initial unique \
       -j "$jobs" --output-groups "${VLT_GROUPS:-4}" -fno-inline-funcs \
       --output-split "${VLT_SPLIT:-4000}" --output-split-cfuncs "${VLT_FUNC_SPLIT:-400}" \
-      -MAKEFLAGS "OPT_FAST=${VLT_OPT_FAST:-$opt_fast} OPT_SLOW=${VLT_OPT_SLOW:--O0} OPT_GLOBAL=${VLT_OPT_GLOBAL:-$opt_global} ${objcache[*]}" \
+      -MAKEFLAGS "OPT_FAST=${VLT_OPT_FAST:--O1} OPT_SLOW=${VLT_OPT_SLOW:--O0} OPT_GLOBAL=${VLT_OPT_GLOBAL:--O1} ${objcache[*]}" \
       "$here/tb/tb_waivers.vlt" "${bench_waivers[@]}" ${VLT_OPTS:-} \
       --top-module "$top" -f "$flist" --Mdir "$dir" -o "V$top" || exit $?
     [ -x "$dir/V$top" ] || { echo "verilator.sh: no executable $dir/V$top" >&2; exit 1; }
