@@ -181,6 +181,8 @@ task automatic rom_run(cand_cfg_t cfg, string what, output cand_plan_t plan,
   pwr.reset_stats();
   node.rom_monitor_clear();
   start_run();
+  // run_pass of the run before falls at this START
+  node.rom_pass_high_cycles = 0;
   wait_done(max_cycles, ok);
   expected = rom_predict(plan, rom_exp_model);
 
