@@ -296,6 +296,8 @@ task automatic test_rom_te_rand();
     bit [15:0]  rams;
     bit [3:0]   roms;
     bit [3:0]   traffic;
+    bit         ram_faulty;
+    te_model_t  ram_model;
     int         rates[SM_ROM_MAX];
     int         share;
     int         window;
@@ -336,6 +338,12 @@ task automatic test_rom_te_rand();
                      (cut > 0) ? $sformatf(", ABORT after %0d reads", cut) : "");
     tb_note(what);
 
+    // RAM results from the RAM model, with a stuck cell in half the runs
+    // that list RAM slots. Those runs have no RAM traffic, because the
+    // transparent check of a stuck cell depends on the word's value.
+    ram_faulty = rams != '0 && $urandom_range(1, 0) == 0;
+    rom_te_rand_ram_model(c, ram_faulty, what, ram_model);
+
     // a start refused for a listed ROM heavier than BUDGET, then the run
     if ($urandom_range(5, 0) == 0) begin
       int heavy = 0;
@@ -364,7 +372,7 @@ task automatic test_rom_te_rand();
       node.rom_owners[r].rate_pct   = rates[r];
       node.rom_owners[r].traffic_en = traffic[r];
     end
-    owners_traffic(rams, 1'b1);
+    if (!ram_faulty) owners_traffic(rams, 1'b1);
 
     if (cut > 0) begin
       int count = 0;
@@ -387,8 +395,8 @@ task automatic test_rom_te_rand();
     owners_drain();
 
     // expected values from the model and the reads seen at the pins
-    if (cut > 0) rom_te_rand_cut_model(c, m, what);
-    else trm_model_run(c, m, '0);
+    if (cut > 0) rom_te_rand_cut_model(c, m, ram_model, what);
+    else trm_model_run(c, m, '0, ram_model.te_fail, ram_model.fail_addr);
     trm_report_passes(c, what);
     tb_note($sformatf("%s: model ROM_TE_FAIL %01h TE_FAIL_ADDR %08h alarm %b", what, m.rom_fail,
                       m.fail_addr, m.alarm(1'b0)));
@@ -425,6 +433,7 @@ task automatic test_rom_te_rand();
       if (rams[s]) begin
         tb_check(owner[s].mismatches == 0, $sformatf("%s: owner%0d read mismatches", what, s));
         check_shadow(s);
+        mem[s].clear_faults();
       end
     te_owners_default('1);
     for (int r = 0; r < TRM_ROMS; r++) trm_clear_faults(r);
@@ -432,10 +441,37 @@ task automatic test_rom_te_rand();
   rom_owners_set(1'b0);
 endtask
 
+// RAM part of an in-field run. A faulty run loads the listed slots with
+// known contents, which their owners' records of earlier writes no longer
+// match, and places one stuck cell in one of them.
+task automatic rom_te_rand_ram_model(trm_cfg_t c, bit faulty, string what, output te_model_t m);
+  te_cfg_t ram_cfg = new();
+  m               = new();
+  ram_cfg.slots   = c.ram_slots;
+  ram_cfg.port    = c.port;
+  if (faulty) begin
+    int     pick[$];
+    int     slot;
+    fault_t f;
+    for (int s = 0; s < S; s++) if (c.ram_slots[s]) pick.push_back(s);
+    slot = pick[$urandom_range(pick.size() - 1)];
+    te_load(m, c.ram_slots, $urandom);
+    for (int s = 0; s < S; s++) if (c.ram_slots[s]) owner[s].forget();
+    f = make_fault(FK_SAF, slot, $urandom_range(slot_words(slot) - 1),
+                   $urandom_range(slot_data_bits(slot) - 1), .value(1'($urandom)));
+    mem[slot].add_fault(f);
+    m.mem[slot].add_fault(f);
+    tb_note($sformatf("%s: mem%0d stuck at %0d on word %0d bit %0d", what, slot, f.value, f.addr,
+                      f.bit_idx));
+  end
+  m.run(ram_cfg);
+endtask
+
 // Model of an in-field run cut by ABORT. The session requests seen at the
 // pins must be the first ones of the run, and only those memories enter
 // the model. A ROM pass is compared when every one of its reads was taken.
-function automatic void rom_te_rand_cut_model(trm_cfg_t c, trm_model_t m, string what);
+function automatic void rom_te_rand_cut_model(trm_cfg_t c, trm_model_t m, te_model_t ram_model,
+                                               string what);
   trm_word_t reads[$];
   int        last_ram = -1;
   m.start(c);
@@ -449,7 +485,7 @@ function automatic void rom_te_rand_cut_model(trm_cfg_t c, trm_model_t m, string
                          sm_ref_te_rom_pkg::te_member_name(m.requested[i])));
   while (m.requested.size() > trm_order.size()) void'(m.requested.pop_back());
   foreach (m.requested[i]) if (!m.requested[i].rom) last_ram = m.requested[i].index;
-  if (last_ram >= 0) m.ram_result('0, '0, last_ram);
+  if (last_ram >= 0) m.ram_result(ram_model.te_fail, ram_model.fail_addr, last_ram);
   foreach (m.requested[i])
     if (m.requested[i].rom) begin
       int r = m.requested[i].index;
