@@ -311,6 +311,7 @@ task automatic test_rom_te_rand();
 
     roms = rom_rand_roms(15);
     rams = rom_te_rand_rams();
+    if (run == 1 && rams == '0) rams[12] = 1'b1;
     if (roms[0]) begin
       share  = 16;
       window = 16;
@@ -333,16 +334,24 @@ task automatic test_rom_te_rand();
     end
     for (int r = 0; r < TRM_ROMS; r++)
       rom_rand_faults(roms & 4'(1 << r), 1, traffic[r] ? RF_KINDS : RF_ALL_KINDS);
-    cut  = ($urandom_range(3, 0) == 0 && total > 16) ? $urandom_range(total - 8, 1) : 0;
+    cut  = (run != 1 && $urandom_range(3, 0) == 0 && total > 16) ? $urandom_range(total - 8, 1) : 0;
     what = $sformatf("in-field run %0d: %s, ROM traffic %01h%s", run, c.describe(), traffic,
                      (cut > 0) ? $sformatf(", ABORT after %0d reads", cut) : "");
     tb_note(what);
 
-    // RAM results from the RAM model, with a stuck cell in half the runs
-    // that list RAM slots. Those runs have no RAM traffic, because the
-    // transparent check of a stuck cell depends on the word's value.
-    ram_faulty = rams != '0 && $urandom_range(1, 0) == 0;
+    // RAM results from the RAM model, with a stuck cell in run 1 and in half
+    // the other runs that list RAM slots. Those runs have no RAM traffic,
+    // because the transparent check of a stuck cell depends on the word's
+    // value. Run 1 also flips a cell of its last ROM, so that its RAM fail
+    // comes ahead of a ROM fail.
+    ram_faulty = rams != '0 && (run == 1 || $urandom_range(1, 0) == 0);
     rom_te_rand_ram_model(c, ram_faulty, what, ram_model);
+    if (run == 1) begin
+      int last = 0;
+      for (int r = 0; r < TRM_ROMS; r++) if (roms[r]) last = r;
+      trm_add_flip(last, $urandom_range(sm_ref_rom_pkg::rom_words(last) - 1),
+                   $urandom_range(sm_ref_rom_pkg::rom_width(last) - 1));
+    end
 
     // a start refused for a listed ROM heavier than BUDGET, then the run
     if ($urandom_range(5, 0) == 0) begin
