@@ -51,9 +51,13 @@ function automatic cand_cfg_t rom_rand_cfg(bit allow_no_ack);
 
   // one member whose owner never acknowledges, in some runs
   if (allow_no_ack && $urandom_range(5, 0) == 0) begin
-    int pick = $urandom_range(S + R - 1);
-    if (pick < S && cfg.ram_enable[pick]) cfg.ram_no_ack[pick] = 1'b1;
-    else if (pick >= S && cfg.rom_enable[pick-S]) cfg.rom_no_ack[pick-S] = 1'b1;
+    int members[$];
+    int pick;
+    for (int m = 0; m < S; m++) if (cfg.ram_enable[m]) members.push_back(m);
+    for (int r = 0; r < R; r++) if (cfg.rom_enable[r]) members.push_back(S + r);
+    pick = members[$urandom_range(members.size() - 1)];
+    if (pick < S) cfg.ram_no_ack[pick] = 1'b1;
+    else cfg.rom_no_ack[pick-S] = 1'b1;
   end
   return cfg;
 endfunction
