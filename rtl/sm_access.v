@@ -132,7 +132,7 @@ module sm_access (
   localparam [0:0] HAS_ROM = (R > 0) ? 1'b1 : 1'b0;
 
   localparam [SM_CAND_W-1:0] RAM_END = S;
-  localparam [SM_CAND_W-1:0] ROM_END = R;
+  localparam [SM_ROM_MAX-1:0] ROM_BUILT = (1 << R) - 1;
   localparam [SM_CAND_W-1:0] NO_CAND = CAND_N - 1;
 
   reg [1:0] acc_bd_state_q;
@@ -259,7 +259,7 @@ module sm_access (
   // so that its command is refused as one whose memory is not in test mode.
   wire [SM_CAND_W-1:0] acc_bd_ram = {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, acc_bd_slot_q};
   wire [SM_CAND_W-1:0] acc_bd_rom = {{(SM_CAND_W - SM_ROM_W) {1'b0}}, acc_bd_slot_q[SM_ROM_W-1:0]};
-  wire                 acc_bd_rom_absent = (acc_bd_rom >= ROM_END);
+  wire                 acc_bd_rom_absent = ~ROM_BUILT[acc_bd_slot_q[SM_ROM_W-1:0]];
   wire [SM_CAND_W-1:0] acc_bd_ram_cand = acc_bd_ram | {SM_CAND_W{acc_bd_ram >= RAM_END}};
   wire [SM_CAND_W-1:0] acc_bd_cand = acc_bd_rom_q ?
       (acc_bd_rom_absent ? NO_CAND : RAM_END + acc_bd_rom) : acc_bd_ram_cand;

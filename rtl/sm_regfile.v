@@ -84,7 +84,7 @@ module sm_regfile (
   // Ports
   // ==========================================================================
   localparam S = SM_SLOTS;
-  localparam R = SM_ROMS;
+  localparam R = SM_ROM_LANES;
   localparam C = SM_CANDS;
 
   input wire clk;

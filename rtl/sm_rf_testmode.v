@@ -59,7 +59,7 @@ module sm_rf_testmode (
   localparam [0:0] HAS_ROM = (R > 0) ? 1'b1 : 1'b0;
 
   localparam [SM_CAND_W-1:0] RAM_END = S;
-  localparam [SM_CAND_W-1:0] ROM_END = R;
+  localparam [SM_ROM_MAX-1:0] ROM_BUILT = (1 << R) - 1;
   localparam [SM_CAND_W-1:0] NO_CAND = CAND_N - 1;
 
   // ==========================================================================
@@ -76,7 +76,7 @@ module sm_rf_testmode (
       wr_bits[SM_SLOT_W-1:0];
 
   // A write that would leave test mode asked for an absent ROM is refused.
-  wire rf_tm_rom_absent = {{(SM_CAND_W - SM_ROM_W) {1'b0}}, rf_tm_slot_d[SM_ROM_W-1:0]} >= ROM_END;
+  wire rf_tm_rom_absent = ~ROM_BUILT[rf_tm_slot_d[SM_ROM_W-1:0]];
 
   assign refused = wr & rf_tm_en_d & rf_tm_rom_d & rf_tm_rom_absent;
 
@@ -106,7 +106,7 @@ module sm_rf_testmode (
 
   wire [SM_CAND_W-1:0] rf_tm_ram_cand = rf_tm_ram | {SM_CAND_W{rf_tm_ram >= RAM_END}};
 
-  assign testmode_cand = rf_tm_rom_q ? ((rf_tm_rom < ROM_END) ? RAM_END + rf_tm_rom : NO_CAND) :
+  assign testmode_cand = rf_tm_rom_q ? (ROM_BUILT[rf_tm_slot_q[SM_ROM_W-1:0]] ? RAM_END + rf_tm_rom : NO_CAND) :
       rf_tm_ram_cand;
 
   wire [CAND_N-1:0] rf_tm_test = {{(CAND_N - C) {1'b0}}, slot_test};

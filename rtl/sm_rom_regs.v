@@ -40,7 +40,7 @@ module sm_rom_regs (
   // ==========================================================================
   // Ports
   // ==========================================================================
-  localparam R = SM_ROMS;
+  localparam R = SM_ROM_LANES;
   localparam N = SM_ROM_MAX;
 
   // verilog_format: off (port table)
@@ -238,7 +238,7 @@ module sm_rom_regs (
   genvar r;
   generate
     for (r = 0; r < N; r = r + 1) begin : g_rom
-      if (r < R) begin : g_built
+      if (r < SM_ROMS) begin : g_built
         localparam integer WORDS = sm_cfg_rom_words(r);
         localparam integer WIDTH = sm_cfg_rom_width(r);
         localparam integer RD_LAT = sm_cfg_rom_rd_lat(r);
@@ -360,6 +360,21 @@ module sm_rom_regs (
         assign rr_exp_all[r*32+:32] = 32'd0;
         assign rr_sig_all[r*32+:32] = 32'd0;
         assign rr_te_sig_all[r*32+:32] = 32'd0;
+
+        // the tied-off lane of a table without a ROM row
+        if (r < R) begin : g_lane
+          assign rom_enable[r] = 1'b0;
+          assign rom_weight[r*SM_WEIGHT_W+:SM_WEIGHT_W] = {SM_WEIGHT_W{1'b0}};
+          assign rom_group[r*SM_GROUP_W+:SM_GROUP_W] = {SM_GROUP_W{1'b0}};
+          assign rom_exp[r*SM_SIG_W+:SM_SIG_W] = {SM_SIG_W{1'b0}};
+          assign rom_te_slots[r] = 1'b0;
+
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire rr_lane_unused = ^{unsched[r], qtimed[r], te_qtimed[r], seq_sig_cmp[r],
+              te_sig_cmp[r], sig_done[r], sig_fail[r], sig_result[r*SM_SIG_W+:SM_SIG_W], start,
+              te_start, rr_lane_mask, rr_wr_bits, rr_te_slots_wr, rr_cfg_wr, rr_exp_wr};
+          /* verilator lint_on UNUSEDSIGNAL */
+        end
       end
     end
   endgenerate

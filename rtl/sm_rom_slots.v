@@ -38,7 +38,7 @@ module sm_rom_slots (
 
   `include "sm_defs.vh"
 
-  localparam R = SM_ROMS;
+  localparam R = SM_ROM_LANES;
 
   // verilog_format: off (port table)
   input  wire                          clk;
@@ -98,7 +98,7 @@ module sm_rom_slots (
   // ==========================================================================
   genvar rom;
   generate
-    for (rom = 0; rom < R; rom = rom + 1) begin : g_rom
+    for (rom = 0; rom < SM_ROMS; rom = rom + 1) begin : g_rom
       sm_rom_collar #(
           .ROM(rom)
       ) u_collar (
@@ -133,6 +133,27 @@ module sm_rom_slots (
           .sig_fail    (sig_fail[rom]),
           .sig_result  (sig_result[rom*SM_SIG_W+:SM_SIG_W])
       );
+    end
+
+    // The lane of a table without a ROM row has no collar.
+    if (SM_ROMS == 0) begin : g_no_rom
+      assign rom_ready    = 1'b0;
+      assign rom_rvalid   = 1'b0;
+      assign rom_rdata    = {SM_DATA_W{1'b0}};
+      assign rom_mem_en   = 1'b0;
+      assign rom_mem_addr = {SM_ADDR_W{1'b0}};
+      assign dir_ready    = 1'b0;
+      assign dir_rvalid   = 1'b0;
+      assign dir_rdata    = {SM_DATA_W{1'b0}};
+      assign sig_done     = 1'b0;
+      assign sig_fail     = 1'b0;
+      assign sig_result   = {SM_SIG_W{1'b0}};
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire rc_unused = ^{clk, por_n, rst_n, core_block, sel, test_mode, transparent, bus_valid,
+          bus_op, bus_addr, rom_req, rom_addr, rom_mem_rdata, dir_req, dir_op, dir_addr,
+          rc_sig_init, rc_sig_cmp, sig_expected};
+      /* verilator lint_on UNUSEDSIGNAL */
     end
   endgenerate
 

@@ -123,8 +123,8 @@ module sm_seq (
   output reg [15:0] sess_count;
 
   // ROM signatures
-  output wire [SM_ROMS-1:0] rom_sig_init;
-  output wire [SM_ROMS-1:0] rom_sig_cmp;
+  output wire [SM_ROM_LANES-1:0] rom_sig_init;
+  output wire [SM_ROM_LANES-1:0] rom_sig_cmp;
 
   // ==========================================================================
   // Run states

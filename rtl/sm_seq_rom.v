@@ -31,7 +31,7 @@ module sm_seq_rom (
 
   `include "sm_defs.vh"
 
-  localparam R = SM_ROMS;
+  localparam R = SM_ROM_LANES;
 
   // ==========================================================================
   // Ports

@@ -30,7 +30,7 @@ module sm_te_rom (
   // Sizes and ports
   // ==========================================================================
   // verilog_format: off (constants and ports)
-  localparam R = SM_ROMS;
+  localparam R = SM_ROM_LANES;
 
   input  wire                 clk;
   input  wire                 rst_n;

@@ -92,7 +92,7 @@ module sm_top (
   // Ports
   // ==========================================================================
   localparam S = SM_SLOTS;
-  localparam R = SM_ROMS;
+  localparam R = SM_ROM_LANES;
   localparam C = SM_CANDS;
 
   // verilog_format: off (port table)

@@ -3,7 +3,9 @@
 // ============================================================================
 // Included inside module bodies after sm_defs.vh. sm_defs.vh also includes
 // it once with SM_CONFIG_SIZE defined, which keeps the slot count alone.
-// SM_CONFIG_REDUCED selects the four-slot table of the whole-block layout.
+// SM_CONFIG_REDUCED selects the four-slot table of the whole-block layout,
+// SM_CONFIG_NOROM the same RAM slots without a ROM slot and SM_CONFIG_PLAIN
+// the same slots single-port and without ECC.
 //
 // Row fields: SECDED code, words, data width, two-port, read latency, log2
 // column fold, address XOR twist, data inversion on odd (mirrored) physical
@@ -23,6 +25,10 @@ localparam SM_CFG_ROM_ROW_W = 24;
 // A ROM row holds words, data width and read latency.
 `ifdef SM_CONFIG_REDUCED
 `include "sm_config_reduced.vh"
+`elsif SM_CONFIG_NOROM
+`include "sm_config_norom.vh"
+`elsif SM_CONFIG_PLAIN
+`include "sm_config_plain.vh"
 `elsif SM_CONFIG_SIZE
 localparam SM_CFG_SLOTS = 16;
 localparam SM_CFG_ROMS = 3;

@@ -23,10 +23,14 @@ localparam SM_FOLD_W        = 3;    // log2 of the column fold, 0 .. 4
 // ----------------------------------------------------------------------------
 // ROM slots
 // ----------------------------------------------------------------------------
+// A table without a ROM row still builds one ROM lane, so that no vector
+// has zero width. The lane has no collar, its outputs are tied to 0 and it
+// is never enabled, so it stays a candidate that no session takes.
 localparam SM_ROMS          = SM_CFG_ROMS;
+localparam SM_ROM_LANES     = (SM_ROMS > 0) ? SM_ROMS : 1;
 localparam SM_ROM_MAX       = 4;
 localparam SM_ROM_W         = 2;    // ROM index in the registers
-localparam SM_CANDS         = SM_SLOTS + SM_ROMS;
+localparam SM_CANDS         = SM_SLOTS + SM_ROM_LANES;
 localparam SM_CAND_W        = 5;    // RAM slots, then ROM slots
 localparam SM_SIG_W         = 32;
 localparam [31:0] SM_CRC_POLY = 32'h04C1_1DB7;
