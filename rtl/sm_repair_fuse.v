@@ -101,17 +101,49 @@ module sm_repair_fuse (
   // ==========================================================================
   // Slot geometry tables
   // ==========================================================================
-  wire [S*SM_WORDS_W-1:0] rep_words_table;
-  wire [  S*SM_BIT_W-1:0] rep_width_table;
+  // A record's SLOT field can name any of the SLOT_N slot numbers, so the
+  // tables and the repair state are padded to SLOT_N entries. A slot that is
+  // not built has a zero geometry and no spare in use, and it gets no error
+  // bit.
+  localparam SLOT_N = 1 << SM_SLOT_W;
+
+  wire [SLOT_N*SM_WORDS_W-1:0]  rep_words_table;
+  wire [  SLOT_N*SM_BIT_W-1:0]  rep_width_table;
+  wire [         SLOT_N-1:0]    rep_built;
+  wire [       SLOT_N*W-1:0]    rep_word_valid_all;
+  wire [       SLOT_N*W-1:0]    rep_word_fused_all;
+  wire [SLOT_N*W*SM_ADDR_W-1:0] rep_word_addr_all;
+  wire [         SLOT_N-1:0]    rep_col_valid_all;
+  wire [         SLOT_N-1:0]    rep_col_fused_all;
+  wire [  SLOT_N*SM_BIT_W-1:0]  rep_col_bit_all;
 
   genvar m;
   generate
-    for (m = 0; m < S; m = m + 1) begin : g_geom
-      localparam WORDS = sm_cfg_words(m);
-      localparam WIDTH = sm_cfg_width(m);
+    for (m = 0; m < SLOT_N; m = m + 1) begin : g_geom
+      if (m < S) begin : g_built
+        localparam WORDS = sm_cfg_words(m);
+        localparam WIDTH = sm_cfg_width(m);
 
-      assign rep_words_table[m*SM_WORDS_W+:SM_WORDS_W] = WORDS[SM_WORDS_W-1:0];
-      assign rep_width_table[m*SM_BIT_W+:SM_BIT_W]     = WIDTH[SM_BIT_W-1:0];
+        assign rep_words_table[m*SM_WORDS_W+:SM_WORDS_W]          = WORDS[SM_WORDS_W-1:0];
+        assign rep_width_table[m*SM_BIT_W+:SM_BIT_W]              = WIDTH[SM_BIT_W-1:0];
+        assign rep_built[m]                                       = 1'b1;
+        assign rep_word_valid_all[m*W+:W]                         = word_valid[m*W+:W];
+        assign rep_word_fused_all[m*W+:W]                         = word_fused[m*W+:W];
+        assign rep_word_addr_all[m*W*SM_ADDR_W+:W*SM_ADDR_W]      = word_addr[m*W*SM_ADDR_W+:W*SM_ADDR_W];
+        assign rep_col_valid_all[m]                               = col_valid[m];
+        assign rep_col_fused_all[m]                               = col_fused[m];
+        assign rep_col_bit_all[m*SM_BIT_W+:SM_BIT_W]              = col_bit[m*SM_BIT_W+:SM_BIT_W];
+      end else begin : g_absent
+        assign rep_words_table[m*SM_WORDS_W+:SM_WORDS_W]          = {SM_WORDS_W{1'b0}};
+        assign rep_width_table[m*SM_BIT_W+:SM_BIT_W]              = {SM_BIT_W{1'b0}};
+        assign rep_built[m]                                       = 1'b0;
+        assign rep_word_valid_all[m*W+:W]                         = {W{1'b0}};
+        assign rep_word_fused_all[m*W+:W]                         = {W{1'b0}};
+        assign rep_word_addr_all[m*W*SM_ADDR_W+:W*SM_ADDR_W]      = {(W * SM_ADDR_W) {1'b0}};
+        assign rep_col_valid_all[m]                               = 1'b0;
+        assign rep_col_fused_all[m]                               = 1'b0;
+        assign rep_col_bit_all[m*SM_BIT_W+:SM_BIT_W]              = {SM_BIT_W{1'b0}};
+      end
     end
   endgenerate
 
@@ -159,12 +191,22 @@ module sm_repair_fuse (
   wire [   SM_FR_RSVD_W-1:0] rec_rsvd = rep_ld_data_q[SM_FR_RSVD_LSB+:SM_FR_RSVD_W];
   wire [      SM_ADDR_W-1:0] rec_index = rep_ld_data_q[SM_FR_ADDR_LSB+:SM_ADDR_W];
 
+  wire [              S-1:0] rec_slot_hot;
+
+  generate
+    for (m = 0; m < S; m = m + 1) begin : g_slot_hot
+      localparam [SM_SLOT_W-1:0] SLOT = m;
+
+      assign rec_slot_hot[m] = (rec_slot == SLOT);
+    end
+  endgenerate
+
   wire [     SM_WORDS_W-1:0] rec_words = rep_words_table[rec_slot*SM_WORDS_W+:SM_WORDS_W];
   wire [       SM_BIT_W-1:0] rec_width = rep_width_table[rec_slot*SM_BIT_W+:SM_BIT_W];
-  wire [              W-1:0] rec_word_valid = word_valid[rec_slot*W+:W];
-  wire [W*SM_ADDR_W-1:0] rec_word_addr = word_addr[rec_slot*W*SM_ADDR_W+:W*SM_ADDR_W];
-  wire                       rec_col_valid = col_valid[rec_slot];
-  wire [       SM_BIT_W-1:0] rec_col_bit = col_bit[rec_slot*SM_BIT_W+:SM_BIT_W];
+  wire [              W-1:0] rec_word_valid = rep_word_valid_all[rec_slot*W+:W];
+  wire [W*SM_ADDR_W-1:0] rec_word_addr = rep_word_addr_all[rec_slot*W*SM_ADDR_W+:W*SM_ADDR_W];
+  wire                       rec_col_valid = rep_col_valid_all[rec_slot];
+  wire [       SM_BIT_W-1:0] rec_col_bit = rep_col_bit_all[rec_slot*SM_BIT_W+:SM_BIT_W];
 
   // A record with COMMIT clear is cut short and is only counted as used.
   wire rec_free = (rep_ld_data_q == 32'd0);
@@ -173,7 +215,7 @@ module sm_repair_fuse (
   wire rec_bit_range  = (rec_index[SM_ADDR_W-1:SM_BIT_W] == {(SM_ADDR_W - SM_BIT_W) {1'b0}}) &&
                         (rec_index[SM_BIT_W-1:0] < rec_width);
   wire rec_corrupt    = (rec_check != zero_count(rec_info)) || (rec_rsvd != {SM_FR_RSVD_W{1'b0}}) ||
-                        (rec_kind ? !rec_bit_range : !rec_word_range);
+                        !rep_built[rec_slot] || (rec_kind ? !rec_bit_range : !rec_word_range);
 
   // duplicate and free entry of the record's slot
   reg                      rec_word_dup;
@@ -248,7 +290,7 @@ module sm_repair_fuse (
         end
         LD_TREAT: begin
           if (rep_ld_bad) begin
-            load_err[rec_slot] <= 1'b1;
+            load_err <= load_err | rec_slot_hot;
           end
           if (rep_ld_last) begin
             rep_ld_state_q   <= LD_DONE;
@@ -302,17 +344,17 @@ module sm_repair_fuse (
   assign fuse_full = (fuse_used == RECORDS);
 
   // entry under the pointer
-  wire [W-1:0] pg_word_valid = word_valid[rep_pg_slot_q*W+:W];
-  wire [W-1:0] pg_word_fused = word_fused[rep_pg_slot_q*W+:W];
-  wire [W*SM_ADDR_W-1:0] pg_word_addr = word_addr[rep_pg_slot_q*W*SM_ADDR_W+:W*SM_ADDR_W];
+  wire [W-1:0] pg_word_valid = rep_word_valid_all[rep_pg_slot_q*W+:W];
+  wire [W-1:0] pg_word_fused = rep_word_fused_all[rep_pg_slot_q*W+:W];
+  wire [W*SM_ADDR_W-1:0] pg_word_addr = rep_word_addr_all[rep_pg_slot_q*W*SM_ADDR_W+:W*SM_ADDR_W];
   wire [SM_SPARE_IDX_W-1:0] pg_word_idx = rep_pg_entry_q[SM_SPARE_IDX_W-1:0];
   wire pg_is_col = (rep_pg_entry_q == COL_ENTRY);
-  wire pg_valid = pg_is_col ? col_valid[rep_pg_slot_q] : pg_word_valid[pg_word_idx];
-  wire pg_fused = pg_is_col ? col_fused[rep_pg_slot_q] : pg_word_fused[pg_word_idx];
+  wire pg_valid = pg_is_col ? rep_col_valid_all[rep_pg_slot_q] : pg_word_valid[pg_word_idx];
+  wire pg_fused = pg_is_col ? rep_col_fused_all[rep_pg_slot_q] : pg_word_fused[pg_word_idx];
   wire pg_pending = pg_valid && !pg_fused;
 
   wire [SM_ADDR_W-1:0] pg_index = pg_is_col ?
-      {{(SM_ADDR_W - SM_BIT_W) {1'b0}}, col_bit[rep_pg_slot_q*SM_BIT_W+:SM_BIT_W]} :
+      {{(SM_ADDR_W - SM_BIT_W) {1'b0}}, rep_col_bit_all[rep_pg_slot_q*SM_BIT_W+:SM_BIT_W]} :
       pg_word_addr[pg_word_idx*SM_ADDR_W+:SM_ADDR_W];
   wire [SM_FR_INFO_W-1:0] pg_info = {rep_pg_slot_q, pg_is_col, {SM_FR_RSVD_W{1'b0}}, pg_index};
   wire [31:0] pg_record = {1'b1, zero_count(pg_info), pg_info};

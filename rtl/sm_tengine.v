@@ -64,7 +64,7 @@ module sm_tengine (
   // ==========================================================================
   // verilog_format: off (constants and ports)
   localparam S         = SM_SLOTS;
-  localparam R         = SM_ROMS;
+  localparam R         = SM_ROM_LANES;
   localparam C         = SM_CANDS;
   localparam BIT_CNT_W = SM_BIT_W;
 
@@ -215,7 +215,7 @@ module sm_tengine (
 
   wire [31:0] te_ctrl_view   = {26'd0, te_port_q, 4'd0};
   wire [31:0] te_share_view  = {6'd0, te_share_w_q, 11'd0, te_share_n_q};
-  wire [31:0] te_slots_view  = {16'd0, te_slots_q};
+  wire [31:0] te_slots_view  = {{(32 - S) {1'b0}}, te_slots_q};
   wire [SM_SLOT_W-1:0] te_status_slot = te_rom_sess_q ? {{(SM_SLOT_W - SM_ROM_W) {1'b0}}, te_rom_q}
                                                       : te_slot_q;
   wire [31:0] te_status_view = {19'd0, te_rom_sess_q, te_status_slot, 3'd0, sess_req & sess_grant,
@@ -258,7 +258,7 @@ module sm_tengine (
       end
       SM_REG_TE_FAIL: begin
         te_read_only = 1'b1;
-        te_rd_val    = {16'd0, te_fail_q};
+        te_rd_val    = {{(32 - S) {1'b0}}, te_fail_q};
       end
       SM_REG_TE_FAIL_ADDR: begin
         te_read_only = 1'b1;
@@ -266,7 +266,7 @@ module sm_tengine (
       end
       SM_REG_TE_QTIMED: begin
         te_read_only = 1'b1;
-        te_rd_val    = {16'd0, te_qtimed_q};
+        te_rd_val    = {{(32 - S) {1'b0}}, te_qtimed_q};
       end
       default: te_hit = 1'b0;
     endcase
