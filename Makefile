@@ -43,7 +43,7 @@ REGRESS      := $(PYTHON) dv/regress.py --compile '$(SIM_COMPILE)' --run '$(SIM_
                 --jobs $(JOBS) --timeout $(TEST_TIMEOUT) --costs $(RUN_COSTS) \
                 --cost-column simulator
 
-.PHONY: all tools-check lint lint-verilator lint-slang lint-rom elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv mutants-planted formal formal-faults formal-slow clean
+.PHONY: all tools-check lint lint-verilator lint-slang lint-tables elab synth synth-reduced pnr gl-sim test test-verilator tb-verilator tb-verilator-top tb-verilator-dual fault-detect bira-maps coverage mutants mutants-ci mutants-equiv mutants-planted formal formal-faults formal-slow clean
 
 all: lint test elab
 
@@ -55,7 +55,7 @@ tools-check:
 # ----------------------------------------------------------------------------
 # Lint
 # ----------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-rom lint-format
+lint: lint-verilator lint-slang lint-tables lint-format
 
 lint-verilator:
 	@mkdir -p $(BUILD)/lint
@@ -67,19 +67,24 @@ lint-slang:
 	slang -q --top $(TOP) -f $(RTL_FLIST) -Wextra -Werror --error-limit=0
 	@echo "lint: slang clean on $(RTL_FLIST)"
 
-# The whole top is linted with the delivered table only, which holds every
-# ROM row but the four-slot table's. That row is linted through the ROM
-# collars' wrapper with the four-slot table.
-ROM_FLIST    := rtl/sm_rom_collar.f rtl/sm_rom_slots.v
+# The whole top is linted once more with each further slot table: the
+# four-slot table, the same RAM slots without a ROM slot, and the same slots
+# single-port and without ECC. These builds add the reasoned waivers of
+# rtl/lint/waivers_tables.vlt.
+TABLE_DEFINES := SM_CONFIG_REDUCED SM_CONFIG_NOROM SM_CONFIG_PLAIN
+TABLE_WAIVERS := rtl/lint/waivers_tables.vlt
 
-lint-rom:
+lint-tables:
 	@mkdir -p $(BUILD)/lint
-	verilator --lint-only -Wall --top-module sm_rom_slots +define+$(REDUCED_DEFINE) \
-	  --Mdir $(BUILD)/lint/rom $(LINT_WAIVERS) $(addprefix -f ,$(filter %.f,$(ROM_FLIST))) \
-	  $(filter %.v,$(ROM_FLIST))
-	slang -q --top sm_rom_slots -D $(REDUCED_DEFINE) $(addprefix -f ,$(filter %.f,$(ROM_FLIST))) \
-	  $(filter %.v,$(ROM_FLIST)) -Wextra -Werror --error-limit=0
-	@echo "lint: Verilator and slang clean on the ROM collars of the four-slot table"
+	@status=0; \
+	for define in $(TABLE_DEFINES); do \
+	  verilator --lint-only -Wall --top-module $(TOP) +define+$$define \
+	    --Mdir $(BUILD)/lint/$$define $(LINT_WAIVERS) $(TABLE_WAIVERS) -f $(RTL_FLIST) \
+	    && slang -q --top $(TOP) -D $$define -f $(RTL_FLIST) -Wextra -Werror --error-limit=0 \
+	    && echo "lint: Verilator and slang clean on $(RTL_FLIST) with $$define" \
+	    || { echo "lint: $$define not clean" >&2; status=1; }; \
+	done; \
+	exit $$status
 
 lint-format:
 	@rtl/lint/format_check.sh $(FORMAT_FLAGS) $(BUILD)/lint/format $(RTL_SOURCES)

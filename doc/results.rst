@@ -26,11 +26,12 @@ figures were read from the make targets in the following table.
 Target          What it does
 =============== ==============================================================
 lint            Verilator ``-Wall`` and slang on ``rtl/sm_top.f``, waivers
-                with reasons in ``rtl/lint/waivers.vlt``, ``lint-rom`` and
+                with reasons in ``rtl/lint/waivers.vlt``, ``lint-tables`` and
                 ``lint-format``
-lint-rom        Verilator ``-Wall`` and slang on the ROM collars
-                (``sm_rom_slots``) with the four-slot table, whose ROM row the
-                top's lint does not reach
+lint-tables     Verilator ``-Wall`` and slang on ``rtl/sm_top.f`` with each
+                further slot table (``SM_CONFIG_REDUCED``, ``SM_CONFIG_NOROM``
+                and ``SM_CONFIG_PLAIN``), further waivers with reasons in
+                ``rtl/lint/waivers_tables.vlt``
 lint-format     names every RTL file that the formatter (Verible, settings in
                 ``rtl/lint/verible.flags``) would change
 format          rewrites every RTL file with the formatter

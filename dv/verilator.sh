@@ -28,10 +28,14 @@ case "$verb" in
     # Verilator creates only the last level of --Mdir
     mkdir -p "$dir"
 
-    # A bench folder may hold waivers of its own build
+    # A bench folder may hold waivers of its own build, and a bench that
+    # selects another slot table takes the waivers of the four-slot tables
     bench_waivers=()
     if [ -f "$(dirname "$flist")/waivers.vlt" ]; then
       bench_waivers=("$(dirname "$flist")/waivers.vlt")
+    fi
+    if grep -q '^+define+SM_CONFIG_' "$flist"; then
+      bench_waivers+=(rtl/lint/waivers_tables.vlt "$here/tb/tb_tables.vlt")
     fi
 
     # The run-time library is compiled alike for every bench of one option
