@@ -39,7 +39,7 @@ module sm_tengine_chk (
 `include "sm_config.vh"
 
   localparam int SLOTS   = SM_SLOTS;
-  localparam int ROMS    = SM_ROMS;
+  localparam int ROMS    = SM_ROM_LANES;
   localparam int CANDS   = SM_CANDS;
   localparam int WIN_MAX = 1 << SM_TE_WIN_W;
 

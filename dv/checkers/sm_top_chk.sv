@@ -27,7 +27,7 @@ module sm_top_chk (
   `include "sm_defs.vh"
 
   localparam int S = SM_SLOTS;
-  localparam int R = SM_ROMS;
+  localparam int R = SM_ROM_LANES;
 
   input logic                   clk;
   input logic                   rst_n;

@@ -594,6 +594,9 @@ package sm_ref_repair_pkg;
       b.fuse_used = r + 1;
       if (!w[31]) continue;
 
+      // a slot that the table does not build has no spares and no error bit
+      if (m >= SM_SLOTS) continue;
+
       e   = b.slot[m];
       bad = (int'(w[30:26]) != zeros26(w[25:0])) || (w[20:14] != '0);
       if (!kind && idx >= slot_words(m)) bad = 1'b1;

@@ -174,14 +174,20 @@ package sm_ref_rom_pkg;
       $display("FAIL ROM model: a sweep of 5 over 3 words reads %p", stream);
     end
 
-    // ROM table of the interface
-`ifdef SM_CONFIG_REDUCED
-    if (rom_count() != 1 || rom_words(0) != 300 || rom_width(0) != 40 || rom_rd_lat(0) != 1) begin
+    // ROM table of the interface, where the four-slot tables but one share
+    // the four-slot ROM row
+`ifdef SM_CONFIG_NOROM
+    if (rom_count() != 0) begin
       errors++;
-      $display("FAIL ROM model: four-slot ROM table differs from the interface");
+      $display("FAIL ROM model: the table without ROM rows has %0d", rom_count());
     end
 `else
-    if (rom_count() != 3 ||
+    if (SM_SLOTS == 4) begin
+      if (rom_count() != 1 || rom_words(0) != 300 || rom_width(0) != 40 || rom_rd_lat(0) != 1) begin
+        errors++;
+        $display("FAIL ROM model: four-slot ROM table differs from the interface");
+      end
+    end else if (rom_count() != 3 ||
         rom_words(0) != 16384 || rom_width(0) != 72 || rom_rd_lat(0) != 2 ||
         rom_words(1) != 1000  || rom_width(1) != 24 || rom_rd_lat(1) != 1 ||
         rom_words(2) != 256   || rom_width(2) != 8  || rom_rd_lat(2) != 2) begin

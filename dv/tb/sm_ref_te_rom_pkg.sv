@@ -298,7 +298,7 @@ package sm_ref_te_rom_pkg;
     reads = '{72'hA5, 72'h3C, 72'h0F, 72'h0F, 72'h3C, 72'hA5};
     model.start(c);
     model.rom_pass(rom_count() > 2 ? 2 : 0, reads, 32'hAE4F_B2A7);
-    if (rom_width(rom_count() > 2 ? 2 : 0) == 8) begin
+    if (rom_count() > 2 && rom_width(2) == 8) begin
       if (model.rom_fail != '0 || model.rom_sig[2] != 32'hAE4F_B2A7) begin
         errors++;
         $display("FAIL TE ROM model: example pass gives 0x%08h", model.rom_sig[2]);
@@ -337,38 +337,41 @@ package sm_ref_te_rom_pkg;
       errors++;
       $display("FAIL TE ROM model: TE START with both lists empty allowed");
     end
-    c.rom_slots = 4'b0001;
-    if (c.start_allowed()) begin
-      errors++;
-      $display("FAIL TE ROM model: TE START with ROM 0 disabled allowed");
-    end
-    c.rom_enable[0] = 1'b1;
-    if (!c.start_allowed()) begin
-      errors++;
-      $display("FAIL TE ROM model: ROM-only TE START refused");
-    end
-    c.rom_weight[0] = 9;
-    c.budget        = 8;
-    if (c.start_allowed()) begin
-      errors++;
-      $display("FAIL TE ROM model: TE START with a ROM above BUDGET allowed");
-    end
-    c.rom_weight[0] = 1;
-    c.port          = 3;
-    if (c.start_allowed()) begin
-      errors++;
-      $display("FAIL TE ROM model: TE START with PORT 3 allowed");
-    end
-    c.port      = 0;
-    c.ram_slots     = 16'h0002;
-    c.ram_enable[1] = 1'b1;
-    c.rom_slots = 4'b1111;
-    for (int r = 0; r < SM_ROM_MAX; r++) c.rom_enable[r] = 1'b1;
-    c.requests(list);
-    if (list.size() != 1 + rom_count() || list[0].rom || list[1].rom != 1'b1 ||
-        list[1].index != 0) begin
-      errors++;
-      $display("FAIL TE ROM model: session order of %s", c.describe());
+    // the ROM rules need ROM 0
+    if (rom_count() > 0) begin
+      c.rom_slots = 4'b0001;
+      if (c.start_allowed()) begin
+        errors++;
+        $display("FAIL TE ROM model: TE START with ROM 0 disabled allowed");
+      end
+      c.rom_enable[0] = 1'b1;
+      if (!c.start_allowed()) begin
+        errors++;
+        $display("FAIL TE ROM model: ROM-only TE START refused");
+      end
+      c.rom_weight[0] = 9;
+      c.budget        = 8;
+      if (c.start_allowed()) begin
+        errors++;
+        $display("FAIL TE ROM model: TE START with a ROM above BUDGET allowed");
+      end
+      c.rom_weight[0] = 1;
+      c.port          = 3;
+      if (c.start_allowed()) begin
+        errors++;
+        $display("FAIL TE ROM model: TE START with PORT 3 allowed");
+      end
+      c.port      = 0;
+      c.ram_slots     = 16'h0002;
+      c.ram_enable[1] = 1'b1;
+      c.rom_slots = 4'b1111;
+      for (int r = 0; r < SM_ROM_MAX; r++) c.rom_enable[r] = 1'b1;
+      c.requests(list);
+      if (list.size() != 1 + rom_count() || list[0].rom || list[1].rom != 1'b1 ||
+          list[1].index != 0) begin
+        errors++;
+        $display("FAIL TE ROM model: session order of %s", c.describe());
+      end
     end
 
     // share: 16 in 16 is one read every 2 cycles, 8 in 64 eight reads a window

@@ -1,7 +1,8 @@
 // ============================================================================
 // tb_rom.svh : ROM macros, owners and monitors of one node
 // ============================================================================
-  localparam int R = SM_ROMS;
+  // A table without a ROM row keeps one tied-off lane at the ports.
+  localparam int R = SM_ROM_LANES;
 
   // ==========================================================================
   // ROM nets
@@ -26,7 +27,14 @@
   sm_tb_rom_pkg::sm_rom_store       rom_stores[R];
   sm_tb_rom_owner_pkg::sm_rom_owner rom_owners[R];
 
-  for (genvar r = 0; r < R; r++) begin : g_rom
+  if (SM_ROMS == 0) begin : g_no_rom
+    assign rom_req         = '0;
+    assign rom_addr        = '0;
+    assign rom_mem_rdata   = '0;
+    assign rom_quiesce_ack = '0;
+  end
+
+  for (genvar r = 0; r < SM_ROMS; r++) begin : g_rom
     bit qreq_prev;
 
     sm_tb_rom #(

@@ -25,6 +25,7 @@
 `include "tests_rom.svh"
 `include "tests_rom_te.svh"
 `include "tests_rom_regs.svh"
+`include "tests_tables.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -49,4 +50,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_rom_test(name, found);
   if (!found) run_rom_te_test(name, found);
   if (!found) run_rom_regs_test(name, found);
+  if (!found) run_tables_test(name, found);
 endtask

@@ -1,0 +1,2 @@
++define+SM_CONFIG_NOROM
+-f dv/tb/tb.f

@@ -1,0 +1,2 @@
++define+SM_CONFIG_PLAIN
+-f dv/tb/tb.f
