@@ -100,6 +100,31 @@ the same sources build at either size. The register map keeps 16 entries in
 each per-slot block, and the entries of absent slots are not defined in the
 four-slot build.
 
+Two further tables keep the four RAM rows of the four-slot table. The table of
+``rtl/include/sm_config_norom.vh`` (``SM_CONFIG_NOROM``) has no ROM row, and
+that of ``rtl/include/sm_config_plain.vh`` (``SM_CONFIG_PLAIN``) clears the
+two-port and ECC columns and keeps the ROM row. They exist to show that the
+sources build, lint and run without ROM slots, without two-port slots and
+without ECC slots. The tables that build are listed below.
+
+============ ================== ========= ========= ========= =========
+Table        Define             RAM slots Two-port  ECC       ROM slots
+============ ================== ========= ========= ========= =========
+delivered    none               16        6         4         3
+four-slot    SM_CONFIG_REDUCED  4         2         1         1
+no ROM       SM_CONFIG_NOROM    4         2         1         0
+plain        SM_CONFIG_PLAIN    4         0         0         1
+============ ================== ========= ========= ========= =========
+
+A table may hold zero to four ROM rows. Every ROM vector is
+``SM_ROM_LANES`` wide, which is ``SM_ROMS`` or 1 where the table has no ROM
+row, so that no vector has zero width, and the candidate count ``SM_CANDS``
+is ``SM_SLOTS + SM_ROM_LANES``. The lane of a table without a ROM row has no
+collar and its outputs are tied to 0 in ``sm_rom_slots`` and
+``sm_rom_regs``. It is never enabled, so the scheduler and the in-field
+engine never take it, and the registers treat it as an absent ROM. The
+top's ROM ports keep that one lane, as interface section 18.2 states.
+
 4. Test control
 ===============
 

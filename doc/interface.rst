@@ -987,7 +987,9 @@ otherwise                                 loaded into the next free spare-word
 ``fuse_rd_req`` is low while por_n is applied, and falls for at least one
 cycle after every ``fuse_rd_valid``.
 A column record whose bit is ``D_m`` or above is corrupt, the spare column
-included.
+included. In a build with fewer than 16 slots, a record whose SLOT names a
+slot that the table does not build is corrupt and ignored, and it sets no
+LOAD_ERR bit, because that slot has none.
 
 FUSE_USED is then one more than the index of the highest record that is not
 free. REPAIR_STATUS.LOADING is set from por_n release until the last record
@@ -1691,6 +1693,12 @@ default 2     256        8       2
 4-slot  0     300        40      1
 ======= ===== ========== ======= ============
 
+The table of four single-port slots without ECC (``SM_CONFIG_PLAIN``) has
+the ROM row of the four-slot table, and the table without a ROM row
+(``SM_CONFIG_NOROM``) has none. In a build without ROM slots every ROM is
+absent in the sense of section 18.7, and the ROM fields of TESTMODE and
+BD_ADDR read 0 and are ignored, so such a write names a RAM slot.
+
 Inside the block the scheduler works on one candidate list of the RAM slots
 followed by the ROM slots, so ROM r is candidate ``16 + r`` (``4 + r`` in the
 four-slot build, whose RAM slots are 0 to 3).
@@ -1701,7 +1709,9 @@ four-slot build, whose RAM slots are 0 to 3).
 Every ROM slot has a read-only functional port, a macro port and a quiesce
 handshake. The signals are packed buses of ``R`` slots (the table's ROM
 count, 3 in the default build), ROM r at bits ``[r*W +: W]`` of a bus of
-stride ``W``. The strides are 14 for addresses and 72 for data.
+stride ``W``. The strides are 14 for addresses and 72 for data. A build
+without ROM slots keeps one lane of every bus (R is 1 at the ports), whose
+outputs are 0 and whose inputs are ignored.
 
 ================== ===== ======= ==================================================
 Port               Dir   Width   Description
