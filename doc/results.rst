@@ -538,9 +538,12 @@ an earlier full-size netlist in which every flip-flop had lost its
 asynchronous reset was run once with ``regs_reset_values``, and it failed
 with unknown outputs from the first cycle after reset.
 
-The testbench ``dv/system/reduced`` runs five top-level tests on the
-four-slot RTL in ``make test``. Most other top-level tests name slots of the
-delivered table and do not apply to it.
+The testbench ``dv/system/reduced`` runs eleven top-level tests on the
+four-slot RTL in ``make test``, and ``dv/system/norom`` and
+``dv/system/plain`` run three each on the tables without a ROM row and
+without two-port and ECC slots. Most other top-level tests name slots of the
+delivered table and do not apply to them. The 17 runs of the three benches
+passed in ``make test TEST_BENCHES="reduced norom plain"``.
 
 10. Mutation
 ============
@@ -1347,6 +1350,34 @@ worst setup path at both corners runs from the read data of slot 0 to its
 ``func_rdata``, and every check of section 8 passed, the equivalence of the
 routed netlist included. The layout took 260 s: 20 s of synthesis, 120 s of
 layout, 7 s of timing and 113 s of equivalence.
+
+The RTL for slot tables without a ROM row (commit cc1655f) changed the fuse
+load, the in-field engine's register views and the absent-ROM checks, with
+the same function in both builds. ``make synth`` and ``make synth-reduced``
+ran on it and, for comparison, on the RTL of commit 88840e0 before it, one
+after the other with ``JOBS=2`` on a machine shared with other jobs. The
+following table gives both, with slacks in nanoseconds.
+
+=============================== =========== =========== ============ ============
+Figure                          88840e0     cc1655f     88840e0      cc1655f
+                                full size   full size   four slots   four slots
+=============================== =========== =========== ============ ============
+Cells after synthesis           267,271     267,096     84,363       84,450
+Registers                       38,018      38,016      13,569       13,569
+Cell area after synthesis, um2  3,970,504   3,970,590   1,308,495    1,306,699
+clk setup, synthesis estimate   +0.086      +0.074      +0.201       +0.223
+tck setup, synthesis estimate   +14.788     +14.788     +14.791      +14.791
+=============================== =========== =========== ============ ============
+
+All four runs passed. The full-size netlist lost two registers that are 1
+from the first clk edge after the core reset, in the fuse load and in ROM
+collar 2, which synthesis now merged with equal registers, and the LOAD_ERR
+flops lost their enables. No equivalence check was run between the two
+netlists. The worst clk endpoints are still the read flags of ECC slot 2 at
+full size and of ECC slot 0 at four slots, paths that the change did not
+touch, so the slack moved with the synthesis of the rest of the design. The
+layouts of section 8 and of this section were not run again on this RTL,
+so the layout figures are those of the RTL before it.
 
 Synthesis also gives an estimate of its own with layout wires, a clock tree
 and port buffers, which the make targets do not read. For the full-size
