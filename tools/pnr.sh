@@ -45,7 +45,7 @@ cd "$root"
 if [ "${PNR_FROM:-synth}" != check ]; then
   rm -rf "$out"
   mkdir -p "$out/eq/ref"
-  PNR_UNIT=$unit SYN_PARAMS=$params SYN_DEFINES=$defines SYN_CLOCKS=$clocks SYN_THREADS=$cores \
+  PNR_UNIT=$unit SYN_PARAMS=$params SYN_DEFINES=$defines SYN_CLOCKS=$clocks SYN_THREADS=$cores SYN_ESTIMATE=report \
     SYN_REFERENCE=$out/eq/ref/ref.v SYN_STAGES=$out/eq/stages \
     "$here/synth.sh" "$top" rtl/sm_top.f "$sdc" "$out/synth" >"$out/synth.txt" 2>&1
   status=$?

@@ -59,7 +59,7 @@ missing() {
 }
 
 clocks=${SYN_CLOCKS:-clk tck}
-sections="results cells endpoints_all"
+sections="results cells endpoints_all clocks estimate"
 for clock in $clocks; do
   sections="$sections endpoints_$clock path_$clock"
 done
@@ -102,6 +102,68 @@ for clock in $clocks; do
   fi
 done
 
+# ----------------------------------------------------------------------------
+# Estimate with layout wires, clock tree and port buffers
+# ----------------------------------------------------------------------------
+# The FLOW-040 note gives the slack of the clock that is tightest for its
+# period, and names every other clock that the estimate's wires miss. Its
+# paths in the estimate section give that slack to the picosecond, counted
+# against the aim, so the aim's unused share is added back. A clock that the
+# note neither times nor names has met the estimate, but gets no figure.
+note=$(grep -F '[FLOW-040]' "$log")
+estimate_met=1
+named_clock=""
+named_slack=""
+missed=""
+note_re='the clock of ([0-9.]+) ns is (met with|missed by) ([0-9.]+) ns( to spare)?(, at ([A-Za-z0-9_]+))?((, [A-Za-z0-9_]+ by [0-9.]+ ns)*), by an estimate of the layout'
+if [ "$(printf '%s\n' "$note" | grep -c .)" -ne 1 ]; then
+  missing "the estimate note FLOW-040 is missing or repeated"
+elif ! [[ "$note" =~ $note_re ]]; then
+  missing "the estimate note FLOW-040 does not parse"
+else
+  note_period=${BASH_REMATCH[1]}
+  note_slack=${BASH_REMATCH[3]}
+  [ "${BASH_REMATCH[2]}" = "missed by" ] && note_slack=-$note_slack
+  named_clock=${BASH_REMATCH[6]}
+  missed=$(printf '%s\n' "${BASH_REMATCH[7]}" | grep -oE '[A-Za-z0-9_]+ by [0-9.]+' | sed 's/ by / -/')
+  if [ -z "$named_clock" ]; then
+    named_clock=$(awk -v p="$note_period" '$1 == "clock" && $3 - p < 0.01 && p - $3 < 0.01 { print $2 }' \
+      "$out/reports/clocks.rpt")
+  fi
+  if [ "$(printf '%s\n' "$named_clock" | grep -c .)" -ne 1 ]; then
+    missing "the estimate note names no single clock of ${note_period} ns"
+    named_clock=""
+  fi
+  unused=$(sed -n 's/^Module [^:]*: period [0-9.]*, of which the aim leaves \([0-9.]*\) unused$/\1/p' \
+    "$out/reports/estimate.rpt" | head -n 1)
+  worst_path=$(sed -n 's/^Path from .*, slack \(-\?[0-9.]*\)$/\1/p' "$out/reports/estimate.rpt" | sort -g | head -n 1)
+  if ! [[ "$unused" =~ ^[0-9.]+$ && "$worst_path" =~ ^-?[0-9.]+$ ]]; then
+    missing "the estimate section does not parse"
+  else
+    named_slack=$(awk -v n="$note_slack" -v w="$worst_path" -v u="$unused" \
+      'BEGIN { s = w + u; if (n < s) s = n; printf "%.3f", s }')
+  fi
+fi
+
+for clock in $clocks; do
+  if [ "$clock" = "$named_clock" ] && [ -n "$named_slack" ]; then
+    figure=$named_slack
+  else
+    figure=$(printf '%s\n' "$missed" | awk -v c="$clock" '$1 == c { print $2; exit }')
+    [ -n "$figure" ] || figure=met
+  fi
+  echo "synth: estimate $clock $figure"
+  if [ "$figure" != met ] && awk -v s="$figure" 'BEGIN { exit !(s < 0) }'; then
+    estimate_met=0
+  fi
+done
+for clock in $(printf '%s\n' "$missed" | awk '{ print $1 }'); do
+  case " $clocks " in
+    *" $clock "*) ;;
+    *) echo "synth: estimate $clock missed, not a reported clock" >&2; estimate_met=0 ;;
+  esac
+done
+
 endpoints "$out/reports/endpoints_all.rpt" | head -n 10 | while read -r slack end start; do
   echo "synth: path slack $slack to $end from $start"
 done
@@ -119,6 +181,13 @@ fi
 [ "$fail" -eq 0 ] || exit 1
 if [ "$timing_met" -ne 1 ]; then
   echo "synth: FAIL, negative setup slack, reports in $out/reports"
+  exit 1
+fi
+
+# A layout row times its routed netlist itself, so there the estimate is only
+# printed.
+if [ "$estimate_met" -ne 1 ] && [ "${SYN_ESTIMATE:-check}" != report ]; then
+  echo "synth: FAIL, negative setup slack by the estimate, reports in $out/reports"
   exit 1
 fi
 echo "synth: PASS, reports in $out/reports"

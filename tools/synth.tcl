@@ -98,4 +98,13 @@ foreach clock $clocks {
 }
 puts "@@ section endpoints all"
 report_checks -path_count 20 -format end
+
+# The estimate with layout wires, clock tree and port buffers is that of the
+# FLOW-040 note. It times only the clock that is tightest for its period.
+puts "@@ section clocks"
+foreach clock [all_clocks] {
+  puts "clock [get_name $clock] [get_property $clock period]"
+}
+puts "@@ section estimate"
+report_estimate -path_count 4
 puts "@@ section end"
