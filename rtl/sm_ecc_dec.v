@@ -34,9 +34,8 @@ module sm_ecc_dec (
   // ==========================================================================
   // code is early_sel ? early_code : the gathered late_phys, formed by the
   // caller. The syndrome is taken from both sources and selected after the
-  // XOR trees, so the late macro data skips the spare-word and record muxes
-  // and the column gather. Bits at and above WIDTH are not part of the
-  // codeword.
+  // XOR trees, so the late macro data skips the spare-word and record muxes.
+  // Bits at and above WIDTH are not part of the codeword.
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire [SM_DATA_W-1:0] code;
   input  wire                 col_valid;
@@ -53,39 +52,37 @@ module sm_ecc_dec (
   // ==========================================================================
   // Syndrome
   // ==========================================================================
+  // The macro word is gathered here under the column repair, one AND-OR per
+  // logical bit, so each syndrome tree takes only the bits of its row. Masks
+  // over the physical word gave trees of up to twice that width, one XOR
+  // level deeper, and missed the clock by the layout estimate.
+  wire [SM_BIT_W:0]           ecc_cut = col_valid ? {1'b0, col_bit} : WIDTH[SM_BIT_W:0];
+  wire [SM_DATA_W-1:0]        ecc_late_word;
   wire [SM_ECC_CHECK_MAX-1:0] ecc_late_syndrome;
   wire [SM_ECC_CHECK_MAX-1:0] ecc_early_syndrome;
 
-  // Logical bit j sits at physical bit j below the repaired column and at
-  // j+1 above it, so each physical bit takes the row entry of its logical
-  // bit and the repaired bit none. The masks follow the static repair.
-  wire [SM_BIT_W:0] ecc_cut = col_valid ? {1'b0, col_bit} : WIDTH[SM_BIT_W:0];
-
   genvar i;
-  genvar p;
+  genvar j;
   generate
+    for (j = 0; j < SM_DATA_W; j = j + 1) begin : g_gather
+      localparam [SM_BIT_W:0] LOG_BIT = j;
+
+      if (j < WIDTH) begin : g_used
+        wire ecc_below = LOG_BIT < ecc_cut;
+
+        assign ecc_late_word[j] = (ecc_below && late_phys[j]) || (!ecc_below && late_phys[j+1]);
+      end else begin : g_unused
+        assign ecc_late_word[j] = 1'b0;
+      end
+    end
+
     for (i = 0; i < SM_ECC_CHECK_MAX; i = i + 1) begin : g_syndrome
       if (i < CHECK) begin : g_used
         localparam [SM_DATA_W-1:0] ROW = sm_ecc_row(WIDTH, i);
-        localparam [SM_DATA_W:0] LOG_ROW = {1'b0, ROW} | ({{SM_DATA_W{1'b0}}, 1'b1} << (DATA_BITS + i));
+        localparam [SM_DATA_W-1:0] LOG_ROW = ROW | ({{(SM_DATA_W - 1) {1'b0}}, 1'b1} << (DATA_BITS + i));
 
-        wire [SM_PHYS_W-1:0] ecc_phys_row;
-
-        for (p = 0; p < SM_PHYS_W; p = p + 1) begin : g_phys
-          localparam [SM_BIT_W:0] PHYS_BIT = p;
-
-          if (p == 0) begin : g_low
-            assign ecc_phys_row[p] = LOG_ROW[0] && (ecc_cut != PHYS_BIT);
-          end else if (p <= WIDTH) begin : g_placed
-            assign ecc_phys_row[p] = (ecc_cut > PHYS_BIT) ? LOG_ROW[p] :
-                                     (ecc_cut < PHYS_BIT) ? LOG_ROW[p-1] : 1'b0;
-          end else begin : g_spare
-            assign ecc_phys_row[p] = 1'b0;
-          end
-        end
-
-        assign ecc_late_syndrome[i]  = ^(late_phys & ecc_phys_row);
-        assign ecc_early_syndrome[i] = early_code[DATA_BITS+i] ^ (^(early_code & ROW));
+        assign ecc_late_syndrome[i]  = ^(ecc_late_word & LOG_ROW);
+        assign ecc_early_syndrome[i] = ^(early_code & LOG_ROW);
       end else begin : g_unused
         assign ecc_late_syndrome[i]  = 1'b0;
         assign ecc_early_syndrome[i] = 1'b0;
@@ -109,21 +106,7 @@ module sm_ecc_dec (
 
   localparam [SM_DATA_W-1:0] CODE_MASK = {SM_DATA_W{1'b1}} >> (SM_DATA_W - WIDTH);
 
-  wire [SM_PHYS_W-1:0] ecc_phys_used;
-
-  generate
-    for (p = 0; p < SM_PHYS_W; p = p + 1) begin : g_parity_mask
-      localparam [SM_BIT_W:0] PHYS_BIT = p;
-
-      if (p <= WIDTH) begin : g_placed
-        assign ecc_phys_used[p] = ecc_cut != PHYS_BIT;
-      end else begin : g_spare
-        assign ecc_phys_used[p] = 1'b0;
-      end
-    end
-  endgenerate
-
-  wire                          ecc_late_parity = ^(late_phys & ecc_phys_used);
+  wire                          ecc_late_parity = ^(ecc_late_word & CODE_MASK);
   wire                          ecc_early_parity = ^(early_code & CODE_MASK);
   wire [1:0]                    ecc_both_parity = {ecc_early_parity, ecc_late_parity};
   wire [2*SM_ECC_CHECK_MAX-1:0] ecc_both_syndrome = {ecc_early_syndrome, ecc_late_syndrome};
