@@ -5,8 +5,9 @@
 # The libraries, cell lists and thread count come from the environment, and
 # so do the optional SYN_PARAMS (NAME=VALUE words for the top), SYN_CLOCKS
 # (the clocks to report, clk and tck unless set), SYN_DEFINES (macro names
-# for the read), SYN_REFERENCE (a file for the equivalence reference) and
-# SYN_STAGES (a folder for the stage hints).
+# for the read), SYN_REFERENCE (a file for the equivalence reference),
+# SYN_STAGES (a folder for the stage hints), SYN_AIM (the share of the period
+# to aim at) and SYN_EFFORT (the build effort).
 
 lassign $argv top flist sdc out
 
@@ -78,6 +79,17 @@ read_sdc $sdc
 set build_args {}
 if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) ne ""} {
   lappend build_args -stages $::env(SYN_STAGES)
+}
+
+# Margin of the block builds
+# gatesyn trades every spare picosecond for area, so a build that just meets
+# its own estimate misses the plain timing by up to 0.14 ns on the ECC read
+# paths. The block builds aim at SYN_AIM of the period, at SYN_EFFORT.
+if {[info exists ::env(SYN_AIM)] && $::env(SYN_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $::env(SYN_AIM)]
+}
+if {[info exists ::env(SYN_EFFORT)] && $::env(SYN_EFFORT) ne ""} {
+  lappend build_args -effort $::env(SYN_EFFORT)
 }
 synthesize {*}$build_args
 write_netlist $out/$top.v

@@ -18,6 +18,11 @@ SYN_BIN      := gatesyn
 ELAB_CHECK   := $(TOOLS_DIR)/elab.sh
 SYNTH        := $(TOOLS_DIR)/synth.sh
 
+# The block builds of make synth and make synth-reduced aim at 98 % of the
+# period at high effort, which keeps both timings above zero on the ECC read
+# paths. Layout rows synthesize at the defaults.
+SYNTH_BLOCK  := SYN_AIM=0.98 SYN_EFFORT=high $(SYNTH)
+
 # ----------------------------------------------------------------------------
 # Place and route, equivalence
 # ----------------------------------------------------------------------------
