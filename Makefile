@@ -112,7 +112,7 @@ elab:
 # Synthesis and timing at the slow corner
 # ----------------------------------------------------------------------------
 synth:
-	$(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
+	$(SYNTH_BLOCK) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth
 
 # ----------------------------------------------------------------------------
 # Unit and whole-block layouts at both corners, equivalence of the routed
@@ -140,7 +140,7 @@ pnr:
 REDUCED_DEFINE := SM_CONFIG_REDUCED
 
 synth-reduced:
-	SYN_DEFINES=$(REDUCED_DEFINE) $(SYNTH) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth-reduced
+	SYN_DEFINES=$(REDUCED_DEFINE) $(SYNTH_BLOCK) $(TOP) $(RTL_FLIST) syn/sm_top.sdc $(BUILD)/synth-reduced
 
 # ----------------------------------------------------------------------------
 # Synthesized netlists in the simulator, from X
