@@ -42,7 +42,8 @@ test            every unit and top-level test in the lists, closing with the
 elab            synthesis reads the whole design and refuses latches,
                 combinational loops, and undriven or multiply driven nets
 synth           synthesizes the full-size design to IHP SG13G2 and times it at
-                the slow corner, failing on negative slack
+                the slow corner, with wires by fan-out and with the estimate
+                of layout wires, failing on negative slack in either
 synth-reduced   synthesizes the four-slot build in the same way
 pnr             synthesizes, lays out and times every row of
                 ``syn/pnr/units.mk`` (each unit, and the block whole) at the
@@ -1447,3 +1448,157 @@ decoder: two words read as AND, or as OR        9 of 9   1 of 1
                                                 each     each
 decoder: no word selected                       9 of 9   1 of 1
 =============================================== ======== ========
+
+16. Timing of the ECC read flags
+================================
+
+16.1 Synthesis
+--------------
+
+The read flags of the ECC slots were the tightest paths of the full-size
+block. ``make synth`` met them by +0.086 ns, and the synthesis tool's own
+estimate with layout wires, a clock tree and port buffers, which no make
+target read, put the corrected flag of slot 7 0.12 ns past the clock
+(section 15.3). Two changes were made. The decoder now gathers the macro word
+under the column repair with one AND-OR per logical bit, and takes each
+syndrome bit and the parity over its row of the gathered word, where it took
+them over the whole physical word under masks that follow the repair. Each
+syndrome tree is then about half as wide and one XOR level shallower. The
+block builds of ``make synth`` and ``make synth-reduced`` also aim at 98 % of
+the period at high effort (``tools/README.rst``, section 4), because the tool
+spends any time its own estimate does not need on area.
+
+Both targets now print the estimate of each clock beside the plain slack and
+fail when either is negative. The estimate gives a figure for clk only, the
+clock that is tightest for its period. It times tck again with its wires
+and names it only if it is missed, so tck is reported as met without a
+figure. The following table gives both builds before and after the change,
+with slacks in nanoseconds. The figures before the change are those of
+``make synth`` and ``make synth-reduced`` on the RTL of commit 88840e0, whose
+estimate was read from the same run's log.
+
+============================== ============ ============ ============ ============
+Figure                         Full size    Full size    Four slots   Four slots
+                               before       after        before       after
+============================== ============ ============ ============ ============
+Cells                          267,271      260,607      84,363       81,997
+Registers                      38,018       37,302       13,569       13,569
+Cell area, um2                 3,970,504    3,900,774    1,308,495    1,295,952
+clk setup, plain               +0.086       +0.229       +0.201       +0.378
+clk setup, estimate            -0.120       +0.199       +0.017       +0.330
+tck setup, plain               +14.788      +14.788      +14.791      +14.791
+tck setup, estimate            met          met          met          met
+============================== ============ ============ ============ ============
+
+After the change the ten worst plain clk endpoints of the full-size build are
+read paths of ECC slots from their macro data: the read data of slot 2 from
++0.229 ns, the corrected flag of slot 7 (+0.250 ns) and the uncorrectable
+flag of slot 2 (+0.273 ns). The estimate's latest path runs
+from the macro data of slot 7 to its corrected flag. The full-size build
+took 180 s of CPU time on two threads, against about 50 s before. The
+716 registers fewer are, but for a few, bits that synthesis now proves
+constant: test write data and masks above the width of narrow slots (the
+ECC slots 2 and 6 among them) and the port B word-in-flight data of
+single-port slots. Their RTL did not change.
+
+The settings were chosen from the runs of the following table, each a
+full-size synthesis with the decoder and settings given. These runs used a
+copy of ``tools/synth.tcl`` with the estimate section added, before
+``make synth`` read it, so they were not measured by a make target.
+
+=========================== ====== ======= ============ ===============
+Decoder syndrome            Aim    Effort  clk plain    clk estimate
+=========================== ====== ======= ============ ===============
+masks over physical word    1      medium  +0.086       -0.120
+masks over physical word    1      high    -0.141       +0.010
+masks over physical word    0.98   medium  -0.039       -0.020
+gathered word               1      medium  -0.122       +0.005
+gathered word               0.98   medium  -0.121       +0.020
+gathered word               0.98   high    +0.229       +0.199
+=========================== ====== ======= ============ ===============
+
+Neither change alone met both timings. Variants that kept the syndrome, the
+parity or the lookup terms as named nets, so that synthesis could not merge
+them, or built the flag lookup from decoded halves of the syndrome, missed
+the estimate by 0.07 to 0.27 ns at the default aim and effort, and were
+dropped.
+
+16.2 Regression, proofs, mutants and gate-level run
+---------------------------------------------------
+
+The decoder change was checked by the runs of the following table. The
+regression runs took the simulator's regression script of ``make test``
+(``dv/regress.py``) with a selection of benches and tests, two jobs at a
+time, because the whole of ``make test`` was not run.
+
+=============================================== ================================
+Run                                             Result
+=============================================== ================================
+``make lint-verilator lint-slang``              clean
+``formal`` jobs ``p5_w72``, ``p5_w64``,         all proved
+``p5_w40`` (``dv/formal/run.py --only``)
+``formal-faults`` fault F15                     found by ``p5_w72``
+Bench ``collar``, all 5 runs                    5 passed
+Bench ``reduced``, all 9 runs                   9 passed
+Bench ``top``, 21 runs of ``mission_traffic``   21 passed
+and the ECC tests ``ecc_mission_faults``,
+``ecc_partial_writes``, ``ecc_spare_decode``,
+``ecc_backdoor_decode``, ``ecc_regs``,
+``ecc_tap_clear``, ``ecc_te_traffic``,
+``ecc_te_flight``, ``ecc_raw_checkbits`` and
+``ecc_enc_good``, every seed of the list
+``make mutants MUTANTS="M069 M071 M073 M104     5 killed by ``collar_seed1``
+M105"``
+``make gl-sim JOBS=2``                          6 of 6 passed
+=============================================== ================================
+
+Rows M067, M068 and M072 left ``dv/mutants/mutants.tsv`` and
+``dv/mutants/ci.list``, because their lines are gone from the decoder.
+``dv/mutants/draw.py`` drew M104 (``sm_ecc_dec.v:73``, swap_logic on the
+gather) and M105 (``sm_ecc_dec.v:84``, drop_term on the syndrome) from the
+changed lines with seed 20261222 and a count of three. A count of three
+asks for two control rows, and the changed lines hold one control line, so
+the draw gave two rows for the three that left. The CI list now holds 90
+rows.
+
+``make gl-sim`` ran on the netlists of section 16.1 from X, with the bound
+check of section 9, and no control output was unknown after reset, as the
+following table shows. The whole target took about five minutes, both
+syntheses included, on a machine with few other jobs.
+
+========================= ========== ==== ========== ======== ======
+Test                      Netlist    Seed clk cycles Run time Result
+========================= ========== ==== ========== ======== ======
+``regs_reset_values``     full size  1    1,261      8 s      passed
+``mission_traffic``       full size  1    3,757      7 s      passed
+``march_corner_1000``     full size  1    42,447     17 s     passed
+``ecc_backdoor_decode``   full size  1    87,013     25 s     passed
+``march_rom_par``         four slots 1    14,017     2 s      passed
+``rom_four_slot``         four slots 1    10,064     2 s      passed
+========================= ========== ==== ========== ======== ======
+
+16.3 Layout
+-----------
+
+The rows of ``make pnr`` whose RTL holds the decoder were laid out again on
+the RTL of this section: the four-slot block, whose slot 0 is an ECC slot,
+and the collar of slot 7, the slot of the missed estimate. Layout rows
+synthesize at the default aim and effort (section 16.1). The following table
+gives their figures beside the last runs of section 8, with slacks in
+nanoseconds at the slow and fast corners.
+
+========== ====== ======= ========= ========== ========= ========== ========= === ======
+Row        RTL    Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC Time s
+========== ====== ======= ========= ========== ========= ========== ========= === ======
+top4       before 110,386 1,602,510 +0.576     +0.384    +2.233     +0.127    0   260
+top4       after  108,309 1,592,560 +0.651     +0.422    +2.279     +0.103    0   379
+========== ====== ======= ========= ========== ========= ========== ========= === ======
+
+``make pnr PNR_UNITS=top4 PNR_CORES=2`` passed every check of section 8, the
+equivalence of the routed netlist with the RTL included (139 s). Its
+synthesis step met clk by +0.124 ns plain and +0.047 ns by the estimate at
+the default settings. The worst setup path at the slow corner runs from the
+read data of slot 0 (``mem_rdata``) to its ``func_rdata``, and at the fast
+corner to its corrected flag. The worst hold path at the fast corner lies in
+the access manager (+0.103 ns), whose RTL did not change. tck met setup by
++14.217 ns and hold by +0.210 ns or more at both corners.
