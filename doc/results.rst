@@ -376,7 +376,7 @@ collar0    clk   16,132  217,318   +0.434     +0.443    +2.208     +0.156    0  
 collar3    clk   18,170  243,418   +1.736     +0.510    +2.879     +0.128    0   122
 collar2    clk   19,605  250,267   +0.290     +0.495    +2.133     +0.154    0   280
 collar6    clk   14,272  186,687   +0.626     +0.447    +2.280     +0.146    0   517
-collar7    clk   15,731  209,632   +0.490     +0.439    +2.213     +0.147    0   658
+collar7    clk   15,709  208,622   +0.491     +0.496    +2.221     +0.150    0   71
 collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0   171
 rom0       clk   2,344   35,178    +3.189     +0.420    +3.353     +0.184    0   76
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
@@ -393,8 +393,8 @@ tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0  
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
            tck                     +40.648    +0.729    +42.166    +0.188
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   110,386 1,602,510 +0.576     +0.384    +2.233     +0.127    0   260
-           tck                     +14.256    +0.545    +14.733    +0.205
+top4       clk   108,309 1,592,560 +0.651     +0.422    +2.279     +0.103    0   379
+           tck                     +14.217    +0.651    +14.710    +0.210
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -403,8 +403,9 @@ The smallest slack of each row is its hold slack at the fast corner. The
 flow repairs hold to a margin of 0.2 ns before routing, and the routed
 parasitics take part of that margin back.
 
-The collar rows, the access manager and the whole block were laid out on
-the final RTL by four ``make pnr`` runs, at most two side by side, on a
+The row ``collar7`` was last laid out after the decoder change of section 16
+(section 16.3). The collar rows, the access manager and the whole block were
+laid out on the final RTL by four ``make pnr`` runs, at most two side by side, on a
 machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 ``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
 ``PNR_CORES=2``, and ``collar13 access`` with ``PNR_CORES=3``. The access
@@ -413,8 +414,8 @@ manager's slot-kind vectors were then moved into local constants, and
 84, with the same synthesis, cells, area and slacks. It was laid out again
 with the ROM slots, as given below. The row ``top4`` was laid out once more after that step as well, with
 ``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures. It was
-laid out again with the ROM slots (section 15.3), and the table gives that
-run. The rows
+laid out again with the ROM slots (section 15.3) and after the decoder
+change of section 16, and the table gives that last run (section 16.3). The rows
 ``bira0``, ``bira3``, ``repair``,
 ``fail_cap``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
 were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
@@ -1580,9 +1581,9 @@ Test                      Netlist    Seed clk cycles Run time Result
 16.3 Layout
 -----------
 
-The rows of ``make pnr`` whose RTL holds the decoder were laid out again on
-the RTL of this section: the four-slot block, whose slot 0 is an ECC slot,
-and the collar of slot 7, the slot of the missed estimate. Layout rows
+Two of the rows of ``make pnr`` whose RTL holds the decoder were laid out
+again on the RTL of this section: the four-slot block, whose slot 0 is an
+ECC slot, and the collar of slot 7, the slot of the missed estimate. Layout rows
 synthesize at the default aim and effort (section 16.1). The following table
 gives their figures beside the last runs of section 8, with slacks in
 nanoseconds at the slow and fast corners.
@@ -1592,6 +1593,8 @@ Row        RTL    Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DR
 ========== ====== ======= ========= ========== ========= ========== ========= === ======
 top4       before 110,386 1,602,510 +0.576     +0.384    +2.233     +0.127    0   260
 top4       after  108,309 1,592,560 +0.651     +0.422    +2.279     +0.103    0   379
+collar7    before 15,731  209,632   +0.490     +0.439    +2.213     +0.147    0   658
+collar7    after  15,709  208,622   +0.491     +0.496    +2.221     +0.150    0   71
 ========== ====== ======= ========= ========== ========= ========== ========= === ======
 
 ``make pnr PNR_UNITS=top4 PNR_CORES=2`` passed every check of section 8, the
@@ -1602,3 +1605,12 @@ read data of slot 0 (``mem_rdata``) to its ``func_rdata``, and at the fast
 corner to its corrected flag. The worst hold path at the fast corner lies in
 the access manager (+0.103 ns), whose RTL did not change. tck met setup by
 +14.217 ns and hold by +0.210 ns or more at both corners.
+
+``make pnr PNR_UNITS=collar7 PNR_CORES=2`` passed every check as well, the
+equivalence included. Its synthesis step met clk by +0.271 ns plain and
++0.004 ns by the estimate, which a layout row only prints. The worst setup
+path at both corners still runs from the macro data to ``func_corr``. The
+run took 71 s on a machine with few other jobs, against 658 s for the
+earlier run on a loaded machine. The collars of the ECC slots 0, 2 and 6
+were not laid out again, so their figures in section 8 are those of the
+earlier decoder.
