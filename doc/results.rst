@@ -1518,7 +1518,8 @@ gathered word               0.98   medium  -0.121       +0.020
 gathered word               0.98   high    +0.229       +0.199
 =========================== ====== ======= ============ ===============
 
-Neither change alone met both timings. Variants that kept the syndrome, the
+Neither change alone met both timings. The masks over the physical word
+with both the aim and high effort were not tried. Variants that kept the syndrome, the
 parity or the lookup terms as named nets, so that synthesis could not merge
 them, or built the flag lookup from decoded halves of the syndrome, missed
 the estimate by 0.07 to 0.27 ns at the default aim and effort, and were
@@ -1551,7 +1552,15 @@ and the ECC tests ``ecc_mission_faults``,
 ``make mutants MUTANTS="M069 M071 M073 M104     5 killed by ``collar_seed1``
 M105"``
 ``make gl-sim JOBS=2``                          6 of 6 passed
+``make coverage VLT_BENCHES=collar JOBS=2``     ``sm_ecc_dec.v`` 5 of 5 lines and
+(``collar_seed1``, the bench's coverage run)    10 of 10 branches,
+                                                ``sm_collar_ecc.v`` 18 of 18 and
+                                                32 of 32
 =============================================== ================================
+
+The coverage run of the collar bench alone reports every other file of the
+design as missing and so fails as a whole. Only the figures of the two ECC
+files were read from it, and the whole of ``make coverage`` was not run.
 
 Rows M067, M068 and M072 left ``dv/mutants/mutants.tsv`` and
 ``dv/mutants/ci.list``, because their lines are gone from the decoder.
