@@ -372,10 +372,10 @@ steps.
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 Row        Clock Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC Time s
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
-collar0    clk   16,132  217,318   +0.434     +0.443    +2.208     +0.156    0   558
+collar0    clk   15,952  215,801   +0.515     +0.461    +2.231     +0.160    0   72
 collar3    clk   18,170  243,418   +1.736     +0.510    +2.879     +0.128    0   122
-collar2    clk   19,605  250,267   +0.290     +0.495    +2.133     +0.154    0   280
-collar6    clk   14,272  186,687   +0.626     +0.447    +2.280     +0.146    0   517
+collar2    clk   19,279  247,662   +0.319     +0.519    +2.150     +0.174    0   79
+collar6    clk   14,072  184,445   +0.523     +0.408    +2.243     +0.127    0   61
 collar7    clk   15,709  208,622   +0.491     +0.496    +2.221     +0.150    0   71
 collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0   171
 rom0       clk   2,344   35,178    +3.189     +0.420    +3.353     +0.184    0   76
@@ -403,8 +403,8 @@ The smallest slack of each row is its hold slack at the fast corner. The
 flow repairs hold to a margin of 0.2 ns before routing, and the routed
 parasitics take part of that margin back.
 
-The row ``collar7`` was last laid out after the decoder change of section 16
-(section 16.3). The collar rows, the access manager and the whole block were
+The rows ``collar0``, ``collar2``, ``collar6`` and ``collar7`` were last laid
+out after the decoder change of section 16 (section 16.3). The collar rows, the access manager and the whole block were
 laid out on the final RTL by four ``make pnr`` runs, at most two side by side, on a
 machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 ``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
@@ -1540,6 +1540,8 @@ Run                                             Result
 ``formal`` jobs ``p5_w72``, ``p5_w64``,         all proved
 ``p5_w40`` (``dv/formal/run.py --only``)
 ``formal-faults`` fault F15                     found by ``p5_w72``
+``formal-slow`` jobs ``p5c_w72`` and            both proved, in 17 s and 96 s
+``p5c_w64`` (column repair at 72 and 64 bits)   (657 s and 1,375 s before)
 Bench ``collar``, all 5 runs                    5 passed
 Bench ``reduced``, all 9 runs                   9 passed
 Bench ``top``, 21 runs of ``mission_traffic``   21 passed
@@ -1590,9 +1592,9 @@ Test                      Netlist    Seed clk cycles Run time Result
 16.3 Layout
 -----------
 
-Two of the rows of ``make pnr`` whose RTL holds the decoder were laid out
-again on the RTL of this section: the four-slot block, whose slot 0 is an
-ECC slot, and the collar of slot 7, the slot of the missed estimate. Layout rows
+Every row of ``make pnr`` whose RTL holds the decoder was laid out again on
+the RTL of this section: the four-slot block, whose slot 0 is an ECC slot,
+and the collars of the ECC slots 0, 2, 6 and 7. Layout rows
 synthesize at the default aim and effort (section 16.1). The following table
 gives their figures beside the last runs of section 8, with slacks in
 nanoseconds at the slow and fast corners.
@@ -1604,6 +1606,12 @@ top4       before 110,386 1,602,510 +0.576     +0.384    +2.233     +0.127    0 
 top4       after  108,309 1,592,560 +0.651     +0.422    +2.279     +0.103    0   379
 collar7    before 15,731  209,632   +0.490     +0.439    +2.213     +0.147    0   658
 collar7    after  15,709  208,622   +0.491     +0.496    +2.221     +0.150    0   71
+collar0    before 16,132  217,318   +0.434     +0.443    +2.208     +0.156    0   558
+collar0    after  15,952  215,801   +0.515     +0.461    +2.231     +0.160    0   72
+collar2    before 19,605  250,267   +0.290     +0.495    +2.133     +0.154    0   280
+collar2    after  19,279  247,662   +0.319     +0.519    +2.150     +0.174    0   79
+collar6    before 14,272  186,687   +0.626     +0.447    +2.280     +0.146    0   517
+collar6    after  14,072  184,445   +0.523     +0.408    +2.243     +0.127    0   61
 ========== ====== ======= ========= ========== ========= ========== ========= === ======
 
 ``make pnr PNR_UNITS=top4 PNR_CORES=2`` passed every check of section 8, the
@@ -1620,6 +1628,15 @@ equivalence included. Its synthesis step met clk by +0.271 ns plain and
 +0.004 ns by the estimate, which a layout row only prints. The worst setup
 path at both corners still runs from the macro data to ``func_corr``. The
 run took 71 s on a machine with few other jobs, against 658 s for the
-earlier run on a loaded machine. The collars of the ECC slots 0, 2 and 6
-were not laid out again, so their figures in section 8 are those of the
-earlier decoder.
+earlier run on a loaded machine.
+
+``make pnr PNR_UNITS="collar6 collar2 collar0" PNR_CORES=1`` passed every
+check on all three rows, the equivalence included. The worst setup path of
+each at the slow corner runs from the macro data to a read flag:
+``func_uncorr`` of slot 0, ``func_b_corr`` of slot 2 and ``func_b_corr`` of
+slot 6. The smallest setup slack of the ECC collars is now that of
+``collar2``, +0.319 ns against +0.290 ns before. The synthesis steps of
+``collar0`` and ``collar2`` missed the clock by the estimate, by 0.022 ns
+and 0.071 ns, at the default settings and with the unit constraints, while
+their plain slacks were +0.251 ns and +0.272 ns. A layout row only prints
+the estimate, and both routed netlists met the clock at both corners.
