@@ -1551,8 +1551,12 @@ and the ECC tests ``ecc_mission_faults``,
 ``ecc_tap_clear``, ``ecc_te_traffic``,
 ``ecc_te_flight``, ``ecc_raw_checkbits`` and
 ``ecc_enc_good``, every seed of the list
+``formal`` jobs ``p1_ecc0``, ``p1_ecc2``,       all proved
+``p1_ecc6``, ``p1_ecc7``
 ``make mutants MUTANTS="M069 M071 M073 M104     5 killed by ``collar_seed1``
 M105"``
+Planted bug T2 of ``dv/mutants/planted.tsv``    killed by ``ecc_backdoor_decode``
+(``dv/mutants/run.py --only T2``)
 ``make gl-sim JOBS=2``                          6 of 6 passed
 ``make coverage VLT_BENCHES=collar JOBS=2``     ``sm_ecc_dec.v`` 5 of 5 lines and
 (``collar_seed1``, the bench's coverage run)    10 of 10 branches,
