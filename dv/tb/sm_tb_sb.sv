@@ -742,6 +742,14 @@ module sm_tb_ecc_sticky
 
   always @(negedge por_n) por_falls++;
 
+  // Rising tck edges since por_n rose, counted to 2
+  int unsigned por_tck_edges;
+
+  always @(posedge tck or negedge por_n) begin
+    if (por_n !== 1'b1) por_tck_edges = 0;
+    else if (por_tck_edges < 2) por_tck_edges++;
+  end
+
   // The two-instance bench ties its TAPs idle and has no driver, so it
   // defines SM_TB_NO_TAP_DRIVER and the probe is left out
 `ifndef SM_TB_NO_TAP_DRIVER
@@ -792,6 +800,11 @@ module sm_tb_ecc_sticky
         bit cut;
         repeat ($urandom_range(2 * probe_gap, 1)) @(posedge clk);
         if (!armed || por_n !== 1'b1 || rst_n !== 1'b1) continue;
+
+        // The TAP leaves the reset of por_n only at the second tck edge after
+        // its release. A scan started before then finds the TAP still held in
+        // Test-Logic-Reset, out of step with the driver.
+        if (por_tck_edges < 2) continue;
         if (falls != por_falls) begin
           tb.jtag.forget();
           falls = por_falls;
