@@ -1045,7 +1045,10 @@ time than here.
 
 The build at ``-O2`` was later withdrawn, because two runs of the top-level
 bench failed at that level in a whole coverage run and passed at ``-O1``
-(``dv/README.rst`` section 8.1), so its saving is not in the CI run.
+(``dv/README.rst`` section 8.1), so its saving is not in the CI run. Both
+failures were traced to the C++ compiler at ``-O2`` (GCC 12.4), which gets
+some of the coroutines of the testbench's waiting tasks wrong, so the level
+stays withdrawn.
 
 Together they bring the jobs to about 13,000 s of CPU time, against about
 17,200 s before. No whole CI run has measured this figure. With the 400 s

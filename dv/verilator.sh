@@ -50,7 +50,9 @@ case "$verb" in
     # dv/README.rst section 8 for the figures behind them. Verilator
     # groups the C++ into as many units as it has compile jobs unless told
     # otherwise, so the groups are set apart from the job slots to keep the
-    # CPU time of a build the same for any number of slots.
+    # CPU time of a build the same for any number of slots. The code stays
+    # below -O2, at which the C++ compiler gets some coroutines of the
+    # testbench's waiting tasks wrong (section 8.1).
     # shellcheck disable=SC2086
     verilator --binary --timing --timescale 1ns/1ps -Irtl/include \
       --x-initial unique \
