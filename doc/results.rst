@@ -382,20 +382,20 @@ collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0  
 rom0       clk   2,344   35,178    +3.189     +0.420    +3.353     +0.184    0   76
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
-seq        clk   15,986  271,556   +4.667     +0.393    +8.185     +0.156    0   147
+seq        clk   15,986  271,556   +4.667     +0.393    +8.185     +0.156    0   36
 sched      clk   6,438   84,620    +3.920     +0.427    +5.609     +0.175    0   81
-regfile    clk   8,005   112,660   +4.003     +0.396    +5.148     +0.170    0   79
-repair     clk   20,321  241,785   +5.248     +0.472    +8.476     +0.161    0   359
+regfile    clk   8,032   112,709   +3.971     +0.376    +5.139     +0.170    0   30
+repair     clk   20,263  240,599   +5.348     +0.479    +8.527     +0.156    0   45
 fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
-tengine    clk   7,289   89,726    +3.644     +0.397    +5.012     +0.167    0   78
-access     clk   4,368   43,983    +3.744     +0.453    +5.047     +0.147    0   68
+tengine    clk   7,289   89,726    +3.644     +0.397    +5.012     +0.167    0   29
+access     clk   4,335   43,809    +3.787     +0.449    +5.062     +0.195    0   27
 apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
 tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   75
 tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
            tck                     +40.648    +0.729    +42.166    +0.188
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   108,309 1,592,560 +0.651     +0.422    +2.279     +0.103    0   379
-           tck                     +14.217    +0.651    +14.710    +0.210
+top4       clk   108,025 1,587,530 +0.590     +0.486    +2.249     +0.115    0   249
+           tck                     +14.326    +0.783    +14.756    +0.211
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -405,7 +405,10 @@ flow repairs hold to a margin of 0.2 ns before routing, and the routed
 parasitics take part of that margin back.
 
 The rows ``collar0``, ``collar2``, ``collar6`` and ``collar7`` were last laid
-out after the decoder change of section 16 (section 16.3). The collar rows, the access manager and the whole block were
+out after the decoder change of section 16 (section 16.3). The rows
+``top4``, ``tengine``, ``repair``, ``access``, ``regfile`` and ``seq`` were
+last laid out on the RTL of section 17, and the table gives those runs
+(section 17.1). Before that, the collar rows, the access manager and the whole block were
 laid out on the final RTL by four ``make pnr`` runs, at most two side by side, on a
 machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 ``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
@@ -1679,3 +1682,61 @@ slot 6. The smallest setup slack of the ECC collars is now that of
 and 0.071 ns, at the default settings and with the unit constraints, while
 their plain slacks were +0.251 ns and +0.272 ns. A layout row only prints
 the estimate, and both routed netlists met the clock at both corners.
+
+17. Closure of the slot tables and the read flags together
+==========================================================
+
+17.1 Synthesis, layout and gate-level run
+-----------------------------------------
+
+The slot-table work (sections 8 and 15.3) and the decoder change of section
+16 were measured apart. Their RTL together, which holds every RTL change of
+both, was synthesized, laid out and run at gate level once more. ``make
+gl-sim JOBS=2`` ran ``make synth`` and ``make synth-reduced`` and then the
+six gate-level runs of section 16.2, which all passed with no unknown
+control output after reset. The synthesis figures are listed below, with
+slacks in nanoseconds.
+
+=============================== ============ ============
+Figure                          Full size    Four slots
+=============================== ============ ============
+Cells                           259,410      81,872
+Registers                       37,302       13,569
+Cell area, um2                  3,889,607    1,296,494
+clk setup, plain                +0.195       +0.420
+clk setup, estimate             +0.278       +0.320
+tck setup, plain                +14.788      +14.791
+tck setup, estimate             met          met
+=============================== ============ ============
+
+The worst plain clk endpoint of the full-size build is the corrected flag
+of slot 2 (``func_corr[0]``) from its macro data, and the nine next are read
+flags and read data of ECC slots. At four slots the worst is a register of
+the in-field ROM pass from ``paddr`` (+0.420 ns), ahead of the corrected flag
+of slot 0 (+0.422 ns).
+
+``make pnr PNR_UNITS="top4 tengine repair access regfile seq" PNR_CORES=2``
+laid out every row whose RTL changed in either piece of work, apart from the
+ECC collars of section 16.3, whose RTL the slot-table work did not touch.
+Every row passed every check, the equivalence of its routed netlist
+included, and section 8's table gives their figures. ``top4`` met clk setup
+by +0.590 ns and hold by +0.115 ns, and tck by +14.326 ns and +0.211 ns.
+
+17.2 Verilator runs
+-------------------
+
+The three runs of ``+ECC_PROBE=40`` at seed 3 that failed in the Verilator
+run only (``mission_traffic``, ``ecc_partial_writes`` and
+``ecc_spare_decode``) came from the testbench. The probe of the ECC sticky
+monitor could start its first scan before the TAP had left the reset of
+``por_n``, which reaches it through a two-flop ``tck`` synchronizer, and the
+driver then ran out of step with the TAP. Whether a run started inside that
+window depended on the seed's draws. The monitor now waits for the second
+rising ``tck`` edge after ``por_n`` rises. The runs pass in both simulators
+and ``dv/tests/known_issues_verilator.list`` holds no entry.
+
+The failures of the top-level bench built at ``-O2`` lie in the C++
+compiler (``dv/README.rst`` section 8.1). A whole top-level coverage run
+at ``-O2`` again failed ``rom_regs`` and ``cov_rom_after_ucode`` (203
+passed), and both passed when only the C++ unit that holds their tasks was
+compiled at ``-O1``. Every bench stays at ``-O1``.
