@@ -1740,3 +1740,48 @@ compiler (``dv/README.rst`` section 8.1). A whole top-level coverage run
 at ``-O2`` again failed ``rom_regs`` and ``cov_rom_after_ucode`` (203
 passed), and both passed when only the C++ unit that holds their tasks was
 compiled at ``-O1``. Every bench stays at ``-O1``.
+
+17.3 CI run time
+----------------
+
+``bash .ci/run`` ran twice on clean clones with an empty HOME on
+2026-12-22, as the following table lists. The 2-core run was held to two
+cores with ``taskset -c 0,1`` while other work used the other six cores of
+the machine, and it installed ``ccache``, which the machine lacked. The
+8-core run had the machine to itself.
+
+=========== ======= =========== ===========================================
+Run         Commit  Wall time   Result
+=========== ======= =========== ===========================================
+2 cores     7b71185 5,687 s     failed on one stale coverage exclusion row
+                                and passed every other check: ``make lint
+                                elab formal mutants-equiv`` 187 s, ``make
+                                test mutants-ci coverage`` 5,497 s
+8 cores     f9709c8 1,761 s     passed: ``make lint elab formal
+                                mutants-equiv`` 107 s, ``make test
+                                mutants-ci coverage`` 1,654 s
+=========== ======= =========== ===========================================
+
+The targets are about 1,800 s on 8 cores and under 6,000 s on 2 cores. The
+2-core run found the coverage exclusion row of the fuse program state's
+default arm at its old line, so the report counted that arm as a miss
+(line 2,774 of 2,775, branch 1,229 of 1,230) and failed. Commit f9709c8
+moves the row to the arm's new line and gives two mutant rows their moved
+lines, and it changes no run, so the 2-core run was not made again. Both
+runs gave ``make test`` 393 passed and 0 failed, 355 passing coverage runs
+with 261 of 261 cover points, 90 of 90 CI mutants killed and 31 of 31 proofs
+as expected. The 8-core run's coverage report gave line and branch
+coverage of 100.0 % over 48 RTL files, 2,774 of 2,774 lines and 1,229 of
+1,229 branches, with six points excluded.
+
+The jobs of the 2-core run used the CPU time of the following table, read
+from the results of its regressions.
+
+====================================== ========== ========
+Jobs                                   Runs       CPU time
+====================================== ========== ========
+simulator runs of ``make test``        393        5,085 s
+Verilator builds of ``make coverage``  16         1,204 s
+Verilator runs of ``make coverage``    355        4,178 s
+====================================== ========== ========
+
