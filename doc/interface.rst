@@ -175,18 +175,23 @@ infield_alarm      out   1       in-field check mismatch or fuse load error
 --------------
 
 The slave decodes a 12-bit byte address of 32-bit registers and ignores
-``paddr[1:0]``. ``pstrb`` selects the byte lanes a write changes, and a write
-with ``pstrb`` zero changes nothing and completes without error. A write with
-``pprot[0]`` low (unprivileged) is refused. Reads are allowed at any privilege.
+``paddr[1:0]``. ``pstrb`` selects the byte lanes a write changes. A write with
+``pstrb`` zero changes nothing and completes without error at every address,
+read-only, unmapped and absent-ROM registers included, unless ``pprot[0]`` is
+low. A write with ``pprot[0]`` low (unprivileged) is refused. Reads are
+allowed at any privilege.
 
 A write completes in the first access cycle. A read has exactly one wait
 state. When a TAP access and an APB access arrive in the same cycle the TAP
-access is served first and the APB access gets one more wait state. A
-backdoor command completes when its memory access is done, which takes at most
+access is served first and the APB access gets one more wait state. An access
+acts on its register at the clock edge that ends its setup phase, or one cycle
+later when a TAP access is served first (section 10). A backdoor command
+completes when its memory access is done, which takes at most
 ``SM_DIR_LAT + 4`` wait states, and a refused backdoor command ends with
 PSLVERR after one wait state.
 
-PSLVERR is returned, and the write has no effect, in these cases:
+PSLVERR is returned, and a write has no effect, in the cases below. Only the
+last applies to a write with ``pstrb`` zero.
 
 * an address that is not mapped;
 * a write to a read-only register;
@@ -271,7 +276,10 @@ Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ===========================================
 
 Registers with ``[n]`` repeat for n = 0 to 15 at a stride of 4 bytes.
-REPAIR[m][k] is word k (0 to 7) of memory m at ``0x300 + 0x20*m + 4*k``.
+REPAIR[m][k] is word k (0 to 7) of memory m at ``0x300 + 0x20*m + 4*k``. In a
+build with fewer than 16 slots, the TE_SLOTS bits of absent slots read 0 and
+ignore writes, and the other per-slot registers of absent slots are not
+defined. The write-only registers CTRL and BD_CMD read as 0.
 "T" registers refuse writes with PSLVERR while TE_STATUS.BUSY is set, and
 "LT" registers refuse them while either STATUS.BUSY or TE_STATUS.BUSY is set.
 The budget, the hold limit and the weights are locked for in-field runs too,
@@ -290,7 +298,8 @@ Bit Name            Meaning
 1   DONE            the run has ended (cleared by START)
 2   PASS            valid with DONE: not aborted and SLOT_FAIL, UNSCHED and
                     QTIMED all zero
-3   STOPPED         issue is stopped on the Nth fail, waiting for RESUME
+3   STOPPED         issue is stopped on the Nth fail, waiting for RESUME,
+                    or the run ended with such a stop
 4   ABORTED         the run ended on ABORT
 5   WAIT_OVER       a token request waited longer than WAIT_LIMIT (sticky)
 6   TOKENS          power tokens are held
@@ -302,9 +311,9 @@ Bit Name            Meaning
 4.2 Interrupts
 --------------
 
-``irq`` is the OR of INT_STATUS and INT_EN. Each source sets its INT_STATUS bit
-on the event below, and writing 1 clears it. An event in the same cycle as the
-write that clears its bit leaves the bit set.
+``irq`` is high while some INT_STATUS bit is set whose INT_EN bit is set. Each
+source sets its INT_STATUS bit on the event below, and writing 1 clears it. An
+event in the same cycle as the write that clears its bit leaves the bit set.
 
 === =========== ===============================================
 Bit Source      Event
@@ -375,8 +384,9 @@ clear. BUSY is read in the cycle the write is taken, so an ABORT that meets
 the last cycles of a run, after its last operation, still ends it with
 ABORTED set. A session whose operations have all completed before the ABORT
 takes effect, which is up to the cycle after the write, is counted in
-SESS_COUNT and its memories are set in SLOT_DONE. ABORT while idle has no
-effect and no error.
+SESS_COUNT and its memories are set in SLOT_DONE. ABORT leaves STOPPED as
+it is, and RESUME or the next START clears it. ABORT while idle has no effect
+and no error.
 
 RESUME while STOPPED clears STOPPED and the count of fails since the last
 resume, and issue continues exactly where it stopped. RESUME at any other time
@@ -403,7 +413,9 @@ order.
 
 MODE.PORT_MODE selects the port of every operation, as listed below. A
 single-port memory runs every operation on port A, whatever the mode. A
-session without a two-port memory runs one port pass.
+session without a two-port memory runs one port pass. ``N`` (section 6.3),
+``W`` and the number of port passes are taken over the members left after
+quiesce timeouts.
 
 ========= =========== ========================================================
 PORT_MODE Name        Port passes and port of each element
@@ -518,6 +530,18 @@ The value is inverted by the operation polarity, and again on odd rows of a
 slot with row mirroring. Test writes drive all ``D_m + 1`` physical bits with
 a full bit mask. Compared reads check all ``D_m + 1`` bits.
 
+The XOR twist of each slot is a constant of the slot table, as listed below.
+It is 0 in every slot not listed.
+
+=================================== ====================================
+Slot table                          ``X_m``
+=================================== ====================================
+delivered                           slot 1 0x004, slot 2 0x010, slot 4
+                                    0x021, slot 7 0x00F, slot 11 0x002,
+                                    slot 13 0x003
+four-slot, no-ROM and plain         slot 0 0x004, slot 1 0x002
+=================================== ====================================
+
 6.5 Fails and the fail FIFO
 ---------------------------
 
@@ -550,7 +574,9 @@ Word   Bits    Field
 No record is ever lost, duplicated or replayed. When the FIFO or an internal
 queue could overflow, issue holds, keeping its position, until software reads
 records. OVERFLOW stays 0 in correct operation. With LOG_EN clear, or without
-fails, issue never holds for logging.
+fails, issue never holds for logging. With the FIFO full, DONE can rise while
+March records still wait in the per-memory queues. They enter the FIFO in
+order as software reads it.
 
 6.6 Stop on the Nth fail
 ------------------------
@@ -1140,7 +1166,8 @@ while busy lets the word in flight finish through its restore, then ends the
 session, and ends the run with DONE and ABORTED once the last compare and
 record have finished (section 15.2.4). A session that has not been
 granted yet ends at once. The March registers (STATUS, QTIMED, SLOT_FAIL,
-FAIL_CNT) are never changed by an in-field run, and a core reset returns every
+FAIL_CNT) are never changed by an in-field run, except STATUS.WAIT_OVER, which
+a transparent request sets as in section 7.3. A core reset returns every
 TE register to 0 except TE_SHARE, which returns to its reset value.
 
 TE_SHARE holds the share: at most N test operations (1 to 16) in any W
@@ -1245,8 +1272,9 @@ A compare that differs in a data bit sets the memory's TE_FAIL bit and FAIL
 and TE_FAIL_ADDR in TE_STATUS, raises the TE_FAIL interrupt and
 ``infield_alarm``, and with MODE.LOG_EN gives a fail record. These follow in
 the cycle after the compare finishes, and may come after the word's RESTORE
-has been taken. Word 0 of the record holds the address, bit, multi-bit flag,
-memory, element 15 and the port, and word 1 has phase 2 and every other field
+has been taken. Word 0 of the record holds the address, the lowest failing
+logical bit (the bit of TE_FAIL_ADDR), the multi-bit flag, the memory,
+element 15 and the port, and word 1 has phase 2 and every other field
 0. The word is restored all the same.
 
 A record is offered to the fail FIFO from the cycle after the later of two
@@ -1423,9 +1451,11 @@ Bits    Update   Capture
 [45:14] WDATA    read data of the last finished access (0 after a write)
 ======= ======== ===========================================================
 
-The status codes are 0 OK, 1 ERROR (the core answered with PSLVERR), 2 BUSY
-(the last post was refused because an access was unfinished) and 3 RESET (the
-last post was refused, or a pending access ended, because of a core reset).
+ADDR is the APB byte address (``paddr``) of the access, with bits [1:0]
+ignored. The status codes are 0 OK, 1 ERROR (the core answered with PSLVERR),
+2 BUSY (the last post was refused because an access was unfinished) and 3
+RESET (the last post was refused, or a pending access ended, because of a
+core reset).
 The access reaches the access manager with all byte lanes enabled and
 privileged, and is served as in section 10. A post while an access is
 unfinished is refused with BUSY and does not disturb that access.
@@ -1621,7 +1651,7 @@ would have placed, and compares it under the mask of section 13.2: physical
 bit ``c`` of a repaired column, or the spare column without one, is ignored
 with RAW clear, and every bit is compared with RAW set. The decoder is not
 used. In walking passes at indices ``k`` and above every data bit takes the
-polarity's value, 0 or 1 for the complement.
+polarity's value, inverted on odd rows of a slot with row mirroring.
 
 A failing compare of an ECC memory sets SLOT_FAIL, FAIL_CNT, the stop count
 and the fail FIFO as in section 6.5, and sets ECC_ENC_FAIL[m]. The analyzers
@@ -1901,12 +1931,12 @@ Offset Name           Access Reset       Fields
 ====== ============== ====== =========== ===========================================
 
 Registers with ``[r]`` repeat for r = 0 to 3 at a stride of 4 bytes. The
-registers of an absent ROM read 0 and refuse writes with PSLVERR, and mask
-bits of absent ROMs read 0 and ignore writes. ROM_CFG resets with ENABLE
-clear, so a run tests a ROM only after software has enabled it, normally
-after writing its ROM_EXP, and software written for the RAM slots alone runs
-as before. A core reset returns every ROM register to its reset value. The
-ID register is unchanged. An accepted TE START clears ROM_TE_SIG.
+registers of an absent ROM read 0 and refuse writes with PSLVERR (section
+3.2), and mask bits of absent ROMs read 0 and ignore writes. ROM_CFG resets
+with ENABLE clear, so a run tests a ROM only after software has enabled it,
+normally after writing its ROM_EXP, and software written for the RAM slots
+alone runs as before. A core reset returns every ROM register to its reset
+value. The ID register is unchanged. An accepted TE START clears ROM_TE_SIG.
 
 Two fields are added to existing registers, as listed below. Each reads 0
 and is ignored where no ROM slot is built.
