@@ -63,10 +63,10 @@ trst_n    tck      TAP reset. Returns the TAP to Test-Logic-Reset with IDCODE
 The core reset is applied in two steps so that a reset edge close to a clock
 edge can never disturb a macro or the retained state. From the third clk edge
 after rst_n falls the macro enables (``mem_en``, ``mem_we``, ``mem_rd_en``)
-are forced low, and at the fourth edge the core flops are reset. On release
-the core flops leave reset at the third clk edge after rst_n rises and the
-macro block is lifted at the fourth. A low level seen by a single edge still
-runs the whole sequence.
+are forced low, and at the fourth edge the core flops are reset. A low level
+seen by a single edge still runs the whole sequence. On release the core
+flops leave reset at the third clk edge after rst_n rises, but never before
+the fifth edge after it fell, and the macro block is lifted one edge later.
 
 A core reset alone has these effects:
 
@@ -75,8 +75,11 @@ A core reset alone has these effects:
 * quiesce requests fall and the functional ports are not ready until the core
   leaves reset;
 * power tokens held at that moment are released with one ``pwr_rel`` pulse
-  within 8 cycles, and a token request that is outstanding stays asserted until
-  it is granted, after which the grant is released in the next cycle.
+  within 8 cycles after rst_n falls, in the cycle that ends with the fifth
+  clk edge after the first edge that sees rst_n low, and the quiesce
+  requests fall one cycle earlier;
+* a token request that is outstanding stays asserted until it is granted,
+  after which the grant is released in the next cycle.
 
 No port accepts a transfer while the logic behind it is in reset. During
 por_n or core reset ``pready``, ``func_ready`` and ``func_b_ready`` are low. An
@@ -382,11 +385,13 @@ their fails are counted and recorded. The session ends, tokens and quiesce
 requests are released, and the run ends with DONE and ABORTED set and PASS
 clear. BUSY is read in the cycle the write is taken, so an ABORT that meets
 the last cycles of a run, after its last operation, still ends it with
-ABORTED set. A session whose operations have all completed before the ABORT
-takes effect, which is up to the cycle after the write, is counted in
-SESS_COUNT and its memories are set in SLOT_DONE. ABORT leaves STOPPED as
-it is, and RESUME or the next START clears it. ABORT while idle has no effect
-and no error.
+ABORTED set. The session in progress is counted in SESS_COUNT, and its
+memories are set in SLOT_DONE, when the ABORT write completes no earlier than
+two cycles before the session's quiesce requests fall, and not when it
+completes earlier. ABORT leaves an outstanding token request high until it is
+granted, and that grant is released in the next cycle, as after a core
+reset. ABORT leaves STOPPED as it is, and RESUME or the next START clears
+it. ABORT while idle has no effect and no error.
 
 RESUME while STOPPED clears STOPPED and the count of fails since the last
 resume, and issue continues exactly where it stopped. RESUME at any other time
@@ -590,12 +595,18 @@ with stops equal those of the same run without stops.
 6.7 Test time
 -------------
 
-SESS_CYC counts from the cycle a session starts, after its tokens are granted,
-to its end including the pipeline drain. Quiesce and token waits are counted in
-WAIT_CYC instead. For March C- in parallel mode a session takes at most
-``10*N*B + 8*E + 32`` cycles, where ``B`` is the number of background passes
-and ``E`` the number of elements executed (program elements times background
-passes times port passes).
+SESS_CYC counts a session from the second cycle after its ``pwr_grant`` cycle,
+or for a session of weight 0 from the fifth cycle after the last
+``quiesce_ack`` rises, up to two cycles before its quiesce requests fall, so
+the pipeline drain is included. Quiesce and token waits are counted in
+WAIT_CYC instead: every cycle from the one before ``quiesce_req`` rises to the
+one in which the last member acknowledges or is dropped, and for every token
+request, after a hold too, every cycle from the one before ``pwr_req`` rises
+up to and including the ``pwr_grant`` cycle. A session of weight 0 adds one
+cycle, and so does each HOLD_LIMIT pause of such a session. For March C- in
+parallel mode a session takes at most ``10*N*B + 8*E + 32`` cycles, where
+``B`` is the number of background passes and ``E`` the number of elements
+executed (program elements times background passes times port passes).
 
 7. Scheduling, quiesce and power
 ================================
@@ -624,39 +635,45 @@ in-field engine tests its memories one at a time in slot order (section 15).
 7.2 Quiesce
 -----------
 
-``quiesce_req`` of every member rises together, with ``quiesce_mode`` valid
-and stable while the request is high (0 destructive, 1 transparent). March
-sessions and the backdoor test mode are destructive. In-field sessions are
-transparent: the owner acknowledges and keeps issuing, and the slot is in
-transparent mode while the request and the acknowledgement are both high. The owner raises
-``quiesce_ack`` once its traffic has stopped and keeps it high until the
-request falls, then drops it. A new request for a slot is raised only while
-its acknowledgement is low. While a slot's owner has acknowledged a
-destructive request, the slot is in test mode and its functional ports are not
-ready.
+The ``quiesce_req`` of every member rises together, once no member's owner
+still acknowledges an earlier request, with ``quiesce_mode`` valid and stable
+while the request is high (0 destructive, 1 transparent). A member whose
+acknowledgement stays high for QTIMEOUT cycles is dropped without a request.
+March sessions and the backdoor test mode are destructive. In-field sessions
+are transparent: the owner acknowledges and keeps issuing, and the slot is in
+transparent mode while the request and the acknowledgement are both high. The
+owner raises ``quiesce_ack`` once its traffic has stopped and keeps it high
+until the request falls, then drops it. While a slot's owner has acknowledged
+a destructive request, the slot is in test mode. Its functional ports are not
+ready from the cycle after ``quiesce_ack`` is first high until the cycle in
+which ``quiesce_req`` falls.
 
-A member that has not acknowledged QTIMEOUT cycles after its request rose is
-dropped from the session. Its request falls, QTIMED is set for it, the
-QTIMEOUT interrupt is raised and the memory is not tried again in this run.
-The other members go on. A session whose members have all been dropped is
-skipped.
+A request that is not acknowledged in its first QTIMEOUT cycles (one cycle
+for QTIMEOUT 0) is dropped, and it falls after exactly that many cycles high.
+An acknowledgement in the last of these cycles is taken. This holds for
+March, in-field and test-mode requests. A dropped March member gets its
+QTIMED bit, the QTIMEOUT interrupt is raised and the memory is not tried
+again in this run. The other members go on. A session whose members have
+all been dropped is skipped.
 
 7.3 Power tokens
 ----------------
 
 When every member has acknowledged or been dropped, ``pwr_req`` rises with
 ``pwr_req_count`` equal to the sum of the members' weights, stable while the
-request is high. A session of weight 0 starts without a request. The power
-manager grants the whole request with a one-cycle ``pwr_grant``, and
-``pwr_req`` falls in the next cycle. The power manager must grant in request
-order, a request that does not fit blocking the later ones. The block never
-requests while it holds tokens. ``pwr_rel`` is a one-cycle pulse with
-``pwr_rel_count`` equal to all tokens held.
+request is high. A session of weight 0 counts as granted from its start,
+without a request. The power manager grants the whole request with a one-cycle
+``pwr_grant``, and ``pwr_req`` falls in the next cycle. The power manager must
+grant in request order, a request that does not fit blocking the later ones.
+The block never requests while it holds tokens. ``pwr_rel`` is a one-cycle
+pulse with ``pwr_rel_count`` equal to all tokens held.
 
 At session end the tokens are released and the quiesce requests fall in the
 same cycle. A hold (FIFO full or a stop) that lasts until every issued
 operation has completed also releases the tokens. They are requested again
-when the hold clears, and issue resumes after the grant.
+when the hold clears, and issue resumes after the grant. When a hold has
+released the tokens after the session's last operation, the session ends
+without a new request, and its quiesce requests fall at its end.
 
 When HOLD_LIMIT is not zero and a session has held its grant for HOLD_LIMIT
 cycles, issue pauses, the operations in flight drain, and the tokens are
@@ -666,7 +683,9 @@ instances on one pool and a power manager that grants ``G`` cycles after a
 request can be served, a HOLD_LIMIT of at most ``(T-G)/(K-1) - 16 - G`` keeps
 every instance's wait for a grant within an aging bound of ``T`` cycles. A
 waiting instance can wait for ``K-1`` other holds, each up to
-``HOLD_LIMIT + 16`` cycles and a grant, and then for its own grant.
+``HOLD_LIMIT + 16`` cycles and a grant, and then for its own grant. HOLD_LIMIT
+pauses and drains a session of weight 0 in the same way, and the session
+goes on without a release or a request.
 
 A transparent session (section 15) obeys HOLD_LIMIT in the same way, except
 that the engine first completes the word in flight through its restore, so the
@@ -674,17 +693,23 @@ release comes at most ``4*W + 16`` cycles after the limit, where ``W`` is the
 share window of TE_SHARE. Where transparent sessions share the pool, the
 bound above holds with that slack in place of 16, that is with a HOLD_LIMIT of
 at most ``(T-G)/(K-1) - (4*W + 16) - G``. The quiesce request of a
-transparent session stays high across the release. The scheduler signals the pause with ``sch_te_hold``, releases the tokens in
-the first cycle ``te_word_idle`` is seen high from the cycle after the hold
-rose, requests them again in the next cycle, and lowers ``sch_te_hold`` with
-the new grant. ``sch_te_grant`` is low from the release to the new grant.
+transparent session stays high across the release. With the grant in cycle
+``g``, no ARM reaches the macro after cycle ``g + HOLD_LIMIT + 2``. The tokens
+are released in cycle ``max(g + HOLD_LIMIT + 4, r + 2)``, where ``r`` is the
+macro cycle of the last RESTORE (``max(g + HOLD_LIMIT + 4, r + 5)`` in a ROM
+pass, with ``r`` the macro cycle of its last read). ``pwr_req`` rises again
+in the next cycle, and after the new grant the next ARM reaches the macro no
+earlier than the third cycle after it.
 
 The request of a transparent session waits, like a March member, until the
 owner's acknowledgement of an earlier request has fallen, and a timeout of
-that wait also drops the memory with ``sch_te_qtimed``. A transparent session
-starts only while no March run is busy. A ``te_sess_done`` before the grant
-drops the quiesce request in the next cycle, and a grant that arrives for the
-abandoned request is released at once.
+that wait also drops the memory and sets its TE_QTIMED bit. The quiesce
+request rises no earlier than the third cycle after the TE START write
+completes, and ``pwr_req`` two cycles after ``quiesce_ack`` is first high. A
+transparent session starts only while no March run is busy. A TE ABORT before
+the grant drops the quiesce request two cycles after its write completes,
+the token request stays high until it is granted, and that grant is
+released in the next cycle.
 
 A token request that has waited more than WAIT_LIMIT cycles without a grant
 sets WAIT_OVER and raises its interrupt, and keeps waiting. This holds for the
@@ -1166,8 +1191,9 @@ while busy lets the word in flight finish through its restore, then ends the
 session, and ends the run with DONE and ABORTED once the last compare and
 record have finished (section 15.2.4). A session that has not been
 granted yet ends at once. The March registers (STATUS, QTIMED, SLOT_FAIL,
-FAIL_CNT) are never changed by an in-field run, except STATUS.WAIT_OVER, which
-a transparent request sets as in section 7.3. A core reset returns every
+FAIL_CNT) are never changed by an in-field run, except STATUS.WAIT_OVER and
+STATUS.TOKENS, which follow the token request and the tokens of a
+transparent session as in section 7.3. A core reset returns every
 TE register to 0 except TE_SHARE, which returns to its reset value.
 
 TE_SHARE holds the share: at most N test operations (1 to 16) in any W
@@ -1230,8 +1256,8 @@ a the cycle the word's ARM was taken.
 ========= ===================================================================
 Operation Rule
 ========= ===================================================================
-ARM       The session is granted (``sch_te_grant``), no hold
-          (``sch_te_hold``) is seen, no ABORT has been accepted before this
+ARM       The session holds its tokens and no HOLD_LIMIT pause has
+          begun (section 7.3), no ABORT has been accepted before this
           cycle, and words of the memory are left. The record rule below
           holds.
 CPL       t >= a+5. The engine registers v before it forms the complement.
@@ -1239,8 +1265,9 @@ CHECK     none beyond the share
 RESTORE   none beyond the share
 ========= ===================================================================
 
-The first ARM of a session is taken no earlier than the cycle after the grant
-is first seen, and the first operation of a run also keeps the gap to the
+The first ARM of a session is taken no earlier than the third cycle after the
+``pwr_grant`` cycle, so it reaches the macro in the fourth cycle or later as
+the share requires. The first operation of a run also keeps the gap to the
 previous run (section 15.3).
 
 Record rule (two record registers). Let k be the word whose ARM was taken
@@ -1257,13 +1284,16 @@ full. At most two records wait at any time.
 15.2.2 Word idle
 ^^^^^^^^^^^^^^^^
 
-The engine's word-idle level ``te_word_idle`` is low in the cycle an ARM is
-taken and in every later cycle up to and including the macro cycle of the
-same word's RESTORE (the cycle after the RESTORE is taken). In every other
-cycle it is high, also while no run is busy and after a core reset. So the
-level rises only when no taken word's RESTORE is short of the macro. The
+A word is in flight from the cycle its ARM is taken up to and including the
+macro cycle of its RESTORE (the cycle after the RESTORE is taken). The
 session end, the release of tokens on a hold (section 7.3) and the end of a
-session on ABORT all wait for the level to be high.
+session on ABORT all wait until no word is in flight. At the end of a
+session its quiesce request falls with the ``pwr_rel`` pulse in the third
+cycle after the macro cycle of its last RESTORE. A TE ABORT whose write completes in cycle ``c``
+lets the ARM that reaches the macro in cycle ``c`` run through its RESTORE,
+and no ARM reaches the macro after cycle ``c``. The quiesce request then
+falls with the ``pwr_rel`` pulse in cycle ``max(c + 2, r + 3)``, where ``r`` is
+the macro cycle of the last RESTORE.
 
 15.2.3 Fails and records
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1280,15 +1310,18 @@ element 15 and the port, and word 1 has phase 2 and every other field
 A record is offered to the fail FIFO from the cycle after the later of two
 events, its compare finishing and its word's RESTORE being taken. Records are
 offered in word order and enter the FIFO in a cycle in which no March record
-is taken. FIFO_CLR drops every in-field record that waits, and a record whose
-compare finishes in the same cycle.
+is taken. A record still waits in the cycle in which it enters the FIFO.
+With the FIFO full, a FIFO_DATA1 read frees its place for a waiting in-field
+record in the cycle after its setup phase. FIFO_CLR drops every in-field
+record that waits when its write completes, and a record whose compare
+finishes in that cycle.
 
 15.2.4 Sessions and run end
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-A session ends (``te_sess_done``) once its last word's RESTORE has been
-taken and word idle is high, or on ABORT once word idle is high. Its quiesce
-request and tokens are then released (section 7.3). The last word's compare
+A session ends once its last word's RESTORE has been taken and no word is in
+flight, or on ABORT once no word is in flight. Its quiesce request and tokens
+are then released (sections 7.3 and 15.2.2). The last word's compare
 and record need not have finished by then.
 
 The run ends when the last session has ended, no compare is pending and no
@@ -1298,11 +1331,11 @@ most 4 cycles after the last of these events. A fail of the last word is
 therefore always in TE_STATUS, TE_FAIL and TE_FAIL_ADDR, and its record in the
 FIFO, before DONE rises.
 
-A hold (``sch_te_hold``) or an accepted ABORT stops the engine from taking
-any further ARM. A word whose ARM has been taken runs through its RESTORE. A
-word whose ARM has not been taken is dropped, and after a hold it starts
-again from its ARM. An ARM taken in the cycle in which the ABORT write is
-accepted still runs through its RESTORE.
+A HOLD_LIMIT pause (section 7.3) or an accepted ABORT stops the engine from
+taking any further ARM. A word whose ARM has been taken runs through its
+RESTORE. A word whose ARM has not been taken is dropped, and after a hold it
+starts again from its ARM. An ARM taken in the cycle in which the ABORT write
+is accepted still runs through its RESTORE.
 
 15.3 Share of the port
 ----------------------
@@ -1897,14 +1930,13 @@ An accepted START clears it. With LOOPS above one each pass starts again from
 0xFFFFFFFF. In-field passes write ROM_TE_SIG[r] instead (section 18.8).
 
 ROM_DONE[r] is set when a ROM session completes. Only a complete read stream
-is compared. A ROM session whose reads have all been issued when an ABORT
-takes effect (up to the cycle after the write, as in section 5.2) is
-complete: its stream is compared, ROM_SIG[r], ROM_FAIL[r] and ROM_DONE[r]
-are updated and the session is counted in SESS_COUNT, all before DONE rises.
-A ROM session with a read not yet issued at that point, or one ended by a
-core reset, compares nothing and sets neither ROM_DONE nor ROM_FAIL. A ROM
-fail makes no fail FIFO record, does not count toward STOP_N and never
-reaches an analyzer.
+is compared. A ROM session whose last read was issued before the cycle in
+which the ABORT write completes is complete: its stream is compared,
+ROM_SIG[r], ROM_FAIL[r] and ROM_DONE[r] are updated and the session is counted
+in SESS_COUNT, all before DONE rises. A ROM session with a read not yet issued
+at that point, or one ended by a core reset, compares nothing and sets neither
+ROM_DONE nor ROM_FAIL. A ROM fail makes no fail FIFO record, does not count
+toward STOP_N and never reaches an analyzer.
 
 18.7 Registers
 --------------
@@ -1965,27 +1997,28 @@ set.
 In a ROM pass the engine reads words 0 to ``N_r-1`` and then ``N_r-1`` down to
 0 through the collar's direct port, one read per take, with no write, record
 or restore. TE_CTRL.PORT does not apply, although a TE START with PORT 3 is
-still refused. The first read is taken no earlier than the cycle after the
-grant is first seen. Each read is taken in the first cycle in which the share
-of section 15.3 allows a take and the direct port is ready. Because a take is
-never allowed in the cycle after a take, the peak is one read every 2 cycles,
-and a pass takes about ``2*N_r*max(W/N, 2)`` cycles at a share of N in W. A
-read taken in cycle t is at the macro pins in cycle t+1, and ``rom_ready`` is
-low in that macro cycle and in no other cycle of a transparent pass, so a
-mission read waits at most one cycle and never meets an in-field read at the
-macro. The engine takes at most N reads in any W consecutive cycles.
+still refused. The first read is taken no earlier than the third cycle after
+the ``pwr_grant`` cycle, so it reaches the macro in the fourth cycle or later.
+Each read is taken in the first cycle in which the share of section 15.3
+allows a take and the direct port is ready. Because a take is never allowed in
+the cycle after a take, the peak is one read every 2 cycles, and a pass takes
+about ``2*N_r*max(W/N, 2)`` cycles at a share of N in W. A read taken in cycle
+t is at the macro pins in cycle t+1, and ``rom_ready`` is low in that macro
+cycle and in no other cycle of a transparent pass, so a mission read waits at
+most one cycle and never meets an in-field read at the macro. The engine takes
+at most N reads in any W consecutive cycles.
 
 A hold of the session (section 7.3) stops the takes after the reads already
 taken have returned, and the pass goes on at the next address after the new
 grant, with ``S`` kept, so its signature equals that of a pass without the
 hold.
 
-Each ROM read counts as a word in flight for the word-idle level of section
-15.2.2 from the cycle of its take until its data has entered ``S``. A pass
-ends once its last read has been taken, the word-idle level is high and the
-signature has been compared, and only then are its quiesce request and tokens
-released. So no test read reaches a ROM macro after its quiesce request has
-fallen.
+Each ROM read counts as a word in flight (section 15.2.2) from the cycle of
+its take until its data has entered ``S``. A pass ends once its last read has
+been taken, no read is in flight and the signature has been compared. Its
+quiesce request then falls with the ``pwr_rel`` pulse in the eighth cycle
+after the macro cycle of its last read. So no test read reaches a ROM macro
+after its quiesce request has fallen.
 
 A mismatch sets ROM_TE_FAIL[r] and TE_STATUS.FAIL, raises the TE_FAIL
 interrupt and ``infield_alarm``, and, if it is the run's first mismatch, sets
