@@ -185,13 +185,96 @@ module sm_tap (
   end
 
   // ==========================================================================
+  // trst_n crossing
+  // ==========================================================================
+  // trst_n clears the controller and the instruction and shift registers at
+  // any moment, so a por_n flop that loads from them can catch half a clear.
+  // The live flag falls with trst_n and is set again at the next rising
+  // edge. Its synchronized copy passes a post or a STATUS clear only if
+  // trst_n stayed high from the rising edge before the falling-edge latch to
+  // the rising edge after it.
+  reg tap_live_q;
+  reg tap_live_meta_q;
+  reg tap_live_sync_q;
+
+  always @(posedge tck or negedge tap_rst_n) begin
+    if (!tap_rst_n) begin
+      tap_live_q <= 1'b0;
+    end else begin
+      tap_live_q <= 1'b1;
+    end
+  end
+
+  // The second stage is on the falling edge, so the post is late by one
+  // rising edge only. Each stage has half a tck period to settle.
+  always @(posedge tck or negedge por_n) begin
+    if (!por_n) begin
+      tap_live_meta_q <= 1'b0;
+    end else begin
+      tap_live_meta_q <= tap_live_q;
+    end
+  end
+
+  always @(negedge tck or negedge por_n) begin
+    if (!por_n) begin
+      tap_live_sync_q <= 1'b0;
+    end else begin
+      tap_live_sync_q <= tap_live_meta_q;
+    end
+  end
+
+  // ==========================================================================
+  // Update stage
+  // ==========================================================================
+  // Latched on the falling edge in Update-DR or Capture-DR, on por_n only.
+  reg                  tap_post_update_q;
+  reg                  tap_write_update_q;
+  reg [SM_PADDR_W-1:0] tap_addr_update_q;
+  reg [31:0]           tap_wdata_update_q;
+  reg                  tap_status_capture_update_q;
+
+  wire tap_post_now = tap_update_dr & tap_sel_access & tap_dr_q[SM_TAP_ACC_GO];
+
+  always @(negedge tck or negedge por_n) begin
+    if (!por_n) begin
+      tap_post_update_q           <= 1'b0;
+      tap_write_update_q          <= 1'b0;
+      tap_addr_update_q           <= {SM_PADDR_W{1'b0}};
+      tap_wdata_update_q          <= 32'd0;
+      tap_status_capture_update_q <= 1'b0;
+    end else begin
+      tap_post_update_q           <= tap_post_now;
+      tap_status_capture_update_q <= tap_capture_dr & tap_sel_status;
+      if (tap_post_now) begin
+        tap_write_update_q <= tap_dr_q[SM_TAP_ACC_WRITE];
+        tap_addr_update_q  <= tap_dr_q[SM_TAP_ACC_ADDR_LO+:SM_PADDR_W];
+        tap_wdata_update_q <= tap_dr_q[SM_TAP_ACC_DATA_LO+:32];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Access post and status capture
   // ==========================================================================
-  assign post = tap_update_dr & tap_sel_access & tap_dr_q[SM_TAP_ACC_GO];
-  assign post_write = tap_dr_q[SM_TAP_ACC_WRITE];
-  assign post_addr = tap_dr_q[SM_TAP_ACC_ADDR_LO+:SM_PADDR_W];
-  assign post_wdata = tap_dr_q[SM_TAP_ACC_DATA_LO+:32];
-  assign status_capture = tap_capture_dr & tap_sel_status;
+  // one rising edge after the edge that ends Update-DR or Capture-DR
+  reg tap_post_q;
+  reg tap_status_capture_q;
+
+  always @(posedge tck or negedge por_n) begin
+    if (!por_n) begin
+      tap_post_q           <= 1'b0;
+      tap_status_capture_q <= 1'b0;
+    end else begin
+      tap_post_q           <= tap_post_update_q;
+      tap_status_capture_q <= tap_status_capture_update_q;
+    end
+  end
+
+  assign post           = tap_post_q & tap_live_sync_q;
+  assign post_write     = tap_write_update_q;
+  assign post_addr      = tap_addr_update_q;
+  assign post_wdata     = tap_wdata_update_q;
+  assign status_capture = tap_status_capture_q & tap_live_sync_q;
 
   // ==========================================================================
   // Serial output on the falling edge

@@ -122,6 +122,7 @@ module sm_tap_cdc (
   reg  [1:0]  tap_status_q;
   reg  [31:0] tap_rdata_q;
   reg         tap_core_reset_q;
+  reg         tap_flag_seen_q;
 
   wire        tap_busy = tap_req_q | tap_ack_sync;
   wire        tap_refuse_reset = post & (tap_core_reset_q | tap_flag_sync);
@@ -129,6 +130,10 @@ module sm_tap_cdc (
   wire        tap_accept = post & ~tap_refuse_reset & ~tap_busy;
   wire        tap_answer = tap_req_q & tap_ack_sync;
   wire        tap_abandon = tap_req_q & ~tap_ack_sync & tap_flag_sync;
+
+  // The clear comes one edge after the STATUS capture, so a flag seen at
+  // the capture edge must still win over it.
+  wire        tap_status_clear = status_capture & ~tap_flag_seen_q;
 
   wire [31:0] tap_core_rdata;
   wire        tap_core_err;
@@ -142,8 +147,10 @@ module sm_tap_cdc (
       tap_status_q     <= SM_TAP_OK;
       tap_rdata_q      <= 32'd0;
       tap_core_reset_q <= 1'b1;
+      tap_flag_seen_q  <= 1'b1;
     end else begin
-      tap_core_reset_q <= tap_flag_sync | (tap_core_reset_q & ~status_capture);
+      tap_flag_seen_q  <= tap_flag_sync;
+      tap_core_reset_q <= tap_flag_sync | (tap_core_reset_q & ~tap_status_clear);
 
       if (tap_accept) begin
         tap_req_q   <= 1'b1;

@@ -808,6 +808,175 @@ module tb;
   endtask
 
   // ==========================================================================
+  // trst_n around the end of Update-DR and Capture-DR
+  // ==========================================================================
+  // trst_n falls at an offset from the rising edge E that ends Update-DR of
+  // a post, or Capture-DR of STATUS. The offsets run in eighths of a tck
+  // period from just after the edge that enters the state to a period and a
+  // half after E, with extra points 50 ps to either side of E and of the
+  // falling edge between. A short pulse ends before the next tck edge of
+  // either kind, and a long one spans several rising edges and ends with
+  // tms high. Before E the post is dropped and CORE_RESET stays set, after
+  // E the post runs whole and CORE_RESET is cleared, and at E itself either
+  // may happen.
+  real trst_offsets[$];
+  int  trst_outcomes[string];
+
+  function automatic void make_trst_offsets();
+    trst_offsets.delete();
+    for (int eighth = -7; eighth <= 12; eighth++) trst_offsets.push_back(tck_period * eighth / 8.0);
+    // the edge entering the state, the falling edge in it and E
+    for (int edge_index = 0; edge_index < 3; edge_index++) begin
+      real edge_at;
+      edge_at = tck_period * (edge_index - 2) / 2.0;
+      if (edge_index > 0) trst_offsets.push_back(edge_at - 0.05);
+      trst_offsets.push_back(edge_at + 0.05);
+    end
+  endfunction
+
+  // Time from an offset to the next tck edge of either kind, or 0 where a
+  // short pulse does not fit
+  function automatic real short_room(real offset);
+    real half;
+    real room;
+    half = tck_period / 2.0;
+    room = half - (offset - half * $floor(offset / half));
+    return room > 0.6 ? room : 0.0;
+  endfunction
+
+  task automatic trst_pulse_at(real from_edge, bit short_pulse);
+    real room;
+    #(from_edge);
+    trst_n = 1'b0;
+    if (short_pulse) begin
+      room = short_room(from_edge - tck_period);
+      #(0.3 + (room - 0.6) * real'($urandom_range(1000, 0)) / 1000.0);
+      trst_n = 1'b1;
+    end
+  endtask
+
+  // A long pulse ends here with tms high. The driver then walks the TAP to
+  // Test-Logic-Reset from wherever a short pulse left it.
+  task automatic trst_end();
+    if (trst_n !== 1'b1) begin
+      jtag_bus.tms <= 1'b1;
+      repeat ($urandom_range(3, 1)) @(posedge tck);
+      @(negedge tck);
+      #(real'($urandom_range(2000, 200)) / 100.0);
+      trst_n = 1'b1;
+    end
+    jtag.forget();
+    jtag.reset_tlr();
+  endtask
+
+  task automatic trst_post_case(real offset, bit short_pulse);
+    int              index;
+    int              count;
+    exec_t           e;
+    access_capture_t earlier_capture;
+    access_capture_t later_capture;
+
+    lat_min = $urandom_range(4, 1);
+    lat_max = lat_min;
+    jtag.read_access(earlier_capture);
+    tb_check(earlier_capture.done, "DONE before a post with trst_n");
+    fork
+      post_access(1'($urandom), random_addr(1'b1), index, 1'b1);
+      begin
+        @(jtag.shift_end);
+        @(posedge tck);
+        trst_pulse_at(tck_period + offset, short_pulse);
+      end
+    join
+    trst_end();
+    wait_clk(80);
+
+    count = exec_count(posts[index].wdata, e);
+    if (offset < 0.0 && count != 0)
+      tb_error($sformatf("trst_n %0.2f ns before the end of Update-DR: the post ran", -offset));
+    if (offset > 0.0 && count != 1)
+      tb_error($sformatf("trst_n %0.2f ns after the end of Update-DR: the post did not run", offset));
+    trst_outcomes[$sformatf("post %s", count != 0 ? "run" : "dropped")]++;
+
+    if (count == 0) begin
+      jtag.read_access(later_capture);
+      tb_check(later_capture.done, "DONE after a dropped post");
+      tb_check_eq(later_capture.status, earlier_capture.status, "status after a dropped post");
+      tb_check_eq(later_capture.rdata, earlier_capture.rdata, "read data after a dropped post");
+    end else begin
+      jtag.wait_done(200, later_capture);
+      finish_post(index, later_capture);
+    end
+    check_post(index);
+  endtask
+
+  task automatic trst_status_case(real offset, bit short_pulse);
+    bit        core_reset;
+    bit        pending;
+    bit [63:0] out;
+
+    pulse_rst();
+    wait_core_ready();
+    repeat (24) @(posedge tck);
+    jtag.select(IR_STATUS);
+    jtag.pause_at   = 0;
+    jtag.pause_hold = 1'b1;
+    fork
+      jtag.scan_dr(64'($urandom), STATUS_W, out);
+      begin
+        @(jtag.pause_entered);
+        repeat (2) @(posedge tck);
+        jtag.pause_abandon = 1'b1;
+        jtag.pause_hold    = 1'b0;
+      end
+      begin
+        wait (u_tap.tap_state_q == 4'h6);
+        trst_pulse_at(tck_period + offset, short_pulse);
+      end
+    join
+    trst_end();
+
+    jtag.read_status(core_reset, pending);
+    if (offset < 0.0 && !core_reset)
+      tb_error($sformatf("trst_n %0.2f ns before the end of Capture-DR: CORE_RESET cleared", -offset));
+    if (offset > 0.0 && core_reset)
+      tb_error($sformatf("trst_n %0.2f ns after the end of Capture-DR: CORE_RESET kept", offset));
+    trst_outcomes[$sformatf("CORE_RESET %s", core_reset ? "kept" : "cleared")]++;
+    tb_check(!pending, "PENDING with no access");
+  endtask
+
+  task automatic test_trst_update();
+    int              index;
+    bit              done;
+    access_capture_t result;
+
+    make_trst_offsets();
+    foreach (trst_offsets[i]) begin
+      trst_post_case(trst_offsets[i], 1'b0);
+      if (short_room(trst_offsets[i]) > 0.0) trst_post_case(trst_offsets[i], 1'b1);
+    end
+    foreach (trst_offsets[i]) begin
+      trst_status_case(trst_offsets[i], 1'b0);
+      if (short_room(trst_offsets[i]) > 0.0) trst_status_case(trst_offsets[i], 1'b1);
+    end
+    jtag.clear_core_reset();
+
+    // The capture at the second rising edge after the post sees it pending
+    for (int i = 0; i < 8; i++) begin
+      lat_min = 1;
+      lat_max = 4;
+      post_access(1'($urandom), random_addr(1'b0), index, 1'b1);
+      jtag.peek_done(done);
+      tb_check(!done, "DONE in the first capture after a post");
+      jtag.wait_done(200, result);
+      finish_post(index, result);
+      check_post(index);
+    end
+    foreach (trst_outcomes[key]) tb_note($sformatf("trst_n near the update: %s, %0d times", key,
+                                                  trst_outcomes[key]));
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   // The resets fall 1 ns after time 0, so that a design started from random
@@ -858,6 +1027,7 @@ module tb;
       "tap_por_mid":         test_reset_sweep(1'b0, 1'b0, 1'b1);
       "tap_random":          test_random(60);
       "tap_paths":           test_paths();
+      "tap_trst_update":     test_trst_update();
       default:               tb_error($sformatf("no test named %s", name));
     endcase
 
