@@ -26,10 +26,21 @@ set_clock_uncertainty 0.50 [get_clocks tck]
 # ----------------------------------------------------------------------------
 # Resets
 # ----------------------------------------------------------------------------
-# por_n, rst_n and trst_n get no input delay and are not timed as data. Each
-# asserts asynchronously and is released through a reset synchronizer inside
-# the block, and rst_n is only ever sampled by a two-flop synchronizer. Their
-# nets stay unbuffered until the reset trees are built at placement.
+# por_n, rst_n and trst_n get no input delay, and every path from them is
+# cut, recovery and removal included. por_n and rst_n assert asynchronously
+# and are released through reset synchronizers inside the block, and rst_n is
+# only ever sampled by a two-flop synchronizer. The releases of those
+# synchronized resets are timed against their own clocks. The three nets
+# stay unbuffered until the reset trees are built at placement.
+#
+# trst_n has no synchronizer. It clears the TAP controller, its instruction
+# and shift registers, its output flops and its live flag directly. Its
+# release comes with tms high, so near any tck edge the controller stays in
+# Test-Logic-Reset and the registers keep their reset values. The live flag
+# can be caught changing, and it reaches the por_n flops of the TAP through a
+# two-flop synchronizer on tck. Paths from the flops that trst_n clears to
+# those por_n flops are ordinary tck paths, the half-period ones between the
+# two edges included, and are timed.
 set_false_path -from [get_ports {por_n rst_n trst_n}]
 
 # ----------------------------------------------------------------------------

@@ -114,10 +114,13 @@ if {[string match "rom*" $unit]} {
 # ----------------------------------------------------------------------------
 # Asynchronous resets
 # ----------------------------------------------------------------------------
-# por_n, rst_n and trst_n are asserted asynchronously at the block's pins and
-# released through synchronizers, so the units that take them straight from
-# the pins (PNR_ASYNC_PORTS) do not time them. Every other unit gets its
-# resets from those synchronizers, and they are timed above as data.
+# por_n, rst_n and trst_n are asserted asynchronously at the block's pins, and
+# the units that take them straight from the pins (PNR_ASYNC_PORTS) do not
+# time them. por_n and rst_n are released through synchronizers. trst_n is
+# not, and reaches only the TAP, whose flops on it stay in Test-Logic-Reset
+# at a release with tms high and whose por_n flops see it through a two-flop
+# synchronizer. Every other unit gets its resets from the synchronizers, and
+# they are timed above as data, as is the TAP's por_n.
 if {[info exists ::env(PNR_ASYNC_PORTS)] && $::env(PNR_ASYNC_PORTS) ne ""} {
   set_false_path -from [get_ports $::env(PNR_ASYNC_PORTS)]
 }
