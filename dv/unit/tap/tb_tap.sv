@@ -844,13 +844,19 @@ module tb;
     return room > 0.6 ? room : 0.0;
   endfunction
 
-  task automatic trst_pulse_at(real from_edge, bit short_pulse);
+  // Delays are rounded to whole picoseconds, the precision of the bench.
+  function automatic real whole_ps(real ns);
+    return real'(longint'(ns * 1000.0)) / 1000.0;
+  endfunction
+
+  // trst_n falls at offset from the edge one period after the call
+  task automatic trst_pulse_at(real offset, bit short_pulse);
     real room;
-    #(from_edge);
+    #(whole_ps(tck_period + offset));
     trst_n = 1'b0;
     if (short_pulse) begin
-      room = short_room(from_edge - tck_period);
-      #(0.3 + (room - 0.6) * real'($urandom_range(1000, 0)) / 1000.0);
+      room = short_room(offset);
+      #(whole_ps(0.3 + (room - 0.6) * real'($urandom_range(1000, 0)) / 1000.0));
       trst_n = 1'b1;
     end
   endtask
@@ -885,7 +891,7 @@ module tb;
       begin
         @(jtag.shift_end);
         @(posedge tck);
-        trst_pulse_at(tck_period + offset, short_pulse);
+        trst_pulse_at(offset, short_pulse);
       end
     join
     trst_end();
@@ -931,7 +937,7 @@ module tb;
       end
       begin
         wait (u_tap.tap_state_q == 4'h6);
-        trst_pulse_at(tck_period + offset, short_pulse);
+        trst_pulse_at(offset, short_pulse);
       end
     join
     trst_end();
