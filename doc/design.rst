@@ -946,41 +946,7 @@ The bound is in section 16.2 of the interface specification.
 -----------
 
 The TAP side of the handshake is cleared by por_n alone, so trst_n never
-touches an access in flight.
-
-trst_n is the one reset that crosses unsynchronized into logic it does not
-clear. The update stage, the post and the CORE_RESET clear are on por_n, and
-they load from the controller and the instruction and shift registers, which
-trst_n can clear at any moment. A flop that samples such a clear can take the
-old value in some bits and the cleared one in others, and the core would then
-run an access whose address, data or WRITE bit was never shifted. A reset on
-trst_n for the update stage would in turn lose an access that was already
-posted. The TAP therefore keeps a live flag, which trst_n clears and every
-rising tck edge sets, and passes it to the por_n side through two flops, the
-first on the rising and the second on the falling edge. The post and the
-clear leave only if the flag was set just before the edge that ends Update-DR
-or Capture-DR, which means that trst_n stayed high from the rising edge that
-entered that state. The fields were latched at the falling edge in between,
-so the access is either posted whole or not at all. The falling-edge second
-stage keeps the added latency to one rising edge, and each stage still has
-half a tck period to settle.
-
-The table below gives the result of a trst_n assertion against E, the rising
-edge that ends Update-DR of ACCESS with GO set.
-
-======================================== ===============================================
-trst_n asserted                          Result
-======================================== ===============================================
-before the edge that enters Update-DR    the scan never reaches Update-DR, no post
-after that edge and before E             no post, and DONE, status and read data kept
-within the setup and hold window of E    the access posted whole at E + 1, or no post
-after E                                  the access posted whole at E + 1 and completed
-======================================== ===============================================
-
-A trst_n assertion in Capture-DR of STATUS leaves CORE_RESET set, and one
-after the capture edge lets it clear. Because the clear acts one edge after
-the capture, a core-reset flag seen at the capture edge is kept past it, as
-it was when the clear acted at that edge. On the core side the flops that record a low
+touches an access in flight. On the core side the flops that record a low
 request level, the issue and the acknowledgement are on the core reset. The
 synchronizers and the flag are on por_n, so the core never sees a request
 level that its own reset made up, and the answer registers have no reset, so
@@ -997,6 +963,40 @@ still high is kept and raised once the return falls. As a result a request
 that the TAP ends with RESET is never taken after the reset, no request is
 taken twice, and an access whose answer reaches the TAP before the flag keeps
 its own status.
+
+trst_n is the one reset that crosses unsynchronized into logic it does not
+clear. The update stage, the post and the CORE_RESET clear are on por_n, and
+they load from the controller and the instruction and shift registers, which
+trst_n can clear at any moment. A flop that samples such a clear can take the
+old value in some bits and the cleared one in others, and the core would then
+run an access whose address, data or WRITE bit was never shifted. A reset on
+trst_n for the update stage would in turn lose an access that was already
+posted. The TAP therefore keeps a live flag, which trst_n clears and every
+rising tck edge sets, and passes it to the por_n side through two flops, the
+first on the rising and the second on the falling edge. The post and the
+clear leave only if the flag was set just before the edge that ends Update-DR
+or Capture-DR, which means that trst_n stayed high from the rising edge that
+entered that state. The fields were latched at the falling edge in between,
+so the access is either posted whole or not at all. With the second stage on
+the falling edge, the post leaves one rising edge after the edge that ends
+Update-DR, and each stage still has half a tck period to settle.
+
+The table below gives the result of a trst_n assertion against E, the rising
+edge that ends Update-DR of ACCESS with GO set.
+
+======================================== ===============================================
+trst_n asserted                          Result
+======================================== ===============================================
+before the edge that enters Update-DR    the scan never reaches Update-DR, no post
+after that edge and before E             no post, and DONE, status and read data kept
+within the setup and hold window of E    the access posted whole at E + 1, or no post
+after E                                  the access posted whole at E + 1 and completed
+======================================== ===============================================
+
+A trst_n assertion in Capture-DR of STATUS leaves CORE_RESET set, and one
+after the capture edge lets it clear. Because the clear acts one edge after
+the capture, the crossing keeps a core-reset flag seen at the capture edge
+past the clear.
 
 12. In-field engine
 ===================
