@@ -181,6 +181,13 @@ package sm_tb_jtag_pkg;
     bit          abandoned;
     event        pause_entered;
 
+    // Forced path of the next scan: after the last bit through Pause-xR and
+    // Exit2-xR to Update-xR, with this many further cycles in Pause-xR. At
+    // -1 the path is left to the detours. last_shift comes at the rising
+    // edge that enters Exit1-xR after the last bit, on every path.
+    int          exit2_pause = -1;
+    event        last_shift;
+
     function new(virtual sm_jtag_if vif);
       this.vif = vif;
       if (!$value$plusargs("TAP_DETOUR=%d", detour_pct)) detour_pct = 0;
@@ -276,6 +283,12 @@ package sm_tb_jtag_pkg;
       move(1'b1);                   // Exit2-xR
     endtask
 
+    task automatic pause_for(int unsigned cycles);
+      move(1'b0);                   // Pause-xR
+      repeat (cycles) move(1'b0);
+      move(1'b1);                   // Exit2-xR
+    endtask
+
     // Shift len bits from Capture-xR and go on through Update-xR. Bit 0 comes
     // out first. Any bit may be preceded by a trip through Pause-xR, and the
     // last may be followed by one. With chain set the scan ends in Select-DR,
@@ -316,8 +329,13 @@ package sm_tb_jtag_pkg;
         end
       end
 
+      ->last_shift;
+
       // Exit1-xR to Update-xR, or through Pause and Exit2
-      if (detour({"exit2_update_", reg_kind})) pause(1'b0);
+      if (exit2_pause >= 0) begin
+        pause_for(exit2_pause);
+        exit2_pause = -1;
+      end else if (detour({"exit2_update_", reg_kind})) pause(1'b0);
       ->shift_end;
       move(1'b1);                   // Update-xR
       move(chain);                  // Run-Test/Idle or Select-DR; the update takes effect

@@ -48,11 +48,24 @@ module tb;
   end
 
   // TCK runs from its own random phase, asynchronous to clk
+  int unsigned tck_rises;
+  int unsigned trst_ahead_of;
+
   initial begin
     tck       = 1'b0;
     tck_phase = real'($urandom_range(6000, 100)) / 100.0;
     #(tck_phase);
-    forever #(TCK_PERIOD / 2.0) tck = ~tck;
+    forever begin
+      #(TCK_PERIOD / 2.0);
+      // A trst_n fall placed ahead of rising edge trst_ahead_of is made by
+      // this process, so every process of that edge already sees it low
+      if (!tck && trst_ahead_of != 0 && trst_ahead_of == tck_rises + 1) begin
+        trst_n        = 1'b0;
+        trst_ahead_of = 0;
+      end
+      tck = ~tck;
+      if (tck) tck_rises++;
+    end
   end
 
   always @(posedge clk) cycle++;

@@ -8,6 +8,7 @@
 `include "tests_march.svh"
 `include "tests_review.svh"
 `include "tests_tap.svh"
+`include "tests_tap_trst.svh"
 `include "tests_ports.svh"
 `include "tests_infield.svh"
 `include "tests_repair.svh"
@@ -37,6 +38,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_march_test(name, found);
   if (!found) run_review_test(name, found);
   if (!found) run_tap_test(name, found);
+  if (!found) run_tap_trst_test(name, found);
   if (!found) run_ports_test(name, found);
   if (!found) run_infield_test(name, found);
   if (!found) run_repair_test(name, found);
