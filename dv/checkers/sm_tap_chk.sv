@@ -10,6 +10,7 @@ module sm_tap_chk (
     input logic        tap_req_q,
     input logic        tap_ack_sync,
     input logic        tap_flag_sync,
+    input logic        tap_core_reset_q,
     input logic        tap_write_q,
     input logic [11:0] tap_addr_q,
     input logic [31:0] tap_wdata_q,
@@ -36,6 +37,11 @@ module sm_tap_chk (
   assert property (@(posedge tck) disable iff (!tck_rst_n)
     tap_req_q |=> !tap_req_q || ($stable(tap_write_q) && $stable(tap_addr_q) &&
       $stable(tap_wdata_q)));
+
+  // A flag seen at one edge keeps CORE_RESET set past the next, where the
+  // clear of a STATUS capture at the first edge would act.
+  a_flag_over_clear :
+  assert property (@(posedge tck) disable iff (!tck_rst_n) tap_flag_sync |-> ##2 tap_core_reset_q);
 
   // a new request waits for the last acknowledgement to fall
   a_req_after_ack_low :
@@ -79,24 +85,25 @@ module sm_tap_chk (
 endmodule
 
 bind sm_tap_cdc sm_tap_chk u_sm_tap_chk (
-    .tck          (tck),
-    .tck_rst_n    (tck_rst_n),
-    .clk          (clk),
-    .por_rst_n    (por_rst_n),
-    .core_rst_n   (core_rst_n),
-    .tap_req_q    (tap_req_q),
-    .tap_ack_sync (tap_ack_sync),
-    .tap_flag_sync(tap_flag_sync),
-    .tap_write_q  (tap_write_q),
-    .tap_addr_q   (tap_addr_q),
-    .tap_wdata_q  (tap_wdata_q),
-    .tap_req_sync (tap_req_sync),
-    .tap_ack_q    (tap_ack_q),
-    .tap_flag_q   (tap_flag_q),
-    .tap_take     (tap_take),
-    .tap_valid    (tap_valid),
-    .tap_write    (tap_write),
-    .tap_addr     (tap_addr),
-    .tap_wdata    (tap_wdata),
-    .tap_rsp_valid(tap_rsp_valid)
+    .tck             (tck),
+    .tck_rst_n       (tck_rst_n),
+    .clk             (clk),
+    .por_rst_n       (por_rst_n),
+    .core_rst_n      (core_rst_n),
+    .tap_req_q       (tap_req_q),
+    .tap_ack_sync    (tap_ack_sync),
+    .tap_flag_sync   (tap_flag_sync),
+    .tap_core_reset_q(tap_core_reset_q),
+    .tap_write_q     (tap_write_q),
+    .tap_addr_q      (tap_addr_q),
+    .tap_wdata_q     (tap_wdata_q),
+    .tap_req_sync    (tap_req_sync),
+    .tap_ack_q       (tap_ack_q),
+    .tap_flag_q      (tap_flag_q),
+    .tap_take        (tap_take),
+    .tap_valid       (tap_valid),
+    .tap_write       (tap_write),
+    .tap_addr        (tap_addr),
+    .tap_wdata       (tap_wdata),
+    .tap_rsp_valid   (tap_rsp_valid)
 );

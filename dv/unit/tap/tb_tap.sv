@@ -983,6 +983,61 @@ module tb;
   endtask
 
   // ==========================================================================
+  // STATUS captures while the core-reset flag crosses
+  // ==========================================================================
+  // Two STATUS scans start a drawn number of tck cycles after a core reset,
+  // so that over the sweep the clear of a capture meets the flag at every
+  // edge. Every reset must be reported by one of the scans or by the scan
+  // after the flag has returned, and the checker holds CORE_RESET set past
+  // a clear that meets the flag.
+  int clear_with_flag;
+
+  always @(posedge tck) begin
+    if (u_tap_cdc.status_capture === 1'b1 && u_tap_cdc.tap_flag_seen_q === 1'b1)
+      clear_with_flag++;
+  end
+
+  task automatic test_status_flag();
+    bit core_reset;
+    bit pending;
+    bit reported;
+
+    for (int delay = 0; delay < 48; delay++) begin
+      jtag.clear_core_reset();
+      jtag.select(IR_STATUS);
+      reported = 1'b0;
+      fork
+        pulse_rst();
+        begin
+          repeat (delay / 2) @(posedge tck);
+          #(whole_ps(tck_period * (delay % 2) / 2.0));
+          repeat (2) begin
+            jtag.read_status(core_reset, pending);
+            reported |= core_reset;
+          end
+        end
+      join
+      wait_core_ready();
+      repeat (24) @(posedge tck);
+      jtag.read_status(core_reset, pending);
+      reported |= core_reset;
+      tb_check(reported, $sformatf("core reset %0d tck cycles before STATUS never reported",
+                                   delay / 2));
+    end
+    jtag.clear_core_reset();
+    tb_note($sformatf("STATUS clears that met the flag: %0d", clear_with_flag));
+
+    // posts run normally after the sweep
+    repeat (2) begin
+      int index;
+      full_access(1'($urandom), random_addr(1'b0), index);
+      check_post(index);
+      tb_check_eq(posts[index].status, ST_OK, "access after the STATUS sweep");
+    end
+    tb_check(clear_with_flag > 0, "no STATUS clear met the core-reset flag");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   // The resets fall 1 ns after time 0, so that a design started from random
@@ -1034,6 +1089,7 @@ module tb;
       "tap_random":          test_random(60);
       "tap_paths":           test_paths();
       "tap_trst_update":     test_trst_update();
+      "tap_status_flag":     test_status_flag();
       default:               tb_error($sformatf("no test named %s", name));
     endcase
 
