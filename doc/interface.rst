@@ -891,7 +891,7 @@ rst_n     registers at reset values, March and in-field runs ended without
           ready; the TAP sees the core-reset flag (section 16)
 trst_n    TAP at Test-Logic-Reset with IDCODE selected; an access already
           posted to the core completes, and its held address and data are
-          kept
+          kept; a scan in Update-DR posts as section 16.2 gives
 ========= ===================================================================
 
 An access in the first cycle after a reset ends is served normally.
@@ -1474,6 +1474,13 @@ Code   Name     Data register
 
 ACCESS carries one register or backdoor access to the core. All registers
 shift least significant bit first. Update-DR with GO set posts the access.
+The falling ``tck`` edge in Update-DR latches WRITE, ADDR and WDATA, and the
+access is posted at the first rising edge after the edge that ends
+Update-DR, so ``tck`` must give that edge. When ``trst_n`` is asserted while
+the TAP is in Update-DR, nothing is posted, and DONE, the status and the
+read data keep their values. When it is asserted at the edge that ends
+Update-DR, the access is either posted whole or not at all, and when it is
+asserted later, the access is posted whole and completes.
 
 ======= ======== ===========================================================
 Bits    Update   Capture
@@ -1511,13 +1518,14 @@ reset and ends with its own status.
 
 STATUS captures [0] CORE_RESET, a sticky flag set when the core has been reset
 since the flag was last captured, [1] PENDING, an access posted and not
-finished, and zeros above. Capture-DR of STATUS clears CORE_RESET. While
-CORE_RESET is set the TAP refuses every post with RESET, and an access that
-was pending when the core reset came ends with RESET and never runs after it.
-The core side takes a request only after it has seen the request level low
-since its own reset, so an access never runs twice. ``trst_n`` resets the
-state machine and instruction register but not the held address and data of
-an access in flight, which completes.
+finished, and zeros above. Capture-DR of STATUS clears CORE_RESET at the next
+rising ``tck`` edge, unless ``trst_n`` is asserted while the TAP is in
+Capture-DR, which leaves it set. While CORE_RESET is set the TAP refuses every
+post with RESET, and an access that was pending when the core reset came ends
+with RESET and never runs after it. The core side takes a request only after
+it has seen the request level low since its own reset, so an access never runs
+twice. ``trst_n`` resets the state machine and instruction register but not
+the held address and data of an access in flight, which completes.
 
 CORE_RESET stays set while the core is in reset and until the flag has
 crossed back, so a capture in that time leaves it set. After por_n it is set,
