@@ -16,6 +16,7 @@ module sm_fail_cap (
     fq_flush,
     fq_hiwater,
     issue_tag,
+    issue_idle,
     ring_tag,
     ring_data,
     hold,
@@ -84,6 +85,7 @@ module sm_fail_cap (
   output wire                     fq_flush;
   input  wire [S-1:0]             fq_hiwater;
   input  wire [SM_TAG_W-1:0]      issue_tag;
+  input  wire                     issue_idle;
   output wire [SM_TAG_W-1:0]      ring_tag;
   input  wire [SM_RING_W-1:0]     ring_data;
   output wire                     hold;
@@ -406,8 +408,12 @@ module sm_fail_cap (
   // ==========================================================================
   // Stop on the Nth fail
   // ==========================================================================
+  // The hold rises with the Nth fail, but stopped waits until the sequencer
+  // is idle, so the fails of operations issued before the hold are counted
+  // and queued first and belong to this stop.
   reg  [SUM_W-1:0] fc_fail_sum_q;
   reg  [CNT_W-1:0] fc_stop_count_q;
+  reg              fc_stop_hold_q;
   reg              fc_stopped_q;
 
   reg  [SUM_W-1:0] fc_fail_sum_d;
@@ -433,15 +439,20 @@ module sm_fail_cap (
     if (!rst_n) begin
       fc_fail_sum_q   <= {SUM_W{1'b0}};
       fc_stop_count_q <= {CNT_W{1'b0}};
+      fc_stop_hold_q  <= 1'b0;
       fc_stopped_q    <= 1'b0;
     end else if (fc_stop_clear) begin
       fc_fail_sum_q   <= {SUM_W{1'b0}};
       fc_stop_count_q <= {CNT_W{1'b0}};
+      fc_stop_hold_q  <= 1'b0;
       fc_stopped_q    <= 1'b0;
     end else begin
       fc_fail_sum_q   <= fc_fail_sum_d;
       fc_stop_count_q <= fc_stop_total[CNT_W] ? CNT_MAX : fc_stop_total[CNT_W-1:0];
       if (fc_stop_hit) begin
+        fc_stop_hold_q <= 1'b1;
+      end
+      if (fc_stop_hold_q && issue_idle) begin
         fc_stopped_q <= 1'b1;
       end
     end
@@ -481,6 +492,6 @@ module sm_fail_cap (
   // ==========================================================================
   // Issue hold
   // ==========================================================================
-  assign hold = (|fq_hiwater) | (log_en & fc_fifo_full_q) | fc_lead_hold_q | fc_stopped_q;
+  assign hold = (|fq_hiwater) | (log_en & fc_fifo_full_q) | fc_lead_hold_q | fc_stop_hold_q;
 
 endmodule

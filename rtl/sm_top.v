@@ -1058,6 +1058,7 @@ module sm_top (
       .fq_flush     (fc_fq_flush),
       .fq_hiwater   (col_fq_hiwater),
       .issue_tag    (seq_issue_tag),
+      .issue_idle   (seq_idle),
       .ring_tag     (fc_ring_tag),
       .ring_data    (seq_ring_data),
       .hold         (fc_hold),

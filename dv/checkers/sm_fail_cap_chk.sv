@@ -16,6 +16,7 @@ module sm_fail_cap_chk (
     fq_flush,
     fq_hiwater,
     issue_tag,
+    issue_idle,
     hold,
     stopped,
     fifo_pop,
@@ -53,6 +54,7 @@ module sm_fail_cap_chk (
   input logic                         fq_flush;
   input logic [SLOTS-1:0]             fq_hiwater;
   input logic [SM_TAG_W-1:0]          issue_tag;
+  input logic                         issue_idle;
   input logic                         hold;
   input logic                         stopped;
   input logic                         fifo_pop;
@@ -126,15 +128,32 @@ module sm_fail_cap_chk (
   // ==========================================================================
   // Fails since START or an accepted RESUME
   // ==========================================================================
+  // The stop is due once new fails reach stop_n. The hold follows two cycles
+  // after the fail and stays until the stop is cleared.
   int   fc_fails_q;
   logic fc_stop_clear;
+  logic fc_stop_reached;
+  logic fc_stop_due_q;
+  logic fc_stop_hold_q;
 
-  assign fc_stop_clear = cmd_start | (cmd_resume & stopped);
+  assign fc_stop_clear   = cmd_start | (cmd_resume & stopped);
+  assign fc_stop_reached = stop_n != 0 && fail_valid != 0 && fc_fails_q < int'(stop_n)
+                           && fc_fails_q + $countones(fail_valid) >= int'(stop_n);
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) fc_fails_q <= 0;
-    else if (fc_stop_clear) fc_fails_q <= 0;
-    else fc_fails_q <= fc_fails_q + $countones(fail_valid);
+    if (!rst_n) begin
+      fc_fails_q     <= 0;
+      fc_stop_due_q  <= 1'b0;
+      fc_stop_hold_q <= 1'b0;
+    end else if (fc_stop_clear) begin
+      fc_fails_q     <= 0;
+      fc_stop_due_q  <= 1'b0;
+      fc_stop_hold_q <= 1'b0;
+    end else begin
+      fc_fails_q     <= fc_fails_q + $countones(fail_valid);
+      fc_stop_due_q  <= fc_stop_reached;
+      fc_stop_hold_q <= fc_stop_hold_q | fc_stop_due_q;
+    end
   end
 
   // ==========================================================================
@@ -227,6 +246,9 @@ module sm_fail_cap_chk (
   a_hold_stopped :
   assert property (@(posedge clk) disable iff (!rst_n) stopped |-> hold);
 
+  a_hold_stop_due :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_stop_hold_q |-> hold);
+
   // ==========================================================================
   // Stop on the Nth fail
   // ==========================================================================
@@ -234,11 +256,13 @@ module sm_fail_cap_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     $rose(stopped) |-> (stop_n != 0 && fc_fails_q >= int'(stop_n)));
 
+  a_stop_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    $rose(stopped) |-> $past(fc_stop_hold_q && issue_idle));
+
   a_stop_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (stop_n != 0 && fail_valid != 0 && !fc_stop_clear
-     && fc_fails_q < int'(stop_n) && fc_fails_q + $countones(fail_valid) >= int'(stop_n))
-    ##1 !fc_stop_clear |=> stopped);
+    (fc_stop_hold_q && issue_idle && !fc_stop_clear) |=> stopped);
 
   a_stop_released :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -261,6 +285,7 @@ bind sm_fail_cap sm_fail_cap_chk u_sm_fail_cap_chk (
     .fq_flush     (fq_flush),
     .fq_hiwater   (fq_hiwater),
     .issue_tag    (issue_tag),
+    .issue_idle   (issue_idle),
     .hold         (hold),
     .stopped      (stopped),
     .fifo_pop     (fifo_pop),

@@ -8,6 +8,8 @@ module sm_top_chk (
     te_op,
     te_share_w,
     stopped,
+    bus_valid,
+    tokens_held,
     elem_take,
     elem_active,
     addr_step,
@@ -35,6 +37,8 @@ module sm_top_chk (
   input logic [SM_DOP_W-1:0]    te_op;
   input logic [SM_TE_WIN_W-1:0] te_share_w;
   input logic                   stopped;
+  input logic                   bus_valid;
+  input logic                   tokens_held;
   input logic                   elem_take;
   input logic                   elem_active;
   input logic                   addr_step;
@@ -78,6 +82,28 @@ module sm_top_chk (
   end
 
   c_stop_resume_mid_element : cover property (stop_mid && !stopped && fire);
+
+  // ==========================================================================
+  // Stop after the drain
+  // ==========================================================================
+  // An operation on the bus in cycle t is compared at t + SM_CMP_LAT and
+  // counted a cycle later. STOPPED may rise only once the last operation
+  // issued before the hold has been counted, and the tokens of a stop hold
+  // are released by then.
+  logic [7:0] bus_quiet;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bus_quiet <= 8'hFF;
+    else if (bus_valid) bus_quiet <= 8'd0;
+    else if (bus_quiet != 8'hFF) bus_quiet <= bus_quiet + 8'd1;
+  end
+
+  a_stop_after_drain : assert property ($rose(stopped) |-> bus_quiet >= 8'(SM_CMP_LAT + 1))
+    else $error("STOPPED %0d cycles after the last issued operation", bus_quiet + 1);
+  a_stop_tokens_released : assert property ($rose(stopped) |-> !tokens_held)
+    else $error("STOPPED set while the stop hold keeps its tokens");
+
+  c_stop_full_drain : cover property ($rose(stopped) && bus_quiet == 8'(SM_INFLIGHT));
 
   // ==========================================================================
   // Restore bound
@@ -138,6 +164,8 @@ bind sm_top sm_top_chk u_sm_top_chk (
     .te_op      (u_tengine.dir_op),
     .te_share_w (u_tengine.te_share_w_q),
     .stopped    (fc_stopped),
+    .bus_valid  (seq_bus_valid_s0),
+    .tokens_held(sch_tokens_held),
     .elem_take  (u_seq.seq_take),
     .elem_active(u_seq.seq_elem_active_q),
     .addr_step  (u_seq.seq_addr_step),

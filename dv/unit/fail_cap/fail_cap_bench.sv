@@ -62,6 +62,7 @@ module fail_cap_bench (
   logic                     fq_flush;
   logic [S-1:0]             fq_hiwater;
   logic [SM_TAG_W-1:0]      issue_tag;
+  logic                     issue_idle;
   logic [SM_TAG_W-1:0]      ring_tag;
   logic [SM_RING_W-1:0]     ring_data;
   logic                     hold;
@@ -99,6 +100,7 @@ module fail_cap_bench (
       .fq_flush     (fq_flush),
       .fq_hiwater   (fq_hiwater),
       .issue_tag    (issue_tag),
+      .issue_idle   (issue_idle),
       .ring_tag     (ring_tag),
       .ring_data    (ring_data),
       .hold         (hold),
@@ -158,8 +160,10 @@ module fail_cap_bench (
   int                   count_m [S];
   logic [S-1:0]         slot_fail_m;
   int                   stop_cnt;
-  int                   stop_due;
-  int                   cycle;
+  bit                   stop_reached;
+  bit                   stop_hold_m;
+  bit                   stopped_m;
+  int                   quiet;
   int                   op_index;
   int                   stopped_cycles;
 
@@ -169,6 +173,8 @@ module fail_cap_bench (
   int   cov_full_hold;
   int   cov_lead_hold;
   int   cov_stops;
+  int   cov_drain_fails;
+  int   cov_drain_stops;
   int   cov_hiwater;
   int   cov_mirror;
   int   cov_records;
@@ -260,7 +266,10 @@ module fail_cap_bench (
     exp_q.delete();
     slot_fail_m    = '0;
     stop_cnt       = 0;
-    stop_due       = -1;
+    stop_reached   = 1'b0;
+    stop_hold_m    = 1'b0;
+    stopped_m      = 1'b0;
+    quiet          = SM_INFLIGHT;
     stopped_cycles = 0;
     stopped_prev   = 1'b0;
   endfunction
@@ -272,6 +281,7 @@ module fail_cap_bench (
     if (!rst_n) begin
       reset_models();
       issue_tag    <= '0;
+      issue_idle   <= 1'b1;
       fail_valid   <= '0;
       fq_valid     <= '0;
       fq_data      <= '0;
@@ -309,11 +319,20 @@ module fail_cap_bench (
       if (slot_fail !== slot_fail_m)
         fail($sformatf("slot_fail = %h, model %h", slot_fail, slot_fail_m));
 
-      // stop timing: set no earlier than the Nth fail, at most two cycles after it
+      // Stop timing: the hold two cycles after the Nth fail, stopped in the
+      // cycle after the hold has met an idle sequencer, and by then no
+      // issued operation is left uncounted.
       if (stopped && !(stop_n != 0 && stop_cnt >= int'(stop_n)))
         fail($sformatf("stopped after %0d fails, stop_n %0d", stop_cnt, stop_n));
-      if (!stopped && stop_due == cycle)
-        fail($sformatf("not stopped two cycles after fail %0d, stop_n %0d", stop_cnt, stop_n));
+      if (stopped !== stopped_m)
+        fail($sformatf("stopped %b, model %b, %0d fails, stop_n %0d", stopped, stopped_m, stop_cnt, stop_n));
+      if (stop_hold_m && !hold_seen) fail("no hold after the Nth fail");
+      if (stopped && !stopped_prev) begin
+        for (int k = 0; k < FAIL_DELAY; k++) begin
+          if (pend[k].valid) fail("stopped with an issued operation in flight");
+        end
+        if (cur_fail.valid) fail("stopped with a fail not yet counted");
+      end
       if (fifo_overflow) fail("fifo_overflow set");
 
       // software reads the head
@@ -394,14 +413,17 @@ module fail_cap_bench (
 
       // stop count since START or an accepted RESUME
       if (cmd_start || (cmd_resume && stopped)) begin
-        stop_cnt = 0;
-        stop_due = -1;
+        stop_cnt     = 0;
+        stop_reached = 1'b0;
+        stop_hold_m  = 1'b0;
+        stopped_m    = 1'b0;
       end else begin
-        if (stop_n != 0 && stop_cnt < int'(stop_n) && stop_cnt + fails_now >= int'(stop_n))
-          stop_due = cycle + 2;
-        stop_cnt = stop_cnt + fails_now;
+        if (stop_hold_m && !stopped && fails_now != 0) cov_drain_fails++;
+        stopped_m    = stopped_m | (stop_hold_m && issue_idle);
+        stop_hold_m  = stop_hold_m | stop_reached;
+        stop_reached = stop_n != 0 && stop_cnt < int'(stop_n) && stop_cnt + fails_now >= int'(stop_n);
+        stop_cnt     = stop_cnt + fails_now;
       end
-      cycle++;
       if (cmd_resume && !stopped) fail("bench resumed while not stopped");
 
       // coverage
@@ -416,7 +438,10 @@ module fail_cap_bench (
       if (fq_hiwater != 0) cov_hiwater++;
       if (stopped) stopped_cycles++;
       else stopped_cycles = 0;
-      if (stopped && !stopped_prev) cov_stops++;
+      if (stopped && !stopped_prev) begin
+        cov_stops++;
+        if (stop_cnt > int'(stop_n)) cov_drain_stops++;
+      end
       stopped_prev = stopped;
 
       // ring lookup, then issue (the ring read returns the old entry)
@@ -435,7 +460,11 @@ module fail_cap_bench (
         pend_tag[0]     = tag_now;
         issue_tag      <= tag_now + 1'b1;
         op_index++;
+        quiet = 0;
+      end else if (quiet < SM_INFLIGHT) begin
+        quiet++;
       end
+      issue_idle <= (quiet == SM_INFLIGHT);
 
       // fail outputs for the next cycle
       cur_fail     = pend[FAIL_DELAY-1];
@@ -573,7 +602,6 @@ module fail_cap_bench (
     tests_passed = 0;
     tests_failed = 0;
     op_index     = 0;
-    cycle        = 0;
     req_start    = 0;
     req_clear    = 0;
     req_resume   = 0;
@@ -662,6 +690,28 @@ module fail_cap_bench (
     require(cov_stops >= 20, "stop on every fail");
     require(fifo_level == 0, "no records without logging");
     finish_test("stop_first_nolog", e0);
+
+    // stops whose issued operations still fail after the hold, resumed at
+    // the earliest cycle
+    for (int limit = 1; limit <= 3; limit++) begin
+      e0 = errors;
+      defaults();
+      stop_n          = 16'(limit);
+      start_run();
+      fail_pct        = 60;
+      slot_pct        = 25;
+      pop_pct         = 70;
+      resume_delay    = 1;
+      cov_stops       = 0;
+      cov_drain_fails = 0;
+      cov_drain_stops = 0;
+      run_ops(1500);
+      drain();
+      require(cov_stops >= 30, "many stops");
+      require(cov_drain_fails >= 30, "fails between the hold and stopped");
+      require(cov_drain_stops >= 10, "stops that count drain fails");
+      finish_test($sformatf("stop_drain_n%0d", limit), e0);
+    end
 
     // FIFO clear in mid-stream
     e0 = errors;
