@@ -426,6 +426,22 @@ queued tag by the ring depth less the in-flight depth, and on the Nth fail.
 Issued operations always complete, so nothing is lost, duplicated or replayed,
 and the sequencer resumes exactly where it held.
 
+The stop on the Nth fail takes two steps. The Nth fail since START or the last
+accepted RESUME raises the hold two cycles after its compare result, and
+``stopped`` (STATUS.STOPPED and the source of the STOP interrupt) follows in
+the cycle after the hold first meets the sequencer's ``idle``. ``idle`` rises
+``SM_INFLIGHT`` cycles after the last operation left the sequencer, so every
+operation issued before the hold has by then been compared, counted and,
+with LOG_EN, queued, and its fails belong to this stop. The next stop
+therefore needs N new fails after the RESUME. ``stopped`` is set 9 cycles
+after the cycle in which the last operation issued before the hold was on the
+broadcast bus (t in section 5.3), which is 1 to 9 cycles after the hold rises
+and 3 to 11 cycles after the compare result of the Nth fail. The scheduler lets go of the tokens of
+a held session in the cycle in which the hold meets ``idle``, and the keeper's
+release pulse follows in the cycle in which ``stopped`` is set. A stop with
+nothing left to issue does not delay the end of the session, and the run then
+ends with DONE and STOPPED both set, STOPPED first.
+
 7. Scheduling and power
 =======================
 
