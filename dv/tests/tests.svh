@@ -27,6 +27,7 @@
 `include "tests_rom_regs.svh"
 `include "tests_rom_rand.svh"
 `include "tests_tables.svh"
+`include "tests_stop.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -53,4 +54,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_rom_regs_test(name, found);
   if (!found) run_rom_rand_test(name, found);
   if (!found) run_tables_test(name, found);
+  if (!found) run_stop_test(name, found);
 endtask

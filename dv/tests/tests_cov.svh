@@ -106,7 +106,6 @@ task automatic cov_fifo_clr_resume();
 
     // stopped: every fail so far is counted and waits in the FIFO
     stops++;
-    wait_clk(48);
     sum = 0;
     for (int s = 0; s < S; s++) begin
       reg_read(slot_reg(SM_REG_FAIL_CNT, s), data);

@@ -330,8 +330,17 @@ task automatic march_on_stop(march_cfg_t c, march_model_t m, ref int k, ref int 
   bit [31:0] data;
   int        seg;
   int        sum;
+  int        sum_then;
 
-  wait_clk(48);
+  // STOPPED comes after the drain, so the tokens are back and every fail
+  // of the stop is counted at once
+  reg_read(SM_REG_STATUS, data);
+  if (data[SM_ST_TOKENS]) tb_error($sformatf("STATUS 0x%03h: tokens held with STOPPED", data));
+  sum_then = 0;
+  for (int s = 0; s < S; s++) begin
+    reg_read(slot_reg(SM_REG_FAIL_CNT, s), data);
+    sum_then += data[15:0];
+  end
   march_drain(m, k, r, 0);
   seg = k - seg_start;
   if (seg < c.stop_n) begin
@@ -355,6 +364,8 @@ task automatic march_on_stop(march_cfg_t c, march_model_t m, ref int k, ref int 
     sum += data[15:0];
   end
   if (sum != k) tb_error($sformatf("while stopped: FAIL_CNT sum %0d, records %0d", sum, k));
+  if (sum != sum_then)
+    tb_error($sformatf("FAIL_CNT sum %0d at STOPPED, %0d after the drain", sum_then, sum));
   reg_read(SM_REG_STATUS, data);
   if (data[SM_ST_TOKENS]) tb_error("tokens still held in a stop after the operations drained");
   reg_read(SM_REG_INT_STATUS, data);

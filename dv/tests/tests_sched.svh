@@ -455,11 +455,8 @@ task automatic test_sched_stop_tokens();
   reg_write(SM_REG_MODE, mode_word(1'b0, SM_ALGO_MARCHC, 1'b1));
   start_run();
   wait_status_bit(SM_ST_STOPPED, 1'b1, 3000, "stop on the first fail");
-  count = 0;
-  while (pwr.held[0] != 0 && count < 100) begin
-    wait_clk(1);
-    count++;
-  end
+  // the release comes no later than STOPPED, and the pool sees it one edge on
+  wait_clk(1);
   tb_check(pwr.held[0] == 0, "tokens kept through a drained stop");
   tb_check(quiesce_req[4] === 1'b1, "quiesce dropped during a stop");
   reg_read(SM_REG_STATUS, data);
@@ -474,12 +471,8 @@ task automatic test_sched_stop_tokens();
   while (run_done !== 1'b1 && count < 20000) begin
     reg_read(SM_REG_STATUS, data);
     if (data[SM_ST_STOPPED]) begin
-      int drain = 0;
       stops++;
-      while (pwr.held[0] != 0 && drain < 100) begin
-        wait_clk(1);
-        drain++;
-      end
+      wait_clk(1);
       tb_check(pwr.held[0] == 0, $sformatf("tokens kept through stop %0d", stops));
       reg_write(SM_REG_CTRL, 32'h1 << SM_CMD_RESUME);
     end

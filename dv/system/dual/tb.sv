@@ -575,14 +575,14 @@ module tb;
       count++;
     end while (!status[SM_ST_STOPPED] && count < 3000);
     tb_check(status[SM_ST_STOPPED], "A never stopped on its first fail");
-    tb_check(grants[B] == 0, "B granted before A stopped");
-    count = 0;
-    while (held[A] != 0 && count < 100) begin
-      wait_clk(1);
-      count++;
-    end
+    // the release comes no later than STOPPED, and the pool sees it one edge
+    // on, so B may hold its grant by the time STOPPED is read
+    wait_clk(1);
     tb_check(held[A] == 0, "A kept its tokens through a drained stop");
     release_edge = last_release_edge[A];
+    tb_check(grants[B] == 0 || last_grant_edge[B] > release_edge,
+             $sformatf("B granted at edge %0d, before A released at %0d", last_grant_edge[B],
+                       release_edge));
     wait_grants(B, 1, 20, "grant of B after A's stop");
     tb_check(last_grant_edge[B] <= release_edge + 4,
              $sformatf("B granted %0d edges after A released", last_grant_edge[B] - release_edge));
@@ -608,12 +608,8 @@ module tb;
       while (run_done[A] !== 1'b1 && count < 20000) begin
         reg_read(A, SM_REG_STATUS, status);
         if (status[SM_ST_STOPPED]) begin
-          int drain = 0;
           stops++;
-          while (held[A] != 0 && drain < 100) begin
-            wait_clk(1);
-            drain++;
-          end
+          wait_clk(1);
           tb_check(held[A] == 0, $sformatf("A kept its tokens through stop %0d", stops));
           reg_write(A, SM_REG_CTRL, 32'h1 << SM_CMD_RESUME);
         end
