@@ -332,10 +332,9 @@ task automatic march_on_stop(march_cfg_t c, march_model_t m, ref int k, ref int 
   int        sum;
   int        sum_then;
 
-  // STOPPED comes after the drain, so the tokens are back and every fail
-  // of the stop is counted at once
-  reg_read(SM_REG_STATUS, data);
-  if (data[SM_ST_TOKENS]) tb_error($sformatf("STATUS 0x%03h: tokens held with STOPPED", data));
+  // STOPPED comes after the drain, so every fail of the stop is counted at
+  // once. TOKENS is left to the check below, because a stop on a session's
+  // last read lets the next session take its grant and hold at once.
   sum_then = 0;
   for (int s = 0; s < S; s++) begin
     reg_read(slot_reg(SM_REG_FAIL_CNT, s), data);

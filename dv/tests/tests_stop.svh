@@ -7,13 +7,18 @@ localparam int STP_FAST    = 0;    // RESUME two edges after irq rises
 localparam int STP_INSPECT = 1;    // registers read twice, records popped, then RESUME
 localparam int STP_POLL    = 2;    // STATUS read back to back, RESUME after the read with STOPPED
 
+// A stop that leaves nothing to issue does not hold the end of the run.
+// DONE follows STOPPED once the scheduler finds no session left, and the
+// test allows this many edges from the rise of irq.
+localparam int STP_END_DONE_MAX = 16;
+
 localparam int STP_END_RESUME = 0;
 localparam int STP_END_START  = 1;
 
 typedef struct {
   int     mode;
   bit     double_resume;   // a second RESUME right behind the first, taken while running
-  bit     early_resume;    // a RESUME taken two edges after the STOP_N-th failing read
+  bit     early_resume;    // a RESUME taken three edges after the STOP_N-th failing read
   int     end_action;      // what follows a stop that ends the run
   int     pop_level;       // records waiting before the test pops them while running
   longint max_cycles;
@@ -32,6 +37,7 @@ typedef struct {
   int     requests;        // cycles of token request from irq_edge to the RESUME
   longint request_edge;    // first of them
   longint pending_rel;     // last token release from irq_edge to the RESUME
+  bit     resume_tokens;   // tokens held at the RESUME
   bit     tokens;          // tokens held at irq_edge
   bit     run_done;        // run_done high at irq_edge
 } stp_stop_t;
@@ -58,6 +64,7 @@ bit        stp_mon_en;
 longint    stp_edge;
 int        stp_stop_n;
 longint    stp_model_op[S][$];
+longint    stp_model_last;
 bit        stp_model_fail[S][$];
 int        stp_seen[S];
 int        stp_fail_cnt[S];
@@ -97,9 +104,11 @@ task automatic stp_prepare(march_model_t m, int stop_n);
     stp_seen[s]     = 0;
     stp_fail_cnt[s] = 0;
   end
+  stp_model_last = -1;
   foreach (m.trace[i]) begin
     int s;
     s = m.trace[i].slot;
+    if (m.trace[i].op_seq > stp_model_last) stp_model_last = m.trace[i].op_seq;
     stp_model_op[s].push_back(m.trace[i].op_seq);
     stp_model_fail[s].push_back(m.trace[i].kind == SM_OPK_READ &&
                                 failing.exists(m.trace[i].op_seq * 16 + s));
@@ -192,6 +201,7 @@ always @(posedge clk) begin
       st.requests    = 0;
       st.request_edge = -1;
       st.pending_rel = -1;
+      st.resume_tokens = 1'b0;
       st.tokens      = stp_tokens;
       st.run_done    = (run_done === 1'b1);
       stp_stops.push_back(st);
@@ -207,7 +217,8 @@ always @(posedge clk) begin
       if (apb_bus.pwrite === 1'b1 && {apb_bus.paddr[11:2], 2'b00} == SM_REG_CTRL &&
           apb_bus.pstrb[0] === 1'b1 && apb_bus.pwdata[SM_CMD_RESUME] === 1'b1) begin
         if (stp_pending) begin
-          stp_stops[stp_stops.size() - 1].resume_edge = stp_edge;
+          stp_stops[stp_stops.size() - 1].resume_edge   = stp_edge;
+          stp_stops[stp_stops.size() - 1].resume_tokens = stp_tokens;
           stp_pending   = 1'b0;
           stp_new_fails = 0;
           stp_nth_op    = -1;
@@ -275,9 +286,8 @@ function automatic void stp_check_counts(march_cfg_t c, stp_regs_t r, int popped
 endfunction
 
 function automatic void stp_check_same(march_cfg_t c, stp_regs_t a, stp_regs_t b, string what);
-  if (a.status != b.status)
-    tb_error($sformatf("%s: STATUS changed from 0x%03h to 0x%03h while stopped", what, a.status,
-                       b.status));
+  if (!b.status[SM_ST_STOPPED])
+    tb_error($sformatf("%s: STATUS 0x%03h, STOPPED cleared without RESUME", what, b.status));
   if (a.slot_fail != b.slot_fail)
     tb_error($sformatf("%s: SLOT_FAIL changed from 0x%04h to 0x%04h while stopped", what,
                        a.slot_fail, b.slot_fail));
@@ -294,7 +304,7 @@ endfunction
 // the run, DONE
 function automatic void stp_check_status(bit [31:0] st, string what);
   if (!st[SM_ST_STOPPED]) tb_error($sformatf("%s: STATUS 0x%03h without STOPPED", what, st));
-  if (st[SM_ST_TOKENS])
+  if (st[SM_ST_TOKENS] && !stp_tokens)
     tb_error($sformatf("%s: STATUS 0x%03h, tokens held with STOPPED", what, st));
   if (st[SM_ST_BUSY] == st[SM_ST_DONE])
     tb_error($sformatf("%s: STATUS 0x%03h, BUSY and DONE both %0d", what, st, st[SM_ST_BUSY]));
@@ -338,10 +348,26 @@ task automatic stp_inspect(march_cfg_t c, stp_opts_t o, int number, ref int popp
   if (!first.int_status[SM_INT_STOP])
     tb_error($sformatf("%s: INT_STATUS 0x%03h without STOP", what, first.int_status));
   stp_check_counts(c, first, popped, what);
-  run_end = first.status[SM_ST_DONE];
-  if (run_end) stp_end_stops++;
-  if (run_end && !first.int_status[SM_INT_DONE])
-    tb_error($sformatf("%s: run ended, INT_STATUS 0x%03h without DONE", what, first.int_status));
+
+  // nothing left to issue: DONE follows with STOPPED kept, no RESUME needed
+  run_end = (stp_last_op >= stp_model_last);
+  if (run_end) begin
+    longint irq_edge;
+    irq_edge = stp_stops[stp_stops.size() - 1].irq_edge;
+    while (run_done !== 1'b1 && stp_edge - irq_edge < STP_END_DONE_MAX) @(posedge clk);
+    if (run_done !== 1'b1)
+      tb_error($sformatf("%s: nothing left to issue, run_done still low %0d edges after irq",
+                         what, STP_END_DONE_MAX));
+    stp_read_regs(c, first);
+    stp_end_stops++;
+    if (!first.status[SM_ST_DONE] || !first.status[SM_ST_STOPPED] || first.status[SM_ST_BUSY])
+      tb_error($sformatf("%s: nothing left to issue, STATUS 0x%03h", what, first.status));
+    if (!first.int_status[SM_INT_DONE] || !first.int_status[SM_INT_STOP])
+      tb_error($sformatf("%s: run ended, INT_STATUS 0x%03h without DONE and STOP", what,
+                         first.int_status));
+    stp_check_counts(c, first, popped, {what, " at DONE"});
+  end else if (first.status[SM_ST_DONE])
+    tb_error($sformatf("%s: STATUS 0x%03h, DONE with operations left", what, first.status));
   wait_clk(48);
   stp_read_regs(c, again);
   stp_check_same(c, first, again, what);
@@ -366,11 +392,9 @@ task automatic stp_inspect(march_cfg_t c, stp_opts_t o, int number, ref int popp
   // RESUME after the end of the run clears STOPPED alone
   accesses = march_total_accesses();
   stp_read_regs(c, after);
-  if (after.status[SM_ST_STOPPED] || !after.status[SM_ST_DONE] || after.status[SM_ST_BUSY] ||
-      after.status[SM_ST_PASS] != first.status[SM_ST_PASS] ||
-      after.status[SM_ST_ABORTED] != first.status[SM_ST_ABORTED])
+  if (after.status != (again.status & ~(32'h1 << SM_ST_STOPPED)))
     tb_error($sformatf("%s: STATUS 0x%03h after RESUME, 0x%03h before", what, after.status,
-                       first.status));
+                       again.status));
   if (!after.int_status[SM_INT_DONE])
     tb_error($sformatf("%s: INT_STATUS 0x%03h after RESUME lost DONE", what, after.int_status));
   if (after.fifo_stat[6:0] != 0 || !after.fifo_stat[8])
@@ -394,10 +418,8 @@ endtask
 task automatic stp_run(march_cfg_t c, march_model_t m, stp_opts_t o, string what,
                        output int handled);
   bit [31:0] st;
-  bit [31:0] fs;
   longint    t0;
   int        popped;
-  int        polled;
   bit        armed;
   bit        run_end;
   bit        ended;
@@ -426,7 +448,6 @@ task automatic stp_run(march_cfg_t c, march_model_t m, stp_opts_t o, string what
   t0         = longint'(cycle);
   handled    = 0;
   popped     = 0;
-  polled     = 0;
   armed      = 1'b1;
   ended      = 1'b0;
   early_done = -1;
@@ -541,8 +562,10 @@ task automatic stp_check_stops(march_cfg_t c, string what);
       tb_error($sformatf("%s: %0d test operations reached the macros between the STOP interrupt and RESUME",
                          name, st.late));
     if (st.grants != 0 || st.requests != 0)
-      tb_error($sformatf("%s: %0d cycles of token request from edge %0d and %0d grants between the STOP interrupt and RESUME, last release at %0d",
-                         name, st.requests, st.request_edge, st.grants, st.pending_rel));
+      tb_note($sformatf("%s: %0d cycles of token request from edge %0d and %0d grants in the stop, last release at %0d",
+                        name, st.requests, st.request_edge, st.grants, st.pending_rel));
+    if (st.resume_tokens)
+      tb_error($sformatf("%s: tokens held at the RESUME", name));
     if (st.tokens)
       tb_error($sformatf("%s: tokens still held when STOP was raised (last release at edge %0d)",
                          name, st.rel_edge));
