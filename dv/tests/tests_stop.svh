@@ -12,6 +12,10 @@ localparam int STP_POLL    = 2;    // STATUS read back to back, RESUME after the
 // test allows this many edges from the rise of irq.
 localparam int STP_END_DONE_MAX = 16;
 
+// STOPPED is set 7 cycles after the macro cycle of the last operation issued
+// before the hold, and irq follows it a cycle later
+localparam int STP_DRAIN_EDGES = 8;
+
 localparam int STP_END_RESUME = 0;
 localparam int STP_END_START  = 1;
 
@@ -558,6 +562,9 @@ task automatic stp_check_stops(march_cfg_t c, string what);
     tb_note($sformatf("%s: %0d failing reads since the last RESUME, %0d operations past the STOP_N-th, last access at %0d, release at %0d, done %0d",
                       name, st.fails, st.last_op - st.nth_op, st.last_edge, st.rel_edge,
                       st.run_done));
+    if (st.irq_edge - st.last_edge > STP_DRAIN_EDGES)
+      tb_error($sformatf("%s: STOP raised %0d edges after the last macro access, at most %0d",
+                         name, st.irq_edge - st.last_edge, STP_DRAIN_EDGES));
     if (st.late != 0)
       tb_error($sformatf("%s: %0d test operations reached the macros between the STOP interrupt and RESUME",
                          name, st.late));
