@@ -301,8 +301,9 @@ Bit Name            Meaning
 1   DONE            the run has ended (cleared by START)
 2   PASS            valid with DONE: not aborted and SLOT_FAIL, UNSCHED and
                     QTIMED all zero
-3   STOPPED         issue is stopped on the Nth fail, waiting for RESUME,
-                    or the run ended with such a stop
+3   STOPPED         issue is stopped on the Nth fail and every operation
+                    issued before the stop has completed, waiting for
+                    RESUME, or the run ended with such a stop
 4   ABORTED         the run ended on ABORT
 5   WAIT_OVER       a token request waited longer than WAIT_LIMIT (sticky)
 6   TOKENS          power tokens are held
@@ -322,7 +323,7 @@ event in the same cycle as the write that clears its bit leaves the bit set.
 Bit Source      Event
 === =========== ===============================================
 0   DONE        the run ends
-1   STOP        issue stops on the Nth fail
+1   STOP        STOPPED is set (section 6.6)
 2   FIFO_FULL   the fail FIFO becomes full
 3   QTIMEOUT    a memory is dropped on quiesce timeout
 4   WAIT_OVER   a token request passes WAIT_LIMIT
@@ -587,10 +588,25 @@ order as software reads it.
 ------------------------
 
 When STOP_N is not zero and the STOP_N-th failing compare since START or the
-last RESUME is detected, issue stops. Operations already issued complete and
-are counted and recorded, STOPPED is set and the STOP interrupt is raised.
-RESUME continues from the next operation, so the fails and records of a run
-with stops equal those of the same run without stops.
+last accepted RESUME is detected, issue is held at once. The operations
+already issued complete, and their fails are counted in FAIL_CNT, SLOT_FAIL
+and the stop count and recorded in the fail FIFO, or in the per-memory queues
+while it is full. Only then is STOPPED set and the STOP interrupt raised.
+STOPPED is set 7 cycles after the macro cycle of the last operation issued
+before the stop, which is 7 to 15 cycles after the macro cycle of the read
+whose compare was the STOP_N-th fail, and INT_STATUS.STOP follows in the next
+cycle. The fails of the operations issued before the stop belong to that
+stop, so the next stop needs STOP_N new fails after the RESUME, and one
+RESUME is needed per STOP interrupt. RESUME continues from the next
+operation, so the fails and records of a run with stops equal those of the
+same run without stops.
+
+A stop that leaves no operation to issue does not hold the end of the run.
+STOPPED is set and the STOP interrupt raised as above, DONE is set when the
+run ends a few cycles later, and STOPPED is kept. RESUME or the next START
+clears STOPPED, and a RESUME written before DONE lets the run end with
+STOPPED clear. An ABORT during the drain ends the run as section 5.2 gives,
+with STOPPED set when the drain ends.
 
 6.7 Test time
 -------------
@@ -670,8 +686,10 @@ pulse with ``pwr_rel_count`` equal to all tokens held.
 
 At session end the tokens are released and the quiesce requests fall in the
 same cycle. A hold (FIFO full or a stop) that lasts until every issued
-operation has completed also releases the tokens. They are requested again
-when the hold clears, and issue resumes after the grant. When a hold has
+operation has completed also releases the tokens. The hold of a stop releases
+them, if the session holds any, with a ``pwr_rel`` pulse in the cycle in which
+STOPPED is set. They are requested again when the hold clears, and issue
+resumes after the grant. When a hold has
 released the tokens after the session's last operation, the session ends
 without a new request, and its quiesce requests fall at its end.
 
