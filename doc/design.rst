@@ -578,6 +578,13 @@ of them advance. The merge is a single write of every repairable memory's
 entries. ``sm_repair`` and ``sm_tengine`` take STATUS.BUSY from the register
 file's ``run_busy`` output, the same bit that STATUS reads.
 
+A core reset or a timeout drops the program request in progress and leaves
+its entry not fused. The macro can still program a withdrawn COMMIT request,
+which the block cannot see, so the next PROGRAM can write a second committed
+record of the entry. The load takes such a record as a duplicate without an
+error (interface section 13.3), and it tests for a duplicate before it looks
+for a free spare.
+
 ``sm_col_steer`` is combinational. It has the ports below, where c is
 ``col_bit`` when ``col_valid`` is set and ``D_m`` otherwise.
 

@@ -241,9 +241,12 @@ module sm_repair_fuse (
   wire rec_dup = rec_kind ? (rec_col_valid && (rec_col_bit == rec_index[SM_BIT_W-1:0])) : rec_word_dup;
   wire rec_room = rec_kind ? !rec_col_valid : rec_word_room;
 
+  // A duplicate is skipped without an error. A core reset or a timeout can
+  // withdraw a COMMIT request that the macro still programs, and the entry
+  // is then programmed again in a new record.
   wire rep_ld_treat = (rep_ld_state_q == LD_TREAT);
   wire rep_ld_good = rec_commit && !rec_corrupt && !rec_dup && rec_room;
-  wire rep_ld_bad = rec_commit && !rep_ld_good;
+  wire rep_ld_bad = rec_commit && (rec_corrupt || (!rec_dup && !rec_room));
 
   assign load_write = rep_ld_treat && rep_ld_good;
   assign load_slot  = rec_slot;
@@ -317,8 +320,8 @@ module sm_repair_fuse (
   // ==========================================================================
   // Program sequencer, on the core reset
   // ==========================================================================
-  // A core reset drops a request in progress. The record then reads as cut
-  // short, because its commit bit is programmed by a later request.
+  // A core reset drops a request in progress and leaves the entry not fused,
+  // so the next program writes it again in a new record.
   localparam [2:0] PG_IDLE = 3'd0;
   localparam [2:0] PG_SCAN = 3'd1;
   localparam [2:0] PG_USE = 3'd2;

@@ -92,6 +92,8 @@ module tb;
   logic [31:0] fuse[128];
   int          rd_latency = 1;
   int          pgm_latency = 3;     // negative: never answer
+  bit          commit_silent = 1'b0;
+  bit          withdrawn_programs = 1'b0;
   bit [6:0]    reads[$];
   bit [38:0]   programs[$];         // {addr, data}
   int          events = 0;
@@ -124,18 +126,29 @@ module tb;
       if (fuse_pgm_req && pgm_latency >= 0) begin
         automatic bit [6:0]  addr = fuse_pgm_addr;
         automatic bit [31:0] data = fuse_pgm_data;
-        repeat (pgm_latency) begin
+        automatic int        latency = (commit_silent && data[31]) ? -1 : pgm_latency;
+        automatic bit        dropped = 1'b0;
+        for (int i = 0; (latency < 0 || i < latency) && !dropped; i++) begin
           @(posedge clk);
-          check(fuse_pgm_req && fuse_pgm_addr == addr && fuse_pgm_data == data,
-                "program request not held");
+          if (fuse_pgm_req) begin
+            check(fuse_pgm_addr == addr && fuse_pgm_data == data, "program request not held");
+          end else begin
+            dropped = 1'b1;
+          end
         end
-        #1;
-        fuse[addr]    = fuse[addr] | data;
-        fuse_pgm_done = 1'b1;
-        programs.push_back({addr, data});
-        @(posedge clk);
-        #1;
-        fuse_pgm_done = 1'b0;
+
+        // a withdrawn request may still have programmed its bits
+        if (dropped) begin
+          if (withdrawn_programs) fuse[addr] = fuse[addr] | data;
+        end else begin
+          #1;
+          fuse[addr]    = fuse[addr] | data;
+          fuse_pgm_done = 1'b1;
+          programs.push_back({addr, data});
+          @(posedge clk);
+          #1;
+          fuse_pgm_done = 1'b0;
+        end
       end
     end
   end
@@ -255,11 +268,11 @@ module tb;
     fuse[0]  = record(1, 0, 5);
     fuse[2]  = 32'h0000_0123;                       // cut short
     fuse[3]  = record(2, 0, 9) ^ (1 << 26);         // check field off by one
-    fuse[4]  = record(1, 0, 5);                     // duplicate
+    fuse[4]  = record(1, 0, 5);                     // duplicate, no error
     fuse[5]  = record(12, 0, 64);                   // slot 12 has 64 words
     fuse[6]  = record(3, 1, 10);
     fuse[7]  = record(3, 1, 11);                    // second column
-    fuse[8]  = record(3, 1, 10);                    // duplicate column
+    fuse[8]  = record(3, 1, 10);                    // duplicate column, no error
     fuse[9]  = record(5, 0, 1);
     fuse[10] = record(5, 0, 2);
     fuse[11] = record(5, 0, 3);
@@ -286,7 +299,7 @@ module tb;
     check(load_alarm, "load alarm low");
 
     rd_check(SM_REG_REPAIR_STATUS, 32'h82, "status after the load");
-    rd_check(SM_REG_LOAD_ERR, 32'h0000_11EE, "LOAD_ERR");
+    rd_check(SM_REG_LOAD_ERR, 32'h0000_11EC, "LOAD_ERR");
     rd_check(SM_REG_FUSE_USED, 32'd31, "FUSE_USED");
     rd_check(repair_reg(1, 0), entry(5, 1), "slot 1 word 0");
     rd_check(repair_reg(1, 1), 32'd0, "slot 1 word 1");
@@ -306,6 +319,58 @@ module tb;
     check(word_valid[1*W+:W] == 4'b0001 && word_addr[1*W*A+:A] == 14'd5, "slot 1 outputs");
     check(col_valid == 16'h0008 && col_bit[3*B+:B] == 7'd10, "column outputs");
     check(word_valid[5*W+:W] == 4'b1111, "slot 5 outputs");
+  endtask
+
+  // Duplicates: ignored, counted as used, no error
+  task automatic test_load_duplicate();
+    clear_fuses();
+    fuse[0]  = record(1, 0, 5);
+    fuse[1]  = record(1, 0, 5);                     // three entries free
+    fuse[2]  = record(1, 0, 6);
+    fuse[3]  = record(1, 0, 7);
+    fuse[4]  = record(1, 0, 8);
+    fuse[5]  = record(1, 0, 6);                     // four entries full
+    fuse[6]  = record(3, 1, 10);
+    fuse[7]  = record(3, 1, 10);                    // column
+    fuse[9]  = record(4, 0, 20) & 32'h7FFF_FFFF;    // cut short
+    fuse[10] = record(4, 0, 20);
+    fuse[11] = record(4, 0, 20);
+    fuse[14] = record(1, 0, 5);                     // last record used
+    power_on();
+    wait_loaded();
+
+    rd_check(SM_REG_LOAD_ERR, 32'd0, "LOAD_ERR");
+    check(!load_alarm, "load alarm");
+    rd_check(SM_REG_REPAIR_STATUS, 32'h02, "status after the load");
+    rd_check(SM_REG_FUSE_USED, 32'd15, "FUSE_USED");
+    for (int k = 0; k < 4; k++) rd_check(repair_reg(1, k), entry(k + 5, 1), $sformatf("slot 1 word %0d", k));
+    rd_check(repair_reg(1, 4), 32'd0, "slot 1 column");
+    rd_check(repair_reg(3, 0), 32'd0, "slot 3 word 0");
+    rd_check(repair_reg(3, 4), entry(10, 1), "slot 3 column");
+    rd_check(repair_reg(4, 0), entry(20, 1), "slot 4 word 0");
+    rd_check(repair_reg(4, 1), 32'd0, "slot 4 word 1");
+
+    // the other rows keep their error next to a duplicate
+    clear_fuses();
+    fuse[0]  = record(1, 0, 5);
+    fuse[1]  = record(1, 0, 6);
+    fuse[2]  = record(1, 0, 7);
+    fuse[3]  = record(1, 0, 8);
+    fuse[4]  = record(1, 0, 8);
+    fuse[5]  = record(1, 0, 9);                     // fifth word
+    fuse[6]  = record(3, 1, 10);
+    fuse[7]  = record(3, 1, 10);
+    fuse[8]  = record(3, 1, 11);                    // second column
+    fuse[9]  = record(4, 0, 20);
+    fuse[10] = record(4, 0, 20) ^ (1 << 27);        // corrupt copy
+    power_on();
+    wait_loaded();
+    rd_check(SM_REG_LOAD_ERR, 32'h0000_001A, "LOAD_ERR with other rows");
+    check(load_alarm, "load alarm low with other rows");
+    rd_check(SM_REG_FUSE_USED, 32'd11, "FUSE_USED with other rows");
+    rd_check(repair_reg(1, 3), entry(8, 1), "slot 1 word 3 with other rows");
+    rd_check(repair_reg(3, 4), entry(10, 1), "slot 3 column with other rows");
+    rd_check(repair_reg(4, 0), entry(20, 1), "slot 4 word 0 with other rows");
   endtask
 
   // por_n restarts a load, rst_n alone neither disturbs nor repeats it
@@ -625,6 +690,108 @@ module tb;
     rd_check(repair_reg(1, 0), entry(100, 0), "slot 1 word 0 not fused");
   endtask
 
+  // one new word in memory 7, merged
+  task automatic merge_slot7();
+    bira_feasible   = '1;
+    bira_col_valid  = '0;
+    bira_word_valid = '0;
+    bira_word_valid[7*W+:W] = 4'b0001;
+    bira_word_addr[(7*W+0)*A+:A] = 14'd3;
+    wr(SM_REG_REPAIR_MODE, 32'h2);
+    pulse_start(16'h0080);
+    wr(SM_REG_REPAIR_CTRL, 32'h1);
+    repeat (6) @(posedge clk);
+    rd_check(repair_reg(7, 0), entry(3, 0), "slot 7 word 0 merged");
+  endtask
+
+  // A second program of the entry, then por_n: the record of the first
+  // program, whatever it holds, loads without an error.
+  task automatic reprogram_and_load(string what);
+    wr(SM_REG_REPAIR_CTRL, 32'h2);
+    wait (!busy);
+    repeat (2) @(posedge clk);
+    rd_check(SM_REG_REPAIR_STATUS, 32'h12, {what, ": status after the second program"});
+    rd_check(repair_reg(7, 0), entry(3, 1), {what, ": fused by the second program"});
+    rd_check(SM_REG_FUSE_USED, 32'd2, {what, ": FUSE_USED after the second program"});
+    check(fuse[1] == record(7, 0, 3), $sformatf("%s: record 1 is %08h", what, fuse[1]));
+
+    power_on();
+    wait_loaded();
+    rd_check(SM_REG_LOAD_ERR, 32'd0, {what, ": LOAD_ERR"});
+    check(!load_alarm, {what, ": load alarm"});
+    rd_check(SM_REG_REPAIR_STATUS, 32'h02, {what, ": status after the load"});
+    rd_check(SM_REG_FUSE_USED, 32'd2, {what, ": FUSE_USED after the load"});
+    rd_check(repair_reg(7, 0), entry(3, 1), {what, ": slot 7 word 0 after the load"});
+    for (int k = 1; k < 5; k++) rd_check(repair_reg(7, k), 32'd0, $sformatf("%s: slot 7 entry %0d", what, k));
+  endtask
+
+  // A core reset in every cycle from the rise of the first request to the
+  // mark, with a withdrawn request programmed by the macro or not
+  task automatic test_program_reset();
+    int offsets;
+    int req_hits;
+    int done_hits;
+    pgm_latency = 3;
+    offsets = 2 * pgm_latency + 6;
+    for (int late = 0; late < 2; late++) begin
+      req_hits  = 0;
+      done_hits = 0;
+      for (int d = 0; d < offsets; d++) begin
+        string what = $sformatf("reset %0d cycles into the program, withdrawn request %s", d,
+                                late ? "programmed" : "lost");
+        withdrawn_programs = late[0];
+        clear_fuses();
+        power_on();
+        wait_loaded();
+        merge_slot7();
+
+        wr(SM_REG_REPAIR_CTRL, 32'h2);
+        wait (fuse_pgm_req);
+        repeat (d) @(posedge clk);
+        #3;
+        req_hits  += int'(fuse_pgm_req);
+        done_hits += int'(fuse_pgm_req && fuse_pgm_done);
+        rst_n = 1'b0;
+        repeat (6) @(posedge clk);
+        #2;
+        rst_n = 1'b1;
+        repeat (2) @(posedge clk);
+
+        check(!busy && !fuse_pgm_req, {what, ": program went on"});
+        rd_check(SM_REG_REPAIR_STATUS, 32'h02, {what, ": status after the core reset"});
+        rd_check(repair_reg(7, 0), entry(3, 0), {what, ": fused after the core reset"});
+        rd_check(SM_REG_FUSE_USED, 32'd1, {what, ": FUSE_USED after the core reset"});
+        reprogram_and_load(what);
+      end
+
+      // the sweep met both requests in every cycle, their done cycles included
+      check(req_hits == 2 * pgm_latency + 4, $sformatf("reset met the requests %0d times", req_hits));
+      check(done_hits == 2, $sformatf("reset met a done %0d times", done_hits));
+    end
+    withdrawn_programs = 1'b0;
+  endtask
+
+  // A COMMIT request that times out and is still programmed
+  task automatic test_program_late_commit();
+    clear_fuses();
+    power_on();
+    wait_loaded();
+    merge_slot7();
+
+    pgm_latency        = 3;
+    commit_silent      = 1'b1;
+    withdrawn_programs = 1'b1;
+    wr(SM_REG_REPAIR_CTRL, 32'h2);
+    wait (!busy);
+    repeat (2) @(posedge clk);
+    commit_silent      = 1'b0;
+    withdrawn_programs = 1'b0;
+    rd_check(SM_REG_REPAIR_STATUS, 32'h42, "status after the timeout");
+    rd_check(repair_reg(7, 0), entry(3, 0), "fused after the timeout");
+    check(fuse[0] == record(7, 0, 3), $sformatf("record 0 is %08h", fuse[0]));
+    reprogram_and_load("late commit");
+  endtask
+
   task automatic test_program_full();
     clear_fuses();
     fuse[127] = 32'h0000_0100;                      // cut short at the last record
@@ -701,11 +868,14 @@ module tb;
     case (name)
       "repair_load":            test_load();
       "repair_load_reset":      test_load_reset();
+      "repair_load_duplicate":  test_load_duplicate();
       "repair_merge":           test_merge();
       "repair_merge_unfit":     test_merge_unfit();
       "repair_program":         test_program();
       "repair_program_timeout": test_program_timeout();
       "repair_program_full":    test_program_full();
+      "repair_program_reset":   test_program_reset();
+      "repair_program_late_commit": test_program_late_commit();
       "repair_regs":            test_regs();
       default: error($sformatf("unknown test %s", name));
     endcase
