@@ -606,19 +606,26 @@ package sm_ref_repair_pkg;
         continue;
       end
 
+      // A duplicate is ignored without an error, and it is found before the
+      // room test, so a word loaded before still passes with every entry full.
+      // A committed record whose entry stayed not fused and the later record
+      // of the same entry load clean this way.
       if (!kind) begin
+        bit duplicate = 1'b0;
         free_k = -1;
         for (int k = 0; k < SM_SPARE_WORDS; k++) begin
-          if (e.word_valid[k] && e.word_addr[k] == idx) bad = 1'b1;
+          if (e.word_valid[k] && e.word_addr[k] == idx) duplicate = 1'b1;
           if (!e.word_valid[k] && free_k < 0) free_k = k;
         end
-        if (bad || free_k < 0) b.load_err[m] = 1'b1;
+        if (duplicate) continue;
+        if (free_k < 0) b.load_err[m] = 1'b1;
         else begin
           e.word_valid[free_k] = 1'b1;
           e.word_addr[free_k]  = idx;
           e.word_fused[free_k] = 1'b1;
         end
       end else begin
+        if (e.col_valid && e.col_bit == idx) continue;
         if (e.col_valid) b.load_err[m] = 1'b1;
         else begin
           e.col_valid = 1'b1;

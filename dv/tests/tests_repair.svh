@@ -55,11 +55,12 @@ task automatic rp_expect_status(bit [7:0] expected, bit [7:0] mask, string what)
   reg_check(SM_REG_REPAIR_STATUS, 32'(expected), what, 32'(mask));
 endtask
 
-// Every REPAIR word 0 to 4, LOAD_ERR and FUSE_USED against the model
-task automatic rp_check_block(string what);
+// REPAIR words 0 to 4 of the given memories, LOAD_ERR and FUSE_USED
+// against the model
+task automatic rp_check_block(string what, bit [15:0] slots = '1);
   bit [31:0] data;
   for (int m = 0; m < S; m++)
-    for (int k = 0; k <= SM_SPARE_WORDS; k++) begin
+    for (int k = 0; k <= SM_SPARE_WORDS && slots[m]; k++) begin
       reg_read(rp_reg(m, k), data);
       if (data !== rp_block.slot[m].reg_word(k))
         tb_error($sformatf("%s: REPAIR[%0d][%0d] reads 0x%08h, expected 0x%08h (%s)", what, m, k,
@@ -256,18 +257,19 @@ task automatic rp_check_run(bit [15:0] slots, bit raw, bit bira_en, string what,
   end
 endtask
 
-task automatic rp_merge(bit [15:0] repairable, rr_alloc alloc[S], int order[S][$], string what);
+task automatic rp_merge(bit [15:0] repairable, rr_alloc alloc[S], int order[S][$], string what,
+                        bit [15:0] check_slots = '1);
   rp_command(RP_MERGE, {what, ": MERGE"}, 40);
   rp_expect_status(8'h0A, 8'h7C, {what, ": MERGED"});
   rp_expect_irq({what, ": MERGE"});
   for (int m = 0; m < S; m++) if (repairable[m]) rp_block.merge(m, alloc[m], order[m]);
-  rp_check_block({what, " after MERGE"});
+  rp_check_block({what, " after MERGE"}, check_slots);
   reg_check(SM_REG_REPAIRABLE, 32'h0, {what, ": REPAIRABLE cleared by MERGE"});
   reg_check(SM_REG_UNREPAIRABLE, 32'h0, {what, ": UNREPAIRABLE cleared by MERGE"});
 endtask
 
 // PROGRAM against the model's request list
-task automatic rp_program(string what, bit expect_full = 1'b0);
+task automatic rp_program(string what, bit expect_full = 1'b0, bit [15:0] check_slots = '1);
   rr_pgm_t reqs[$];
   bit      full;
   int      first;
@@ -287,7 +289,7 @@ task automatic rp_program(string what, bit expect_full = 1'b0);
                          reqs[i].addr, reqs[i].data));
   rp_expect_status(full ? 8'h22 : 8'h12, 8'h7C, {what, ": program end"});
   rp_expect_irq({what, ": PROGRAM"});
-  rp_check_block({what, " after PROGRAM"});
+  rp_check_block({what, " after PROGRAM"}, check_slots);
 endtask
 
 // Power-on reset with the fuse log restarted while por_n is low
@@ -620,10 +622,19 @@ task automatic test_repair_load_errors();
   fuse.preload(7, fuse_record(6, 1'b1, 2));                          // second column
   for (int k = 0; k < 5; k++) fuse.preload(8 + k, fuse_record(9, 1'b0, 20 + k));  // fifth word
   fuse.preload(13, fuse_record(14, 1'b0, 100) & 32'h7FFF_FFFF);      // cut short
-  fuse.preload(20, fuse_record(15, 1'b1, 0) & 32'h03FF_FFFF);        // cut short, highest
+  for (int k = 0; k < 4; k++) fuse.preload(14 + k, fuse_record(10, 1'b0, 700 + k));
+  fuse.preload(18, fuse_record(10, 1'b0, 701));                      // duplicate, entries full
+  fuse.preload(19, fuse_record(10, 1'b1, 47));
+  fuse.preload(20, fuse_record(10, 1'b1, 47));                       // duplicate column
+  fuse.preload(22, fuse_record(15, 1'b1, 0) & 32'h03FF_FFFF);        // cut short, highest
   rp_por_reload("load errors");
   rp_expect_status(8'h82, 8'h83, "load errors: LOAD_ERR in REPAIR_STATUS");
-  tb_check(rp_block.fuse_used == 21, "model counts the cut-short record as used");
+  tb_check(rp_block.fuse_used == 23, "model counts the cut-short record as used");
+
+  // duplicates are ignored without an error; slots 3, 4, 5, 6, 9 and 12 hold
+  // the corrupt and surplus records
+  tb_check(rp_block.load_err == 16'h1278,
+           $sformatf("model LOAD_ERR 0x%04h, the records give 0x1278", rp_block.load_err));
 
   // a new repair is programmed after the cut-short record, never into it
   foreach (rp_maps[m]) rp_maps[m] = new(m);

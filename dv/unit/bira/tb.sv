@@ -294,15 +294,22 @@ module tb;
     cells[6]  = fuse_record(5, 1'b1, 7);
     cells[7]  = fuse_record(5, 1'b1, 6);                   // second column
     for (int k = 0; k < 5; k++) cells[8 + k] = fuse_record(9, 1'b0, 10 + k);
+    for (int k = 0; k < 4; k++) cells[13 + k] = fuse_record(10, 1'b0, 1 + k);
+    cells[17] = fuse_record(10, 1'b0, 2);                  // duplicate, entries full
+    cells[18] = fuse_record(6, 1'b1, 3);
+    cells[19] = fuse_record(6, 1'b1, 3);                   // duplicate column
     cells[20] = fuse_record(1, 1'b0, 1) | 32'h0000_4000;   // reserved bit
     b = fuse_load(cells);
     check(b.fuse_used == 21, $sformatf("FUSE_USED after the load: %0d", b.fuse_used));
-    check(b.load_err == 16'h123A,
+    check(b.load_err == 16'h1232,
           $sformatf("LOAD_ERR: %04h", b.load_err));
     check(b.slot[3].describe() == "words { 5f }", $sformatf("slot 3 %s", b.slot[3].describe()));
     check(b.slot[5].describe() == "words { } column 7f", $sformatf("slot 5 %s", b.slot[5].describe()));
     check(b.slot[9].describe() == "words { 10f 11f 12f 13f }",
           $sformatf("slot 9 %s", b.slot[9].describe()));
+    check(b.slot[10].describe() == "words { 1f 2f 3f 4f }",
+          $sformatf("slot 10 %s", b.slot[10].describe()));
+    check(b.slot[6].describe() == "words { } column 3f", $sformatf("slot 6 %s", b.slot[6].describe()));
 
     // two new entries after the cut-short record, then a full array
     b.slot[2].word_valid[0] = 1'b1;
