@@ -85,6 +85,7 @@ module sm_sys_node
   sm_tb_fuse u_fuse (
       .clk          (clk),
       .por_n        (por_n),
+      .rst_n        (rst_n),
       .fuse_rd_req  (fuse_rd_req),
       .fuse_rd_addr (fuse_rd_addr),
       .fuse_rd_data (fuse_rd_data),
