@@ -17,6 +17,7 @@
 `include "tests_cov.svh"
 `include "tests_audit.svh"
 `include "tests_pgm_reset.svh"
+`include "tests_pgm_core_reset.svh"
 `include "tests_ecc_mission.svh"
 `include "tests_ecc_march.svh"
 `include "tests_ecc_infield.svh"
@@ -43,6 +44,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_cov_test(name, found);
   if (!found) run_audit_test(name, found);
   if (!found) run_pgm_reset_test(name, found);
+  if (!found) run_pgm_core_reset_test(name, found);
   if (!found) run_ecc_mission_test(name, found);
   if (!found) run_ecc_march_test(name, found);
   if (!found) run_ecc_infield_test(name, found);
