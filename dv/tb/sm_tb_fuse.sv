@@ -41,14 +41,14 @@ package sm_tb_fuse_pkg;
     bit [31:0] cells[SM_FUSE_RECORDS];
 
     // timing, in clk cycles
-    int rd_lat_min  = 1;
-    int rd_lat_max  = 4;
-    int pgm_min     = 6;
-    int pgm_max     = 20;
-    bit never_ack;
-    bit drop_ok;          // a dropped request is expected (core reset)
-    fuse_drop_e drop_burn = FUSE_DROP_PART;
-    fuse_plan_t plans[$]; // waiting for their request
+    int         rd_lat_min = 1;
+    int         rd_lat_max = 4;
+    int         pgm_min    = 6;
+    int         pgm_max    = 20;
+    bit         never_ack;
+    bit         drop_ok;                    // a dropped request is expected (core reset)
+    fuse_drop_e drop_burn  = FUSE_DROP_PART;
+    fuse_plan_t plans[$];                   // waiting for their request
 
     // handshake
     int last_drop_high;   // cycles a dropped program request was high
