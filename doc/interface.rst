@@ -1045,8 +1045,8 @@ COMMIT 0, some bit 1                      cut short; ignored and counted as
 COMMIT 1, CHECK wrong, reserved bits set, corrupt; ignored, LOAD_ERR[SLOT]
 INDEX at or above the word count, or bit
 at or above the data width
-same SLOT, KIND and INDEX as an entry     duplicate; ignored, LOAD_ERR[SLOT]
-loaded before
+same SLOT, KIND and INDEX as an entry     duplicate; ignored and counted as
+loaded before                             used, no error
 a fifth spare word, or a second column    beyond the spares; ignored,
 with another bit                          LOAD_ERR[SLOT]
 otherwise                                 loaded into the next free spare-word
@@ -1055,10 +1055,13 @@ otherwise                                 loaded into the next free spare-word
 
 ``fuse_rd_req`` is low while por_n is applied, and falls for at least one
 cycle after every ``fuse_rd_valid``.
+
 A column record whose bit is ``D_m`` or above is corrupt, the spare column
-included. In a build with fewer than 16 slots, a record whose SLOT names a
-slot that the table does not build is corrupt and ignored, and it sets no
-LOAD_ERR bit, because that slot has none.
+included. The duplicate test comes before the room test, so a record that
+repeats a loaded word is a duplicate even with all four spare words in use. In
+a build with fewer than 16 slots, a record whose SLOT names a slot that the
+table does not build is corrupt and ignored, and it sets no LOAD_ERR bit,
+because that slot has none.
 
 FUSE_USED is then one more than the index of the highest record that is not
 free. REPAIR_STATUS.LOADING is set from por_n release until the last record
@@ -1112,9 +1115,13 @@ in which case the request falls after exactly 4,096 cycles high. Otherwise it
 ends with PGM_DONE. Each end raises the REPAIR interrupt.
 
 A core reset during a program ends it without a status bit or interrupt. The
-request falls, the record counts as used, and its entry stays not fused. A
-record whose COMMIT bit was not programmed reads as cut short at the next
-load, and a following PROGRAM writes the entry again in a new record.
+request falls, the record counts as used, and its entry stays not fused. The
+macro may still have programmed the bits of the withdrawn request, which the
+block cannot observe, and a request that timed out may have been programmed
+late in the same way. A following PROGRAM writes the entry again in a new
+record. At the next load the first record reads as cut short when its COMMIT
+bit was not programmed, and as a duplicate of the entry's second record when
+it was, so neither sets LOAD_ERR.
 
 por_n during a program clears it with every other flop. ``fuse_pgm_req`` is
 low while por_n is low and stays low after its release until the next
