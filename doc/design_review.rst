@@ -175,6 +175,22 @@ B11   An in-field session whose done came in the     serious  The request is dro
 B12   A merge trusted the analyzer to propose no     minor    A merge that does not fit adds nothing for     ``repair_merge_unfit``, ``a_unfit_keeps``.
       more words than free entries, so surplus words          that memory and raises LOAD_ERR and
       were dropped unchecked.                                 UNREPAIRABLE (interface 13.4).
+B13   A core reset withdrew the COMMIT request of a  serious  The load counts a duplicate committed record   ``repair_core_reset_program`` (a core
+      fuse record after the macro had programmed it,          as used and sets no LOAD_ERR, which also       reset in every cycle of both requests),
+      so the entry stayed not fused, the next                 covers a time-out the macro completed late     ``repair_load_errors``, repair unit bench.
+      PROGRAM wrote it again and every load then              (interface 13.3 and 13.5).
+      took the second record as a duplicate with
+      LOAD_ERR, raising the alarm for good.
+B14   STOPPED and the STOP interrupt came in the     serious  The hold still rises at once, and STOPPED      ``stop_drain_mats``,
+      cycle after the STOP_N-th fail, before the              waits for the sequencer's drain, 7 cycles      ``stop_drain_parallel``,
+      operations issued ahead of the hold had                 after the macro cycle of the last issued       ``stop_at_run_end``, ``stop_drain_plain``,
+      completed, so their fails were counted after            operation, with the token release in the same  fail-capture unit bench,
+      the RESUME and could raise a second stop at             cycle (interface 6.6).                         ``a_stop_after_drain``.
+      once.
+B15   trst_n falling inside the setup and hold       serious  The TAP latches the access on the falling edge TAP unit bench ``tap_trst_update`` and
+      window of the tck edge that ends Update-DR              in Update-DR into por_n flops and posts it one ``a_post_dropped``, top-level
+      could post an access whose address, data and            rising edge later, gated by a synchronized     ``tap_trst_update`` and ``tap_trst_exit2``
+      WRITE bit mixed shifted and held bits.                  trst_n (design notes 11.3).                    (zero delay, README section 5).
 ===== ============================================== ======== ============================================== ==========================================
 
 5. Review of the two-port change
