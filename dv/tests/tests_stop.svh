@@ -92,6 +92,7 @@ bit        stp_end_open;
 bit        stp_run_low;
 longint    stp_done_edge;
 stp_stop_t stp_stops[$];
+int        stp_newest;
 longint    stp_status_edge[$];
 bit [31:0] stp_status_data[$];
 
@@ -140,6 +141,7 @@ task automatic stp_prepare(march_model_t m, int stop_n);
   stp_run_low       = 1'b0;
   stp_done_edge     = -1;
   stp_stops.delete();
+  stp_newest        = 0;
   stp_status_edge.delete();
   stp_status_data.delete();
 endtask
@@ -150,7 +152,7 @@ function automatic void stp_access(int s);
   stp_seen[s]++;
   stp_last_access = stp_edge;
   if (stp_pending) begin
-    stp_stops[stp_stops.size() - 1].late++;
+    stp_stops[stp_newest].late++;
     stp_late_total++;
   end
   if (!stp_tokens) stp_unheld++;
@@ -180,14 +182,14 @@ always @(posedge clk) begin
       stp_rel_last = stp_edge;
     end
     if (pwr_req === 1'b1 && stp_pending) begin
-      if (stp_stops[stp_stops.size() - 1].requests == 0)
-        stp_stops[stp_stops.size() - 1].request_edge = stp_edge;
-      stp_stops[stp_stops.size() - 1].requests++;
+      if (stp_stops[stp_newest].requests == 0)
+        stp_stops[stp_newest].request_edge = stp_edge;
+      stp_stops[stp_newest].requests++;
     end
-    if (pwr_rel === 1'b1 && stp_pending) stp_stops[stp_stops.size() - 1].pending_rel = stp_edge;
+    if (pwr_rel === 1'b1 && stp_pending) stp_stops[stp_newest].pending_rel = stp_edge;
     if (pwr_grant === 1'b1) begin
       stp_tokens = 1'b1;
-      if (stp_pending) stp_stops[stp_stops.size() - 1].grants++;
+      if (stp_pending) stp_stops[stp_newest].grants++;
     end
 
     // STOP interrupt
@@ -209,6 +211,7 @@ always @(posedge clk) begin
       st.tokens      = stp_tokens;
       st.run_done    = (run_done === 1'b1);
       stp_stops.push_back(st);
+      stp_newest = stp_stops.size() - 1;
       stp_pending = 1'b1;
     end
     stp_irq_prev = (irq === 1'b1);
@@ -221,8 +224,8 @@ always @(posedge clk) begin
       if (apb_bus.pwrite === 1'b1 && {apb_bus.paddr[11:2], 2'b00} == SM_REG_CTRL &&
           apb_bus.pstrb[0] === 1'b1 && apb_bus.pwdata[SM_CMD_RESUME] === 1'b1) begin
         if (stp_pending) begin
-          stp_stops[stp_stops.size() - 1].resume_edge   = stp_edge;
-          stp_stops[stp_stops.size() - 1].resume_tokens = stp_tokens;
+          stp_stops[stp_newest].resume_edge   = stp_edge;
+          stp_stops[stp_newest].resume_tokens = stp_tokens;
           stp_pending   = 1'b0;
           stp_new_fails = 0;
           stp_nth_op    = -1;
@@ -357,7 +360,7 @@ task automatic stp_inspect(march_cfg_t c, stp_opts_t o, int number, ref int popp
   run_end = (stp_last_op >= stp_model_last);
   if (run_end) begin
     longint irq_edge;
-    irq_edge = stp_stops[stp_stops.size() - 1].irq_edge;
+    irq_edge = stp_stops[stp_newest].irq_edge;
     while (run_done !== 1'b1 && stp_edge - irq_edge < STP_END_DONE_MAX) @(posedge clk);
     if (run_done !== 1'b1)
       tb_error($sformatf("%s: nothing left to issue, run_done still low %0d edges after irq",
