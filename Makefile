@@ -154,7 +154,10 @@ synth-reduced:
 # tests with the kit's cell models and no delays, and must leave reset with
 # every control output known. rom_four_slot runs the ROM of the four-slot
 # table key-on and in-field and compares its signature with the model's.
-GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000 ecc_backdoor_decode
+# The last three full-size tests cover the fuse program under a core reset,
+# the stop drain and trst_n around the TAP post.
+GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000 ecc_backdoor_decode \
+                    repair_core_reset_program stop_drain_mats tap_trst_update
 GL_REDUCED_TESTS ?= march_rom_par rom_four_slot
 GL_SEED          ?= 1
 

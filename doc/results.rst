@@ -385,17 +385,17 @@ bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0  
 seq        clk   15,986  271,556   +4.667     +0.393    +8.185     +0.156    0   36
 sched      clk   6,438   84,620    +3.920     +0.427    +5.609     +0.175    0   81
 regfile    clk   8,032   112,709   +3.971     +0.376    +5.139     +0.170    0   30
-repair     clk   20,263  240,599   +5.348     +0.479    +8.527     +0.156    0   45
-fail_cap   clk   22,994  365,959   +2.233     +0.456    +4.420     +0.151    0   427
+repair     clk   20,072  240,281   +5.626     +0.499    +8.588     +0.169    0   47
+fail_cap   clk   22,860  364,486   +1.961     +0.513    +4.307     +0.168    0   42
 tengine    clk   7,289   89,726    +3.644     +0.397    +5.012     +0.167    0   29
 access     clk   4,335   43,809    +3.787     +0.449    +5.062     +0.195    0   27
 apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
-tap        tck   538     7,856     +10.907    +0.472    +11.535    +0.180    0   75
-tap_cdc    clk   890     13,969    +9.166     +0.452    +10.051    +0.205    0   244
-           tck                     +40.648    +0.729    +42.166    +0.188
+tap        tck   813     12,906    +10.441    +0.378    +11.340    +0.203    0   27
+tap_cdc    clk   855     13,873    +9.148     +0.405    +10.043    +0.182    0   29
+           tck                     +40.158    +0.731    +41.947    +0.179
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   108,025 1,587,530 +0.590     +0.486    +2.249     +0.115    0   249
-           tck                     +14.326    +0.783    +14.756    +0.211
+top4       clk   108,876 1,600,030 +0.540     +0.374    +2.232     +0.097    0   234
+           tck                     +14.152    +0.275    +14.693    +0.190
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -406,9 +406,10 @@ parasitics take part of that margin back.
 
 The rows ``collar0``, ``collar2``, ``collar6`` and ``collar7`` were last laid
 out after the decoder change of section 16 (section 16.3). The rows
-``top4``, ``tengine``, ``repair``, ``access``, ``regfile`` and ``seq`` were
-last laid out on the RTL of section 17, and the table gives those runs
-(section 17.1). Before that, the collar rows, the access manager and the whole block were
+``tengine``, ``access``, ``regfile`` and ``seq`` were last laid out on the
+RTL of section 17 (section 17.1). The rows ``top4``, ``repair``,
+``fail_cap``, ``tap`` and ``tap_cdc`` were last laid out on the RTL of the
+repairs of section 18, and the table gives those runs. Before that, the collar rows, the access manager and the whole block were
 laid out on the final RTL by four ``make pnr`` runs, at most two side by side, on a
 machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 ``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
@@ -1785,3 +1786,143 @@ Verilator builds of ``make coverage``  16         1,204 s
 Verilator runs of ``make coverage``    355        4,178 s
 ====================================== ========== ========
 
+
+18. Repairs of the fuse load, the stop and the TAP post
+=======================================================
+
+18.1 Changes and tests
+----------------------
+
+Three defects of the RTL were repaired together, each with the tests that
+the following table names. Design review rows B13 to B15 give the failing
+cases. Each new top-level test failed on the RTL before its repair, except
+the TAP tests, which pass there as well, because a zero-delay simulation
+cannot show the setup and hold window of a tck edge (README, section 5).
+
+============ ============================== ==========================================
+Repair       RTL                            New tests
+============ ============================== ==========================================
+Fuse load    ``sm_repair_fuse.v``: a        ``repair_core_reset_program`` (a core
+             duplicate committed record     reset in every cycle of both program
+             counts as used with no         requests, in three macro behaviours),
+             LOAD_ERR (interface 13.3)      repair unit tests ``repair_load_duplicate``,
+                                            ``repair_program_reset`` and
+                                            ``repair_program_late_commit``
+Stop drain   ``sm_fail_cap.v``: STOPPED     ``stop_drain_mats``,
+             waits for the sequencer's      ``stop_drain_parallel``,
+             idle after the stop hold       ``stop_at_run_end``, ``stop_drain_plain``
+             (interface 6.6)                (plain bench), three fail-capture unit
+                                            tests, ``a_stop_after_drain`` in two
+                                            checkers
+TAP post     ``sm_tap.v``,                  TAP unit tests ``tap_trst_update`` and
+             ``sm_tap_cdc.v``: a por_n      ``tap_status_flag``, ``a_post_dropped``
+             update stage posts one tck     and ``a_flag_over_clear``, top-level
+             edge later, gated by a         ``tap_trst_update`` and ``tap_trst_exit2``
+             synchronized trst_n
+             (interface 16.2)
+============ ============================== ==========================================
+
+The tests of each repair were written from the interface alone. The older
+tests that the repairs changed are ``repair_load_errors`` (its duplicate
+record now sets no LOAD_ERR), ``bira_model_cases``, ``repair_load``,
+``sched_stop_tokens``, ``dual_stop_release`` and the stop handling of the
+random March runs and ``cov_fifo_clr_resume``, whose checks had allowed
+operations after STOPPED.
+
+18.2 Synthesis
+--------------
+
+``make synth`` and ``make synth-reduced`` were run on the repaired RTL, and
+``make synth`` on the RTL before the repairs (commit 083d106) again, which
+gave exactly the figures of section 17.1. The following table lists the
+figures, with slacks in nanoseconds.
+
+=============================== ============ ============
+Figure                          Full size    Four slots
+=============================== ============ ============
+Cells                           260,892      82,111
+Registers                       37,354       13,621
+Cell area, um2                  3,904,173    1,300,536
+clk setup, plain                +0.227       +0.387
+clk setup, estimate             -0.160       +0.030
+tck setup, plain                +14.788      +14.791
+tck setup, estimate             met          met
+=============================== ============ ============
+
+The full-size build misses the clock by the synthesis tool's estimate of
+layout wires, so ``make synth`` fails. The worst paths of the estimate are
+read flags and read data of ECC slots from their macro data (``func_corr[7]``
+from ``mem_rdata``), which none of the repairs touches. The synthesis of the
+same settings on the RTL before the repairs met it by +0.278 ns, so the
+estimate of these paths moves with changes elsewhere in the block. Two
+further aims were tried on the repaired RTL, as the following table shows,
+and none met the estimate. The make targets keep the aim of 98 %.
+
+========= ============= ===============
+Aim       clk, plain    clk, estimate
+========= ============= ===============
+98 %      +0.227        -0.160
+97 %      +0.378        -0.060
+96 %      +0.244        -0.170
+========= ============= ===============
+
+18.3 Layout
+-----------
+
+``make pnr PNR_UNITS="tap tap_cdc fail_cap repair top4" PNR_CORES=4`` laid
+out every row whose RTL the repairs changed, and the whole block. Every row
+passed every check, the equivalence of its routed netlist included, in 379 s
+of wall time, and section 8's table gives their figures. ``top4`` met clk
+setup by +0.540 ns and hold by +0.097 ns, and tck by +14.152 ns and +0.190
+ns. The TAP's new falling-edge stages add half-period tck paths, and
+``tap`` met tck setup by +10.441 ns.
+
+18.4 Gate-level run
+-------------------
+
+``make gl-sim`` ran its six tests on the netlists of section 18.2, built
+with the estimate reported and not checked (``SYN_ESTIMATE=report``), and all
+six passed with no unknown control output after reset. The new tests
+``repair_core_reset_program``, ``stop_drain_mats`` and ``tap_trst_update``
+were then run on the same full-size netlist and passed with no unknown
+control output, in 30 s, 2 s and 187 s, the last over 240,314 clk and 59,889
+tck cycles. They joined the full-size tests of ``make gl-sim``.
+
+18.5 Mutation
+-------------
+
+Six rows, M106 to M111, were drawn by ``dv/mutants/draw.py`` with seed
+20261223 from the lines changed since commit 083d106 in
+``rtl/sm_repair_fuse.v``, ``rtl/sm_fail_cap.v``, ``rtl/sm_tap.v`` and
+``rtl/sm_tap_cdc.v`` (option ``--since``). The changed line of the fuse
+load holds no candidate, because it is a wire declaration, which the script
+skips. That line was put back to its old text in a copy of the RTL as a
+probe, and ``repair_load_duplicate``, ``repair_program_reset`` and both seeds
+of ``repair_core_reset_program`` failed. The TAP rows name tests of the TAP
+bench that exercise the changed logic, in place of the first test the
+script gave them. The new rows ended as the following table shows.
+
+====== ======================== ================ ===================== ==========
+Row    Line                     Operator         Test                  Result
+====== ======================== ================ ===================== ==========
+M106   ``sm_tap.v:212``         stuck_reset      ``tap_trst_update``   equivalent
+M107   ``sm_tap_cdc.v:150``     stuck_reset      ``tap_status_flag``   equivalent
+M108   ``sm_fail_cap.v:455``    swap_logic       ``fail_cap_seed1``    killed
+M109   ``sm_fail_cap.v:495``    drop_term        ``fail_cap_seed1``    killed
+M110   ``sm_tap.v:273``         drop_term        ``tap_trst_update``   killed
+M111   ``sm_tap.v:277``         drop_term        ``tap_trst_update``   killed
+====== ======================== ================ ===================== ==========
+
+M106 and M107 passed all 26 runs of the TAP bench. Both are reset values
+that differ only before the first tck edge after a reset, when neither a
+post nor a STATUS clear can occur. Each has a miter proof from reset in
+``dv/mutants/equiv``, with the clocks and resets free, and each proof failed
+when the faulted copy also carried a fault that reaches a port. ``make
+mutants-equiv`` proved all seven listed rows in 288 s. The nine earlier rows
+on these files (M013, M027, M035, M036, M039, M042, M044, M048 and M051)
+were killed again on the repaired RTL. Rows M042 and M048 keep their
+operator on the lines that now hold their logic, whose text the TAP repair
+changed: M042 inverts the delayed STATUS clear, and M048 drops the
+instruction term of the STATUS capture, which has moved into the update
+stage. M108 to M111 joined ``dv/mutants/ci.list``, which now holds 94 rows.
+The table holds 103 rows: 94 killed, 7 proved equivalent and 2 waived.
