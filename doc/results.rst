@@ -1926,3 +1926,14 @@ changed: M042 inverts the delayed STATUS clear, and M048 drops the
 instruction term of the STATUS capture, which has moved into the update
 stage. M108 to M111 joined ``dv/mutants/ci.list``, which now holds 94 rows.
 The table holds 103 rows: 94 killed, 7 proved equivalent and 2 waived.
+
+18.6 Coverage and CI run
+------------------------
+
+``make coverage JOBS=7`` on the repaired RTL passed 372 runs in 1,056 s of
+wall time and gave line and branch coverage of 100.0 % over 48 RTL files,
+2,816 of 2,816 lines and 1,243 of 1,243 branches with six points excluded,
+and 264 of 264 cover points. A first run stopped at the Verilator builds of
+the top-level and table benches, which refused an increment of a queue
+element indexed by the queue's own size in the new stop tests, and the
+tests were mended before this run.
