@@ -1937,3 +1937,17 @@ and 264 of 264 cover points. A first run stopped at the Verilator builds of
 the top-level and table benches, which refused an increment of a queue
 element indexed by the queue's own size in the new stop tests, and the
 tests were mended before this run.
+
+``bash .ci/run`` then passed on a clean clone of commit 8ba3dcd with an
+empty HOME, on 8 cores with no other work on the machine, in 1,894 s: ``make
+lint elab formal mutants-equiv`` 134 s and ``make test mutants-ci coverage``
+1,760 s. It gave ``make test`` 410 passed and 0 failed, 372 passing coverage
+runs with line and branch coverage of 100.0 % and 264 of 264 cover points,
+94 of 94 CI mutants killed and seven rows proved equivalent, and every proof
+as expected. The later commits change documents only. The new tests and
+proofs add about 400 s of CPU time to the run, read from its results: about
+210 s in ``make test`` (``tap_trst_update``, ``repair_core_reset_program``
+and ``tap_trst_exit2`` are the longest, at 36, 35 and 21 s), about 135 s in
+``make coverage`` and about 55 s in the two new proofs. No 2-core run was
+made, and from the 2-core figure of section 17.3 and these 400 s a 2-core
+run is estimated at about 5,900 s, against the target of under 6,000 s.
