@@ -22,6 +22,7 @@
 `include "tests_ecc_mission.svh"
 `include "tests_ecc_march.svh"
 `include "tests_ecc_infield.svh"
+`include "tests_ecc_sources.svh"
 `include "tests_ecc_encfail.svh"
 `include "tests_ecc_tap.svh"
 `include "tests_rom.svh"
@@ -51,6 +52,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ecc_mission_test(name, found);
   if (!found) run_ecc_march_test(name, found);
   if (!found) run_ecc_infield_test(name, found);
+  if (!found) run_ecc_sources_test(name, found);
   if (!found) run_ecc_encfail_test(name, found);
   if (!found) run_ecc_tap_test(name, found);
   if (!found) run_rom_test(name, found);
