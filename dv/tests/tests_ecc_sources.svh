@@ -6,16 +6,17 @@
 // Words, sources and error classes
 // ============================================================================
 // Words 0 to 39 are the ones the engine takes in flight, 44 to 59 are read
-// from the macro only, and 60 to 63 are spare words. Each word holds a
-// codeword of one error class, and the macro word under a spare word holds
-// another codeword, which no read may return.
+// from the macro only, and 61 to 63 are spare words. The fourth spare word
+// lies among the words the engine takes. Each word holds a codeword of one
+// error class, and the macro word under a spare word holds another
+// codeword, which no read may return.
 localparam int ESRC_FLIGHT_WORDS = 40;
 localparam int ESRC_RUN_WORDS    = 32;     // words tested before ABORT
 localparam int ESRC_MACRO_LO     = 44;
 localparam int ESRC_MACRO_WORDS  = 16;
-localparam int ESRC_SPARE_LO     = 60;
+localparam int ESRC_SPARE_LO     = 61;
 localparam int ESRC_SPARES       = 4;
-localparam int ESRC_WORDS        = ESRC_SPARE_LO + ESRC_SPARES;
+localparam int ESRC_WORDS        = 64;
 
 localparam int ESRC_CLEAN        = 0;
 localparam int ESRC_DATA         = 1;      // one data bit flipped
@@ -28,7 +29,8 @@ localparam int ESRC_MACRO        = 0;
 localparam int ESRC_SPARE        = 1;
 localparam int ESRC_FLIGHT       = 2;      // the word in flight
 localparam int ESRC_IDLE         = 3;      // a flight word read outside its flight
-localparam int ESRC_SOURCES      = 4;
+localparam int ESRC_SPARE_FLIGHT = 4;      // the spare word in flight
+localparam int ESRC_SOURCES      = 5;
 
 // flag outcome of a read: none, corrected, uncorrectable
 localparam int ESRC_FLAGS        = 3;
@@ -54,6 +56,7 @@ typedef struct {
 
 esrc_word_t         esrc_words[S][int];       // what a read of each address decodes
 bit [SM_PHYS_W-1:0] esrc_cells[S][int];       // physical macro word of each address
+int                 esrc_spares[S][ESRC_SPARES];
 esrc_read_t         esrc_pending[S][2][$];
 bit [15:0]          esrc_feed;
 bit [15:0]          esrc_check;
@@ -71,6 +74,7 @@ bit [15:0]          esrc_uncorr_seen;
 int                 esrc_reads[S][2][ESRC_SOURCES][ESRC_KINDS];
 int                 esrc_switch[S][2][ESRC_FLAGS][ESRC_FLAGS];
 int                 esrc_pair[S][ESRC_SOURCES][ESRC_SOURCES];
+int                 esrc_spare_late[S][2];    // spare word in flight read after its CPL
 longint             esrc_last_t[S][2];
 int                 esrc_last_source[S][2];
 int                 esrc_last_flag[S][2];
@@ -89,7 +93,8 @@ function automatic string esrc_source_name(int source);
     ESRC_MACRO:  return "macro";
     ESRC_SPARE:  return "spare";
     ESRC_FLIGHT: return "in flight";
-    default:     return "flight word, idle";
+    ESRC_IDLE:   return "flight word, idle";
+    default:     return "spare in flight";
   endcase
 endfunction
 
@@ -211,6 +216,24 @@ endfunction
 // A read held by an engine take is picked three cycles ahead of its take.
 // Once CHECK is past, the RESTORE may reach the macro first, so the word
 // after is picked half of the time, which also reads it in its ARM + 1.
+// The spare word among the flight words is read half of the time while it
+// is in flight
+function automatic int esrc_pick_spare(int s);
+  int choices[$];
+  if (esrc_in_run[s] && te_step[s] != 0 && te_word_addr[s] == esrc_spares[s][0] &&
+      $urandom_range(1))
+    return esrc_spares[s][0];
+  foreach (esrc_spares[s][n])
+    if (esrc_kinds[esrc_words[s][esrc_spares[s][n]].kind]) choices.push_back(esrc_spares[s][n]);
+  if (choices.size() == 0) return esrc_spares[s][0];
+  return choices[$urandom_range(choices.size() - 1)];
+endfunction
+
+function automatic bit esrc_is_spare(int s, int addr);
+  foreach (esrc_spares[s][n]) if (esrc_spares[s][n] == addr) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic int esrc_flight_word(int s);
   int addr;
   if (esrc_in_run[s]) begin
@@ -234,7 +257,7 @@ function automatic void esrc_push(int s, bit port_b);
   r.anytime = 1'b0;
   case (source)
     ESRC_MACRO: r.addr = esrc_pick(s, ESRC_MACRO_LO, ESRC_MACRO_WORDS);
-    ESRC_SPARE: r.addr = esrc_pick(s, ESRC_SPARE_LO, ESRC_SPARES);
+    ESRC_SPARE: r.addr = esrc_pick_spare(s);
     default:    r.addr = esrc_flight_word(s);
   endcase
   owner[s].directed.push_back(r);
@@ -247,15 +270,20 @@ endfunction
 // cycle are stable. A read taken in cycle t is due in cycle t+L with the
 // decode of its address, and flags appear in no other cycle.
 function automatic int esrc_source_of(int s, int addr);
-  if (addr >= ESRC_SPARE_LO) return ESRC_SPARE;
+  bit flight;
+  flight = te_mon_en && te_step[s] != 0 && addr == te_word_addr[s];
+  if (esrc_is_spare(s, addr)) return flight ? ESRC_SPARE_FLIGHT : ESRC_SPARE;
   if (addr >= ESRC_MACRO_LO) return ESRC_MACRO;
-  if (te_mon_en && te_step[s] != 0 && addr == te_word_addr[s]) return ESRC_FLIGHT;
-  return ESRC_IDLE;
+  return flight ? ESRC_FLIGHT : ESRC_IDLE;
 endfunction
 
 // A flight word read outside its flight is a macro read
 function automatic int esrc_group(int source);
-  return (source == ESRC_IDLE) ? ESRC_MACRO : source;
+  case (source)
+    ESRC_IDLE:         return ESRC_MACRO;
+    ESRC_SPARE_FLIGHT: return ESRC_FLIGHT;
+    default:           return source;
+  endcase
 endfunction
 
 function automatic int esrc_flag(esrc_word_t w);
@@ -337,6 +365,7 @@ function automatic int esrc_port(int s, bit port_b);
 
   // coverage: source and class, flag change across a switch of source
   esrc_reads[s][port_b][r.source][r.word.kind]++;
+  if (r.source == ESRC_SPARE_FLIGHT && te_step[s] >= 2) esrc_spare_late[s][port_b]++;
   if (esrc_last_t[s][port_b] == esrc_cycle - 1 &&
       esrc_group(esrc_last_source[s][port_b]) != esrc_group(r.source))
     esrc_switch[s][port_b][esrc_last_flag[s][port_b]][esrc_flag(r.word)]++;
@@ -369,6 +398,7 @@ function automatic void esrc_cover_clear();
   foreach (esrc_reads[s, p, x, k]) esrc_reads[s][p][x][k] = 0;
   foreach (esrc_switch[s, p, a, b]) esrc_switch[s][p][a][b] = 0;
   foreach (esrc_pair[s, a, b]) esrc_pair[s][a][b] = 0;
+  foreach (esrc_spare_late[s, p]) esrc_spare_late[s][p] = 0;
   foreach (esrc_last_t[s, p]) begin
     esrc_last_t[s][p]      = -10;
     esrc_last_source[s][p] = ESRC_MACRO;
@@ -393,8 +423,10 @@ task automatic esrc_setup(ref int slots[$]);
       fuse.preload(record, fuse_record(s, 1'b1, mission_col[s]));
       record++;
     end
+    esrc_spares[s][0] = 4 + $urandom_range(ESRC_RUN_WORDS - 8);
+    for (int n = 1; n < ESRC_SPARES; n++) esrc_spares[s][n] = ESRC_SPARE_LO + n - 1;
     for (int n = 0; n < ESRC_SPARES; n++) begin
-      fuse.preload(record, fuse_record(s, 1'b0, ESRC_SPARE_LO + n));
+      fuse.preload(record, fuse_record(s, 1'b0, esrc_spares[s][n]));
       record++;
     end
   end
@@ -417,7 +449,7 @@ task automatic esrc_setup(ref int slots[$]);
     shift = $urandom_range(ESRC_KINDS - 1);
     enter_test_mode(s);
     for (int n = 0; n < ESRC_SPARES; n++) begin
-      int         a = ESRC_SPARE_LO + n;
+      int         a = esrc_spares[s][n];
       esrc_word_t under;
       esrc_words[s][a] = esrc_make(s, (n + shift) % ESRC_KINDS);
       backdoor_write(s, a, 72'(esrc_words[s][a].codeword), 9'h1FF, 1'b0,
@@ -438,8 +470,8 @@ task automatic esrc_setup(ref int slots[$]);
     wait_status_bit(8, 1'b0, 200, $sformatf("mem%0d test mode off", s));
     owner[s].forget();
     owner[s].reset_counters();
-    $display("ECC sources: mem%0d column %0d, spare words %0d to %0d", s, mission_col[s],
-             ESRC_SPARE_LO, ESRC_SPARE_LO + ESRC_SPARES - 1);
+    $display("ECC sources: mem%0d column %0d, spare words %0d and %0d to %0d", s,
+             mission_col[s], esrc_spares[s][0], ESRC_SPARE_LO, ESRC_SPARE_LO + ESRC_SPARES - 2);
   end
 endtask
 
@@ -561,6 +593,16 @@ task automatic esrc_run(int s, int port, int n, int w, int rotate);
            $sformatf("%s: %0d restores checked against the record model, %0d words", what,
                      te_flight_words, te_words_seen[s]));
   esrc_sticky(slots, slots, what);
+
+  // CPL and RESTORE of the spare word also write the macro word under it
+  if (te_words_seen[s] > esrc_spares[s][0]) begin
+    bit [SM_PHYS_W-1:0] full;
+    int                 a;
+    a    = esrc_spares[s][0];
+    full = mission_steer(s, SM_PHYS_W'(slot_data_mask(s)));
+    esrc_cells[s][a] = (mission_steer(s, SM_PHYS_W'(esrc_words[s][a].codeword)) & full) |
+                       (esrc_cells[s][a] & ~full);
+  end
   tb_note($sformatf("%s: %0d words, %0d reads checked so far", what, te_words_seen[s],
                     esrc_taken));
   te_owners_default('1);
@@ -606,16 +648,20 @@ task automatic esrc_cover_check(int s);
         if (esrc_reads[s][p][x][k] == 0)
           tb_error($sformatf("mem%0d port %s: no %s read of a %s word", s, port,
                              esrc_source_name(x), esrc_kind_name(k)));
+    tb_check(esrc_spare_late[s][p] > 0,
+             $sformatf("mem%0d port %s: no read of the spare word in flight after its CPL", s,
+                       port));
     for (int a = 0; a < ESRC_FLAGS; a++)
       for (int b = 0; b < ESRC_FLAGS; b++)
         if (a != b && esrc_switch[s][p][a][b] == 0)
           tb_error($sformatf("mem%0d port %s: no switch of source from a read %s to one %s in the next cycle",
                              s, port, esrc_flag_name(a), esrc_flag_name(b)));
-    $display("mem%0d port %s reads by source and class: macro %0d %0d %0d %0d, spare %0d %0d %0d %0d, in flight %0d %0d %0d %0d",
-             s, port, esrc_reads[s][p][0][0], esrc_reads[s][p][0][1], esrc_reads[s][p][0][2],
-             esrc_reads[s][p][0][3], esrc_reads[s][p][1][0], esrc_reads[s][p][1][1],
-             esrc_reads[s][p][1][2], esrc_reads[s][p][1][3], esrc_reads[s][p][2][0],
-             esrc_reads[s][p][2][1], esrc_reads[s][p][2][2], esrc_reads[s][p][2][3]);
+    $display("mem%0d port %s spare word in flight read %0d times after its CPL", s, port,
+             esrc_spare_late[s][p]);
+    for (int x = 0; x < ESRC_SOURCES; x++)
+      $display("mem%0d port %s %s reads by class: %5d %5d %5d %5d", s, port,
+               march_pad(esrc_source_name(x), 18), esrc_reads[s][p][x][0],
+               esrc_reads[s][p][x][1], esrc_reads[s][p][x][2], esrc_reads[s][p][x][3]);
   end
   if (!slot_two_port(s)) return;
   for (int a = ESRC_MACRO; a <= ESRC_FLIGHT; a++)
@@ -641,7 +687,8 @@ task automatic esrc_contents(ref int slots[$]);
                              esrc_cells[s][a]));
       end
     enter_test_mode(s);
-    for (int a = ESRC_SPARE_LO; a < ESRC_SPARE_LO + ESRC_SPARES; a++) begin
+    foreach (esrc_spares[s][n]) begin
+      int a = esrc_spares[s][n];
       backdoor_read(s, a, seen, 1'b0, $sformatf("mem%0d raw read of spare word %0d", s, a));
       tb_check(seen == 72'(esrc_words[s][a].codeword),
                $sformatf("mem%0d spare word %0d reads %h raw after the runs, written %h", s, a,
