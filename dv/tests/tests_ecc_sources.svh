@@ -709,6 +709,11 @@ task automatic ecc_source_switch();
   int slots[$];
   ecc_slot_list(slots);
   tb_check(slots.size() > 0, "no ECC slot in this table");
+  foreach (slots[i])
+    if (slot_words(slots[i]) < ESRC_WORDS) begin
+      tb_error($sformatf("mem%0d has fewer than %0d words", slots[i], ESRC_WORDS));
+      return;
+    end
   esrc_errors = 0;
   esrc_taken  = 0;
   esrc_cover_clear();
@@ -718,8 +723,6 @@ task automatic ecc_source_switch();
 
   foreach (slots[i]) begin
     int s = slots[i];
-    tb_check(slot_words(s) >= ESRC_WORDS, $sformatf("mem%0d has fewer than %0d words", s,
-                                                    ESRC_WORDS));
     te_cover_clear();
     if (slot_two_port(s)) begin
       esrc_run(s, SM_TE_PORT_A, 16, 16, 1);
