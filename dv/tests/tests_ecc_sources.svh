@@ -213,9 +213,6 @@ function automatic int esrc_pick(int s, int lo, int count);
   return choices[$urandom_range(choices.size() - 1)];
 endfunction
 
-// A read held by an engine take is picked three cycles ahead of its take.
-// Once CHECK is past, the RESTORE may reach the macro first, so the word
-// after is picked half of the time, which also reads it in its ARM + 1.
 // The spare word among the flight words is read half of the time while it
 // is in flight
 function automatic int esrc_pick_spare(int s);
@@ -234,6 +231,9 @@ function automatic bit esrc_is_spare(int s, int addr);
   return 1'b0;
 endfunction
 
+// A read held by an engine take is picked three cycles ahead of its take.
+// Once CHECK is past, the RESTORE may reach the macro first, so the word
+// after is picked half of the time, which also reads it in its ARM + 1.
 function automatic int esrc_flight_word(int s);
   int addr;
   if (esrc_in_run[s]) begin
