@@ -265,6 +265,7 @@ module fv_ecc #(
   always @* begin
     p5_enc_code : assert (fv_enc_code[WIDTH-1:0] == fv_enc_expected);
     p5_dec_data : assert (fv_dec_data[DATA_BITS-1:0] == fv_expected_data);
+    p5_dec_upper : assert ((fv_dec_data >> DATA_BITS) == 72'd0);
     p5_dec_corr : assert (fv_dec_corr == fv_expected_corr);
     p5_dec_uncorr : assert (fv_dec_uncorr == fv_expected_uncorr);
   end
