@@ -38,6 +38,9 @@ package sm_tb_mem_pkg;
     longint      last_write_cycle;
     int unsigned bad_accesses;        // X enables or out-of-range addresses
 
+    // read data pins above the spare column, which have no cells
+    phys_word_t  above_width;
+
     function new(int slot);
       this.slot     = slot;
       this.words    = slot_words(slot);
@@ -202,7 +205,7 @@ package sm_tb_mem_pkg;
       decay(target);
       value = stuck(target, cells[target]);
       if (port_b) foreach (b_read[i]) value[b_read[i].bit_idx] = b_read[i].value;
-      return value;
+      return value | (above_width & ~slot_phys_mask(slot));
     endfunction
 
     function void write(int addr, phys_word_t data, phys_word_t mask, bit port_b = 1'b0);
