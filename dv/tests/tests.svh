@@ -24,6 +24,7 @@
 `include "tests_ecc_infield.svh"
 `include "tests_ecc_encfail.svh"
 `include "tests_ecc_tap.svh"
+`include "tests_ecc_sweep.svh"
 `include "tests_rom.svh"
 `include "tests_rom_te.svh"
 `include "tests_rom_regs.svh"
@@ -53,6 +54,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ecc_infield_test(name, found);
   if (!found) run_ecc_encfail_test(name, found);
   if (!found) run_ecc_tap_test(name, found);
+  if (!found) run_ecc_sweep_test(name, found);
   if (!found) run_rom_test(name, found);
   if (!found) run_rom_te_test(name, found);
   if (!found) run_rom_regs_test(name, found);
