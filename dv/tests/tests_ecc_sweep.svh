@@ -9,8 +9,7 @@ typedef struct {
   bit [SM_DATA_W-1:0] data;
   bit                 corr;
   bit                 uncorr;
-  int                 flip0;
-  int                 flip1;
+  bit [SM_PHYS_W-1:0] flips;     // logical bits inverted in the macro word
 } sweep_word_t;
 
 typedef struct {
@@ -29,6 +28,7 @@ localparam string SWEEP_LABELS[SWEEP_REPAIRS] = '{
 sweep_word_t sweep_words[S][int];
 int          sweep_mid_col[S];
 int          sweep_check_col[S];
+int          sweep_pairs[S];          // double errors of the last fill
 int unsigned sweep_same_row;          // double errors sharing a row of the code
 int unsigned sweep_other_row;
 
@@ -45,6 +45,7 @@ int unsigned sweep_streak[S][2];      // cycles in a row with a read taken
 int unsigned sweep_streak_max[S][2];
 int unsigned sweep_both[S];           // cycles in a row with reads on both ports
 int unsigned sweep_both_max[S];
+int unsigned sweep_above[S];          // macro reads with pins above the spare column set
 int unsigned sweep_errors;
 
 function automatic void sweep_error(string msg);
@@ -62,9 +63,9 @@ function automatic void sweep_valid(int s, string port, int addr, logic [SM_DATA
   end
   w = sweep_words[s][addr];
   if (rdata !== w.data || {uncorr, corr} !== {w.uncorr, w.corr})
-    sweep_error($sformatf("mem%0d port %s word %0d (flips %0d %0d, column %0d): data %h flags %b%b, expected %h flags %b%b",
-                          s, port, addr, w.flip0, w.flip1, mission_col[s], rdata, uncorr, corr,
-                          w.data, w.uncorr, w.corr));
+    sweep_error($sformatf("mem%0d port %s word %0d (flips %h, column %0d): data %h flags %b%b, expected %h flags %b%b",
+                          s, port, addr, w.flips, mission_col[s], rdata, uncorr, corr, w.data,
+                          w.uncorr, w.corr));
 endfunction
 
 function automatic bit sweep_port(int s, bit port_b, logic req, logic ready, logic we,
@@ -118,6 +119,7 @@ always @(negedge clk) begin
       bit taken_a;
       bit taken_b;
       if (!slot_ecc(s)) continue;
+      if ((mem_rdata[s*SM_PHYS_W+:SM_PHYS_W] & ~slot_phys_mask(s)) != '0) sweep_above[s]++;
       taken_a = sweep_port(s, 1'b0, func_req[s], func_ready[s], func_we[s],
                            func_addr[s*SM_ADDR_W+:SM_ADDR_W], func_rvalid[s],
                            func_rdata[s*SM_DATA_W+:SM_DATA_W], func_corr[s], func_uncorr[s]);
@@ -156,50 +158,121 @@ function automatic int sweep_column(int s, int repair);
   endcase
 endfunction
 
-// The codeword of data with logical bits flip0 and flip1 inverted (-1 for
-// none), steered around the slot's column into the macro word. The unused
-// physical bit (the repaired column, or the spare column without one) takes
-// the given value. The expected read comes from the flips alone: no flip
-// reads clean, one is corrected back to the data, two are uncorrectable
-// with the data bits as stored. The reference decode must agree.
-function automatic void sweep_place(int s, int addr, bit [SM_DATA_W-1:0] data, int flip0,
-                                    int flip1, bit unused);
-  int                 k       = slot_data_bits(s);
-  int                 spare   = (mission_col[s] >= 0) ? mission_col[s] : slot_width(s);
-  bit [SM_PHYS_W-1:0] logical = mission_codeword(s, data);
+// The codeword of data with the logical bits of flips inverted, steered
+// around the slot's column into the macro word. The unused physical bit
+// (the repaired column, or the spare column without one) takes the given
+// value.
+function automatic void sweep_store(int s, int addr, bit [SM_DATA_W-1:0] data,
+                                    bit [SM_PHYS_W-1:0] flips, bit unused);
+  int                 spare = (mission_col[s] >= 0) ? mission_col[s] : slot_width(s);
   bit [SM_PHYS_W-1:0] phys;
-  sweep_word_t        w;
-  ecc_result_t        result;
-
-  if (flip0 >= 0) logical[flip0] = ~logical[flip0];
-  if (flip1 >= 0) logical[flip1] = ~logical[flip1];
-  phys        = SM_PHYS_W'(mission_steer(s, logical));
+  phys        = SM_PHYS_W'(mission_steer(s, mission_codeword(s, data) ^ flips));
   phys[spare] = unused;
   mem[s].poke(addr, phys);
+endfunction
 
-  w.data   = data & slot_func_mask(s);
-  w.flip0  = flip0;
-  w.flip1  = flip1;
-  w.corr   = (flip0 >= 0) != (flip1 >= 0);
-  w.uncorr = (flip0 >= 0) && (flip1 >= 0);
-  if (w.uncorr) begin
-    if (flip0 < k) w.data[flip0] = ~w.data[flip0];
-    if (flip1 < k) w.data[flip1] = ~w.data[flip1];
-  end
+// Expected read of a stored word, which the reference decode of the macro
+// word must give as well
+function automatic void sweep_expect(int s, int addr, sweep_word_t w);
+  ecc_result_t result;
   sweep_words[s][addr] = w;
-
   result = ecc_decode(slot_width(s), ecc_word_t'(mission_unsteer(s, mem[s].peek(addr))));
   if (SM_DATA_W'(result.data) != w.data || result.corrected != w.corr ||
       result.uncorrectable != w.uncorr)
-    tb_error($sformatf("mem%0d word %0d flips %0d %0d: the reference decodes %h %b%b, the sweep expects %h %b%b",
-                       s, addr, flip0, flip1, result.data, result.uncorrectable,
-                       result.corrected, w.data, w.uncorr, w.corr));
+    tb_error($sformatf("mem%0d word %0d flips %h: the reference decodes %h %b%b, the sweep expects %h %b%b",
+                       s, addr, w.flips, result.data, result.uncorrectable, result.corrected,
+                       w.data, w.uncorr, w.corr));
+endfunction
+
+// Logical bits flip0 and flip1 inverted (-1 for none). The expected read
+// comes from the flips alone: no flip reads clean, one is corrected back to
+// the data, two are uncorrectable with the data bits as stored.
+function automatic void sweep_place(int s, int addr, bit [SM_DATA_W-1:0] data, int flip0,
+                                    int flip1, bit unused);
+  bit [SM_PHYS_W-1:0] flips = '0;
+  sweep_word_t        w;
+
+  if (flip0 >= 0) flips[flip0] = 1'b1;
+  if (flip1 >= 0) flips[flip1] = 1'b1;
+  sweep_store(s, addr, data, flips, unused);
+  w.data   = data & slot_func_mask(s);
+  w.flips  = flips;
+  w.corr   = (flip0 >= 0) != (flip1 >= 0);
+  w.uncorr = (flip0 >= 0) && (flip1 >= 0);
+  if (w.uncorr) w.data ^= SM_DATA_W'(flips) & slot_func_mask(s);
+  sweep_expect(s, addr, w);
+endfunction
+
+// A word whose syndrome is the given value, from check-bit flips and, when
+// flip is 0 or more, that data bit inverted as well. The expected read is
+// the row of the decode table for that syndrome.
+function automatic void sweep_place_syndrome(int s, int addr, bit [SM_DATA_W-1:0] data,
+                                             int syndrome, int flip, bit unused);
+  int                 width  = slot_width(s);
+  int                 k      = slot_data_bits(s);
+  int                 checks = syndrome;
+  bit [SM_PHYS_W-1:0] flips  = '0;
+  sweep_word_t        w;
+
+  if (flip >= 0) begin
+    flips[flip] = 1'b1;
+    checks ^= int'(ecc_column(width, flip));
+  end
+  for (int i = 0; i < slot_check_bits(s); i++) flips[k+i] = checks[i];
+  sweep_store(s, addr, data, flips, unused);
+
+  w.data   = (data ^ SM_DATA_W'(flips)) & slot_func_mask(s);
+  w.flips  = flips;
+  w.corr   = 1'b0;
+  w.uncorr = 1'b0;
+  if (syndrome != 0) begin
+    for (int j = 0; j < k; j++)
+      if (int'(ecc_column(width, j)) == syndrome) begin
+        w.data[j] = ~w.data[j];
+        w.corr    = 1'b1;
+      end
+    if ($countones(syndrome) == 1) w.corr = 1'b1;
+    w.uncorr = !w.corr;
+  end
+  sweep_expect(s, addr, w);
+endfunction
+
+// Every syndrome value once, zero first, half of them with a data bit
+// inverted besides the check bits, then clean words where the slot has room
+function automatic void sweep_fill_syndromes(int s, ref int clean[$], ref int faulty[$]);
+  int values = 1 << slot_check_bits(s);
+  int extra  = slot_words(s) - values;
+  int base;
+  int addr;
+
+  if (extra > SWEEP_CLEAN - 1) extra = SWEEP_CLEAN - 1;
+  if (extra < 0) tb_error($sformatf("mem%0d has %0d words, the syndromes need %0d", s,
+                                    slot_words(s), values));
+  base = $urandom_range(slot_words(s) - values - extra);
+  addr = base;
+  clean.delete();
+  faulty.delete();
+  sweep_words[s].delete();
+  mem[s].clear_faults();
+
+  sweep_place_syndrome(s, addr, random_data(), 0, -1, 1'($urandom));
+  clean.push_back(addr++);
+  for (int v = 1; v < values; v++) begin
+    int flip = $urandom_range(1) ? $urandom_range(slot_data_bits(s) - 1) : -1;
+    sweep_place_syndrome(s, addr, random_data(), v, flip, 1'($urandom));
+    faulty.push_back(addr++);
+  end
+  for (int n = 0; n < extra; n++) begin
+    sweep_place_syndrome(s, addr, random_data(), 0, -1, 1'($urandom));
+    clean.push_back(addr++);
+  end
 endfunction
 
 // Clean words, every single error and double errors covering each bit
 // twice, once with a partner sharing a row of the code and once with one
 // sharing none where such a bit exists
-task automatic sweep_fill(int s, ref int clean[$], ref int singles[$], ref int doubles[$]);
+function automatic void sweep_fill(int s, ref int clean[$], ref int singles[$],
+                                   ref int doubles[$]);
   int width = slot_width(s);
   int first[$];
   int second[$];
@@ -225,7 +298,8 @@ task automatic sweep_fill(int s, ref int clean[$], ref int singles[$], ref int d
     end
   end
 
-  total = SWEEP_CLEAN + width + first.size();
+  sweep_pairs[s] = first.size();
+  total          = SWEEP_CLEAN + width + first.size();
   if (total > slot_words(s)) tb_error($sformatf("mem%0d has %0d words, the sweep needs %0d", s,
                                                 slot_words(s), total));
   base = $urandom_range(slot_words(s) - total);
@@ -249,7 +323,7 @@ task automatic sweep_fill(int s, ref int clean[$], ref int singles[$], ref int d
     sweep_place(s, addr, random_data(), first[n], second[n], 1'($urandom));
     doubles.push_back(addr++);
   end
-endtask
+endfunction
 
 // ----------------------------------------------------------------------------
 // Read streams
@@ -312,7 +386,7 @@ task automatic sweep_sticky(int s, bit corr, bit uncorr, string what);
   ecc_clear_sticky();
 endtask
 
-// Clean, single, double and mixed streams of one slot
+// Clean, single, double, mixed and syndrome streams of one slot
 task automatic sweep_slot(int s, string label);
   int                 clean[$];
   int                 singles[$];
@@ -326,7 +400,7 @@ task automatic sweep_slot(int s, string label);
   noise = SM_PHYS_W'({$urandom, $urandom, $urandom});
 
   // clean words, the pins above the spare column all ones
-  what              = $sformatf("%s slot %0d clean", label, s);
+  what               = $sformatf("%s slot %0d clean", label, s);
   mem[s].above_width = '1;
   a.delete();
   b.delete();
@@ -338,14 +412,14 @@ task automatic sweep_slot(int s, string label);
   sweep_sticky(s, 1'b0, 1'b0, what);
 
   // every single error
-  what              = $sformatf("%s slot %0d single", label, s);
+  what               = $sformatf("%s slot %0d single", label, s);
   mem[s].above_width = noise;
   sweep_interleave(singles, clean, a, b);
   sweep_stream(s, a, b, what);
   sweep_sticky(s, 1'b1, 1'b0, what);
 
   // double errors
-  what              = $sformatf("%s slot %0d double", label, s);
+  what               = $sformatf("%s slot %0d double", label, s);
   mem[s].above_width = ~noise;
   sweep_interleave(doubles, clean, a, b);
   sweep_stream(s, a, b, what);
@@ -361,6 +435,14 @@ task automatic sweep_slot(int s, string label);
     b.push_back(doubles[i]);
     b.push_back(singles[i]);
   end
+  sweep_stream(s, a, b, what);
+  sweep_sticky(s, 1'b1, 1'b1, what);
+
+  // every syndrome value, each beside a clean word
+  what               = $sformatf("%s slot %0d syndromes", label, s);
+  mem[s].above_width = noise;
+  sweep_fill_syndromes(s, clean, doubles);
+  sweep_interleave(doubles, clean, a, b);
   sweep_stream(s, a, b, what);
   sweep_sticky(s, 1'b1, 1'b1, what);
   mem[s].above_width = '0;
@@ -387,7 +469,10 @@ task automatic test_ecc_mission_sweep();
   sweep_errors    = 0;
   sweep_same_row  = 0;
   sweep_other_row = 0;
-  foreach (sweep_reads[s]) sweep_reads[s] = '{0, 0};
+  foreach (sweep_reads[s]) begin
+    sweep_reads[s] = '{0, 0};
+    sweep_above[s] = 0;
+  end
 
   for (int repair = 0; repair < SWEEP_REPAIRS; repair++) begin
     string label;
@@ -414,13 +499,17 @@ task automatic test_ecc_mission_sweep();
     sweep_mon_en = 1'b1;
 
     foreach (slots[i]) begin
-      int s = slots[i];
-      int pairs;
-      sweep_slot(s, repair == 0 ? label : $sformatf("%s %0d", label, mission_col[s]));
+      int    s = slots[i];
+      string slot_label;
+      // A string built inside the arguments of a task that suspends is
+      // freed twice in the model that Verilator builds, so it comes first.
+      slot_label = (repair == 0) ? label : $sformatf("%s %0d", label, mission_col[s]);
+      sweep_slot(s, slot_label);
       // clean words twice, each error word beside a clean one, the
-      // single errors again beside the doubles
-      pairs = sweep_words[s].size() - SWEEP_CLEAN - slot_width(s);
-      planned[s][0] += 2 * SWEEP_CLEAN + 2 * slot_width(s) + 2 * pairs + 2 * slot_width(s);
+      // single errors again beside the doubles, each nonzero syndrome
+      // beside a clean word
+      planned[s][0] += 2 * SWEEP_CLEAN + 4 * slot_width(s) + 2 * sweep_pairs[s] +
+                       2 * ((1 << slot_check_bits(s)) - 1);
       if (slot_two_port(s)) planned[s][1] = planned[s][0];
     end
     ecc_check_owners(slots, label);
@@ -438,6 +527,11 @@ task automatic test_ecc_mission_sweep();
              $sformatf("slot %0d: %0d and %0d reads checked, %0d and %0d planned", s,
                        sweep_reads[s][0], sweep_reads[s][1], planned[s][0], planned[s][1]));
   end
+  foreach (slots[i])
+    if (slot_width(slots[i]) + 1 < SM_PHYS_W)
+      tb_check(sweep_above[slots[i]] > 0,
+               $sformatf("slot %0d: no macro read with the pins above the spare column set",
+                         slots[i]));
   tb_check(sweep_same_row > 0 && sweep_other_row > 0,
            $sformatf("double errors: %0d in one row, %0d in none", sweep_same_row,
                      sweep_other_row));
