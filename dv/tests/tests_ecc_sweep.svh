@@ -391,6 +391,7 @@ task automatic sweep_slot(int s, string label);
   int                 clean[$];
   int                 singles[$];
   int                 doubles[$];
+  int                 syndromes[$];
   int                 a[$];
   int                 b[$];
   string              what;
@@ -441,8 +442,8 @@ task automatic sweep_slot(int s, string label);
   // every syndrome value, each beside a clean word
   what               = $sformatf("%s slot %0d syndromes", label, s);
   mem[s].above_width = noise;
-  sweep_fill_syndromes(s, clean, doubles);
-  sweep_interleave(doubles, clean, a, b);
+  sweep_fill_syndromes(s, clean, syndromes);
+  sweep_interleave(syndromes, clean, a, b);
   sweep_stream(s, a, b, what);
   sweep_sticky(s, 1'b1, 1'b1, what);
   mem[s].above_width = '0;
