@@ -25,6 +25,7 @@
 `include "tests_ecc_sources.svh"
 `include "tests_ecc_encfail.svh"
 `include "tests_ecc_tap.svh"
+`include "tests_ecc_sweep.svh"
 `include "tests_rom.svh"
 `include "tests_rom_te.svh"
 `include "tests_rom_regs.svh"
@@ -55,6 +56,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ecc_sources_test(name, found);
   if (!found) run_ecc_encfail_test(name, found);
   if (!found) run_ecc_tap_test(name, found);
+  if (!found) run_ecc_sweep_test(name, found);
   if (!found) run_rom_test(name, found);
   if (!found) run_rom_te_test(name, found);
   if (!found) run_rom_regs_test(name, found);
