@@ -54,7 +54,7 @@ package sm_tb_owner_pkg;
     int         words;
     int         width;
     int         two_port;
-    int         rd_lat;
+    int         func_lat;
     bit         ecc;
     data_word_t func_mask;         // data bits of the functional ports
     bit [8:0]   data_lanes;
@@ -117,7 +117,7 @@ package sm_tb_owner_pkg;
       this.words    = slot_words(slot);
       this.width    = slot_width(slot);
       this.two_port = slot_two_port(slot);
-      this.rd_lat   = slot_rd_lat(slot);
+      this.func_lat = slot_func_lat(slot);
       ecc           = slot_ecc(slot);
       func_mask     = slot_func_mask(slot);
       data_lanes    = ecc ? slot_data_lanes(slot) : '1;
@@ -336,7 +336,7 @@ module sm_tb_owner
     output logic                 quiesce_ack
 );
   localparam bit TWO_PORT = (sm_cfg_two_port(SLOT) != 0);
-  localparam int RD_LAT   = sm_cfg_rd_lat(SLOT);
+  localparam int FUNC_LAT = slot_func_lat(SLOT);
 
   sm_owner     h;
   owner_read_t pending_a[$];
@@ -426,7 +426,7 @@ module sm_tb_owner
       if (valid) h.check_read(entry, data, flags, port);
       else
         tb_error($sformatf("owner%0d port %s rvalid missing %0d cycles after the read of %0d",
-                           SLOT, port, RD_LAT, entry.addr));
+                           SLOT, port, FUNC_LAT, entry.addr));
     end else if (valid)
       tb_error($sformatf("owner%0d port %s rvalid without a read", SLOT, port));
   endtask
@@ -493,9 +493,9 @@ module sm_tb_owner
     if (armed && !TWO_PORT && func_b_ready === 1'b1)
       tb_error($sformatf("owner%0d func_b_ready high on a single-port slot", SLOT));
     if (acc_a && !we_a)
-      pending_a.push_back(h.expect_read(int'(addr_a), edge_index + longint'(RD_LAT), 1'b0));
+      pending_a.push_back(h.expect_read(int'(addr_a), edge_index + longint'(FUNC_LAT), 1'b0));
     if (acc_b && !we_b)
-      pending_b.push_back(h.expect_read(int'(addr_b), edge_index + longint'(RD_LAT), 1'b1));
+      pending_b.push_back(h.expect_read(int'(addr_b), edge_index + longint'(FUNC_LAT), 1'b1));
     if (acc_a && we_a) h.note_write(int'(addr_a), wdata_a, be_a);
     if (acc_b && we_b) h.note_write(int'(addr_b), wdata_b, be_b);
     if (acc_a) begin

@@ -94,6 +94,11 @@ package sm_tb_pkg;
     return lanes;
   endfunction
 
+  // Functional read latency, one cycle above the macro's on an ECC slot
+  function automatic int slot_func_lat(int slot);
+    return slot_rd_lat(slot) + (slot_ecc(slot) ? 1 : 0);
+  endfunction
+
   // Functional data bits of a slot
   function automatic bit [SM_DATA_W-1:0] slot_func_mask(int slot);
     bit [SM_DATA_W-1:0] mask;

@@ -121,7 +121,7 @@ function automatic void rst_check_first(string what, ref rst_sample_t rise[$], i
 
   for (int s = 0; s < S; s++) begin
     rst_sample_t p   = rise[first];
-    int          lat = slot_rd_lat(s);
+    int          lat = slot_func_lat(s);
     if (must_request[s] && !p.req[s])
       tb_error($sformatf("%s: owner%0d presented no port A request in the first cycle", what, s));
     if (must_request[s] && two_port[s] && !p.req_b[s])

@@ -332,7 +332,7 @@ function automatic int esrc_port(int s, bit port_b);
     r = esrc_pending[s][port_b].pop_front();
     if (valid !== 1'b1)
       esrc_error($sformatf("mem%0d port %s no read valid %0d cycles after the read of %0d", s,
-                           port, slot_rd_lat(s), r.addr));
+                           port, slot_func_lat(s), r.addr));
     else if ((rdata & slot_func_mask(s)) !== r.word.data || (rdata & ~slot_func_mask(s)) !== '0 ||
              corr !== r.word.corrected || uncorr !== r.word.uncorrectable)
       esrc_error($sformatf("mem%0d port %s read of %0d (%s, %s): data %h flags %b%b, expected %h flags %b%b",
@@ -354,7 +354,7 @@ function automatic int esrc_port(int s, bit port_b);
                          addr));
     return -1;
   end
-  r.due    = esrc_cycle + longint'(slot_rd_lat(s));
+  r.due    = esrc_cycle + longint'(slot_func_lat(s));
   r.addr   = addr;
   r.source = esrc_source_of(s, addr);
   r.word   = esrc_words[s][addr];

@@ -246,7 +246,7 @@ task automatic tap_clear_trial(int s, int target, int offset, ref int landing);
   string     what;
 
   landing_first = landing;
-  push_at       = landing_first + offset - 2 - slot_rd_lat(s);
+  push_at       = landing_first + offset - 2 - slot_func_lat(s);
   if (push_at < 0) begin
     tb_error($sformatf("landing %0d edges after the scan leaves no time to time a read",
                        landing_first));

@@ -49,6 +49,7 @@ module collar_slot_env #(
   localparam int WIDTH = sm_cfg_width(SLOT);
   localparam bit TWO_PORT = sm_cfg_two_port(SLOT) != 0;
   localparam int RD_LAT = sm_cfg_rd_lat(SLOT);
+  localparam int FUNC_LAT = sm_tb_pkg::slot_func_lat(SLOT);
 
   geom_t        g;
   logic  [72:0] pmask;
@@ -839,12 +840,12 @@ module collar_slot_env #(
       // both reads see the word before the writes of the same cycle
       if (a_take && !func_we) begin
         r                     = phys_read(func_addr, 1'b1);
-        exp_func_rd[c+RD_LAT] = func_expect(gather(g, cut(), r), '1, 1'b1);
+        exp_func_rd[c+FUNC_LAT] = func_expect(gather(g, cut(), r), '1, 1'b1);
         n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
         r_b                     = phys_read(func_b_addr, 1'b1);
-        exp_port_b_rd[c+RD_LAT] = func_expect(gather(g, cut(), r_b), '1, 1'b1);
+        exp_port_b_rd[c+FUNC_LAT] = func_expect(gather(g, cut(), r_b), '1, 1'b1);
         n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
       if (a_take && func_we && !a_part)
@@ -898,11 +899,11 @@ module collar_slot_env #(
     a_take = func_req && func_ready;
     b_take = TWO_PORT && func_b_req && func_b_ready;
     if (a_take && !func_we) begin
-      exp_func_rd[c+RD_LAT] = mission_read(func_addr);
+      exp_func_rd[c+FUNC_LAT] = mission_read(func_addr);
       n_func_read++;
     end
     if (b_take && !func_b_we) begin
-      exp_port_b_rd[c+RD_LAT] = mission_read(func_b_addr);
+      exp_port_b_rd[c+FUNC_LAT] = mission_read(func_b_addr);
       n_func_read++;
     end
     if (a_take && func_we && mission.exists(func_addr)) begin
@@ -1210,7 +1211,7 @@ module collar_slot_env #(
     @(negedge clk);
     func_req   <= 1'b0;
     func_b_req <= 1'b0;
-    repeat (RD_LAT - 1) @(negedge clk);
+    repeat (FUNC_LAT - 1) @(negedge clk);
     check(func_rvalid == on_a && func_b_rvalid == on_b, tagline("directed read valid"));
     got_a = '{data: func_rdata, care: '1, corr: func_corr, uncorr: func_uncorr, flag_care: 1'b1};
     got_b = '{

@@ -15,6 +15,7 @@ rtl/sm_collar_flight.v
 rtl/sm_collar.v
 dv/checkers/sm_collar_chk.sv
 dv/tb/sm_tb_clock.sv
+dv/tb/sm_tb_pkg.sv
 dv/unit/collar/collar_ref_pkg.sv
 dv/unit/collar/collar_macro.sv
 dv/unit/collar/collar_slot_env.sv
