@@ -271,7 +271,7 @@ module sm_collar (
   assign col_func_a_take = func_req && func_ready;
   assign col_func_b_take = func_b_req && func_b_ready;
 
-  // read valid after the macro latency
+  // read return after the macro latency
   // These flops are on por_n. A read taken in the last ready cycle before
   // a core reset still returns its valid while the core is held in reset.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -363,7 +363,9 @@ module sm_collar (
   // SECDED codec
   // ==========================================================================
   // The codec works on logical codewords, so the steering, the spare words
-  // and the record all hold raw codewords. A slot without ECC passes through.
+  // and the record all hold raw codewords. An ECC slot registers the decoded
+  // read one cycle after the macro latency, and a slot without ECC passes
+  // through.
   wire [SM_DATA_W-1:0] col_func_a_rword = col_serve_a ? col_serve_a_data : col_log_rdata_a;
   wire [SM_DATA_W-1:0] col_func_b_rword = col_serve_b ? col_serve_b_data : col_log_rdata_b;
 
@@ -399,8 +401,8 @@ module sm_collar (
   wire                 col_early_b = col_serve_b || col_spare_b_rd;
   wire [SM_DATA_W-1:0] col_early_a_word = col_serve_a ? col_serve_a_data : col_spare_a_word;
   wire [SM_DATA_W-1:0] col_early_b_word = col_serve_b ? col_serve_b_data : col_spare_b_word;
-  wire [SM_DATA_W-1:0] col_func_a_rdata;
   /* verilator lint_off UNUSEDSIGNAL */
+  wire                 col_func_b_rvalid;
   wire [SM_DATA_W-1:0] col_func_b_rdata;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [SM_PHYS_W-1:0] col_test_a_wdata;
@@ -422,6 +424,7 @@ module sm_collar (
       .SLOT(SLOT)
   ) u_ecc (
       .clk           (clk),
+      .por_n         (por_n),
       .rst_n         (rst_n),
       .enc_path      (enc_path),
       .test_mode     (test_mode),
@@ -448,12 +451,13 @@ module sm_collar (
       .a_test_wmask  (col_test_a_wmask),
       .a_phys_rdata  (col_rdata_a),
       .a_test_rdata  (col_test_rdata_a),
-      .a_rvalid      (func_rvalid),
+      .a_return      (col_func_a_rd_q[RD_LAT-1]),
       .a_rword       (col_func_a_rword),
       .a_late_phys   (mem_rdata),
       .a_early_word  (col_early_a_word),
       .a_early_sel   (col_early_a),
-      .a_rdata       (col_func_a_rdata),
+      .a_rvalid      (func_rvalid),
+      .a_rdata       (func_rdata),
       .a_corr        (func_corr),
       .a_uncorr      (func_uncorr),
       .b_take        (col_func_b_take),
@@ -469,11 +473,12 @@ module sm_collar (
       .b_test_wmask  (col_test_b_wmask),
       .b_phys_rdata  (col_rdata_b),
       .b_test_rdata  (col_test_rdata_b),
-      .b_rvalid      (func_b_rvalid),
+      .b_return      (col_func_b_rd_q[RD_LAT-1]),
       .b_rword       (col_func_b_rword),
       .b_late_phys   (mem_b_rdata),
       .b_early_word  (col_early_b_word),
       .b_early_sel   (col_early_b),
+      .b_rvalid      (col_func_b_rvalid),
       .b_rdata       (col_func_b_rdata),
       .b_corr        (func_b_corr),
       .b_uncorr      (func_b_uncorr),
@@ -487,12 +492,9 @@ module sm_collar (
 
   assign ecc_partial = col_func_a_part || col_func_b_part;
 
-  assign func_rvalid = col_func_a_rd_q[RD_LAT-1];
-  assign func_rdata  = col_func_a_rdata;
-
   generate
     if (TWO_PORT != 0) begin : g_port_b_read
-      assign func_b_rvalid = col_func_b_rd_q[RD_LAT-1];
+      assign func_b_rvalid = col_func_b_rvalid;
       assign func_b_rdata  = col_func_b_rdata;
     end else begin : g_no_port_b_read
       assign func_b_rvalid = 1'b0;

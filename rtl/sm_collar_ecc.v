@@ -3,6 +3,7 @@
 // ============================================================================
 module sm_collar_ecc (
     clk,
+    por_n,
     rst_n,
     enc_path,
     test_mode,
@@ -29,11 +30,12 @@ module sm_collar_ecc (
     a_test_wmask,
     a_phys_rdata,
     a_test_rdata,
-    a_rvalid,
+    a_return,
     a_rword,
     a_late_phys,
     a_early_word,
     a_early_sel,
+    a_rvalid,
     a_rdata,
     a_corr,
     a_uncorr,
@@ -50,11 +52,12 @@ module sm_collar_ecc (
     b_test_wmask,
     b_phys_rdata,
     b_test_rdata,
-    b_rvalid,
+    b_return,
     b_rword,
     b_late_phys,
     b_early_word,
     b_early_sel,
+    b_rvalid,
     b_rdata,
     b_corr,
     b_uncorr,
@@ -98,6 +101,7 @@ module sm_collar_ecc (
   // leaves the port B side unused.
   /* verilator lint_off UNUSEDSIGNAL */
   input  wire                 clk;
+  input  wire                 por_n;
   input  wire                 rst_n;
   input  wire                 enc_path;
   input  wire                 test_mode;
@@ -128,13 +132,15 @@ module sm_collar_ecc (
   output wire [SM_PHYS_W-1:0] a_test_wmask;
 
   // port A read: physical word to the test pipeline, logical word decoded
+  // in its return cycle and given to the port with its valid
   input  wire [SM_PHYS_W-1:0] a_phys_rdata;
   output wire [SM_PHYS_W-1:0] a_test_rdata;
-  input  wire                 a_rvalid;
+  input  wire                 a_return;
   input  wire [SM_DATA_W-1:0] a_rword;
   input  wire [SM_PHYS_W-1:0] a_late_phys;
   input  wire [SM_DATA_W-1:0] a_early_word;
   input  wire                 a_early_sel;
+  output wire                 a_rvalid;
   output wire [SM_DATA_W-1:0] a_rdata;
   output wire                 a_corr;
   output wire                 a_uncorr;
@@ -153,11 +159,12 @@ module sm_collar_ecc (
   output wire [SM_PHYS_W-1:0] b_test_wmask;
   input  wire [SM_PHYS_W-1:0] b_phys_rdata;
   output wire [SM_PHYS_W-1:0] b_test_rdata;
-  input  wire                 b_rvalid;
+  input  wire                 b_return;
   input  wire [SM_DATA_W-1:0] b_rword;
   input  wire [SM_PHYS_W-1:0] b_late_phys;
   input  wire [SM_DATA_W-1:0] b_early_word;
   input  wire                 b_early_sel;
+  output wire                 b_rvalid;
   output wire [SM_DATA_W-1:0] b_rdata;
   output wire                 b_corr;
   output wire                 b_uncorr;
@@ -194,6 +201,8 @@ module sm_collar_ecc (
       assign b_test_wmask = mac_wmask;
       assign a_test_rdata = a_phys_rdata;
       assign b_test_rdata = b_phys_rdata;
+      assign a_rvalid     = a_return;
+      assign b_rvalid     = b_return;
       assign a_rdata      = a_rword;
       assign b_rdata      = b_rword;
       assign a_corr       = 1'b0;
@@ -319,12 +328,49 @@ module sm_collar_ecc (
         assign ecc_b_uncorr = 1'b0;
       end
 
-      assign a_rdata  = ecc_a_data;
-      assign b_rdata  = ecc_b_data;
-      assign a_corr   = a_rvalid && ecc_a_corr;
-      assign a_uncorr = a_rvalid && ecc_a_uncorr;
-      assign b_corr   = b_rvalid && ecc_b_corr;
-      assign b_uncorr = b_rvalid && ecc_b_uncorr;
+      // ======================================================================
+      // Read return register
+      // ======================================================================
+      // The decoded word and flags are registered in the return cycle, because
+      // the macro data arrives too late for the decoder to reach the port in
+      // the same cycle. Valid and flags are on por_n like the valid stages in
+      // front of them, so a read taken just before a core reset returns inside
+      // it.
+      reg [1:0]           ecc_valid_q;
+      reg [1:0]           ecc_corr_q;
+      reg [1:0]           ecc_uncorr_q;
+      reg [SM_DATA_W-1:0] ecc_a_data_q;
+      reg [SM_DATA_W-1:0] ecc_b_data_q;
+
+      always @(posedge clk or negedge por_n) begin
+        if (!por_n) begin
+          ecc_valid_q  <= 2'b00;
+          ecc_corr_q   <= 2'b00;
+          ecc_uncorr_q <= 2'b00;
+        end else begin
+          ecc_valid_q  <= {b_return, a_return};
+          ecc_corr_q   <= {b_return && ecc_b_corr, a_return && ecc_a_corr};
+          ecc_uncorr_q <= {b_return && ecc_b_uncorr, a_return && ecc_a_uncorr};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (a_return) begin
+          ecc_a_data_q <= ecc_a_data;
+        end
+        if (b_return) begin
+          ecc_b_data_q <= ecc_b_data;
+        end
+      end
+
+      assign a_rvalid = ecc_valid_q[0];
+      assign a_rdata  = ecc_a_data_q;
+      assign a_corr   = ecc_corr_q[0];
+      assign a_uncorr = ecc_uncorr_q[0];
+      assign b_rvalid = ecc_valid_q[1];
+      assign b_rdata  = ecc_b_data_q;
+      assign b_corr   = ecc_corr_q[1];
+      assign b_uncorr = ecc_uncorr_q[1];
 
       // ======================================================================
       // Decoded backdoor read

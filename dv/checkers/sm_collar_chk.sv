@@ -86,7 +86,9 @@ module sm_collar_chk (
     keep_a,
     keep_b,
     eng_we,
-    eng_wdata
+    eng_wdata,
+    code_a,
+    code_b
 );
 
   parameter SLOT = 0;
@@ -188,12 +190,15 @@ module sm_collar_chk (
   input logic                      keep_b;
   input logic                      eng_we;
   input logic [SM_PHYS_W-1:0]      eng_wdata;
+  input logic [SM_DATA_W-1:0]      code_a;
+  input logic [SM_DATA_W-1:0]      code_b;
   // verilog_format: on
 
   localparam WIDTH = sm_cfg_width(SLOT);
   localparam TWO_PORT = sm_cfg_two_port(SLOT);
   localparam RD_LAT = sm_cfg_rd_lat(SLOT);
   localparam ECC = sm_cfg_ecc(SLOT);
+  localparam FUNC_LAT = RD_LAT + ((ECC != 0) ? 1 : 0);
   localparam DATA_BITS = sm_cfg_data_bits(SLOT);
   localparam LANES = (DATA_BITS + 7) / 8;
   localparam logic [SM_ECC_TABLE_W-1:0] COLUMNS = sm_ecc_columns(WIDTH);
@@ -542,15 +547,16 @@ module sm_collar_chk (
   // Functional read latency
   // ==========================================================================
   // Only por_n drops a taken read. A read taken just before a core reset
-  // returns its valid on time, also inside the reset.
+  // returns its valid on time, also inside the reset. An ECC slot adds its
+  // read register to the macro latency.
   a_func_rvalid_latency :
   assert property (
     @(posedge clk) disable iff (!por_n)
-    func_req && func_ready && !func_we |-> ##RD_LAT func_rvalid);
+    func_req && func_ready && !func_we |-> ##FUNC_LAT func_rvalid);
 
   a_func_rvalid_cause :
   assert property (@(posedge clk) disable iff (!por_n) func_rvalid |-> $past(
-      func_req && func_ready && !func_we, RD_LAT
+      func_req && func_ready && !func_we, FUNC_LAT
   ));
 
   generate
@@ -558,10 +564,10 @@ module sm_collar_chk (
       a_func_b_rvalid_latency :
       assert property (
         @(posedge clk) disable iff (!por_n)
-        func_b_req && func_b_ready && !func_b_we |-> ##RD_LAT func_b_rvalid);
+        func_b_req && func_b_ready && !func_b_we |-> ##FUNC_LAT func_b_rvalid);
       a_func_b_rvalid_cause :
       assert property (@(posedge clk) disable iff (!por_n) func_b_rvalid |-> $past(
-          func_b_req && func_b_ready && !func_b_we, RD_LAT
+          func_b_req && func_b_ready && !func_b_we, FUNC_LAT
       ));
       c_flight_write_b :
       cover property (@(posedge clk) rec_pending && take_b && func_b_we && func_b_addr == rec_addr);
@@ -655,6 +661,43 @@ module sm_collar_chk (
   endproperty
   a_flags_exclusive :
   assert property (p_flags_exclusive);
+
+  // The read in its valid cycle is the decode of the codeword that returned
+  // one cycle earlier (macro word, spare register or record), flags included.
+  function automatic logic [SM_DATA_W+1:0] decode(logic [SM_DATA_W-1:0] w);
+    logic [SM_DATA_W-1:0]        recoded;
+    logic [SM_ECC_CHECK_MAX-1:0] syn;
+    logic [SM_DATA_W-1:0]        data;
+    logic                        hit;
+    logic                        corr;
+    recoded = code_of(w);
+    syn     = '0;
+    data    = '0;
+    for (int i = 0; i < WIDTH - DATA_BITS; i++) syn[i] = recoded[DATA_BITS+i] ^ w[DATA_BITS+i];
+    corr = $onehot(syn);
+    for (int j = 0; j < DATA_BITS; j++) begin
+      hit     = syn == COLUMNS[SM_ECC_COL_W*j+:SM_ECC_CHECK_MAX];
+      data[j] = w[j] ^ hit;
+      corr    = corr || hit;
+    end
+    return {(syn != '0) && !corr, corr, data};
+  endfunction
+
+  generate
+    if (ECC != 0) begin : g_ecc_return
+      a_ecc_return_a :
+      assert property (@(posedge clk) disable iff (!por_n)
+        func_rvalid |-> {func_uncorr, func_corr, func_rdata} == decode($past(code_a)))
+      else $error("collar %0d port A read returned %b %b %h, decode of %h expected", SLOT,
+                  func_uncorr, func_corr, func_rdata, $past(code_a));
+
+      a_ecc_return_b :
+      assert property (@(posedge clk) disable iff (!por_n)
+        func_b_rvalid |-> {func_b_uncorr, func_b_corr, func_b_rdata} == decode($past(code_b)))
+      else $error("collar %0d port B read returned %b %b %h, decode of %h expected", SLOT,
+                  func_b_uncorr, func_b_corr, func_b_rdata, $past(code_b));
+    end
+  endgenerate
 
   // A partial write is the functional write of its cycle with some but not
   // every data lane, and it is refused whole: no macro cycle on its port,
@@ -815,5 +858,7 @@ bind sm_collar sm_collar_chk #(
     .keep_a       (u_flight.col_a_keep),
     .keep_b       (u_flight.col_b_keep),
     .eng_we       (u_test.mac_we),
-    .eng_wdata    (u_test.mac_wdata)
+    .eng_wdata    (u_test.mac_wdata),
+    .code_a       (col_func_a_rword),
+    .code_b       (col_func_b_rword)
 );
