@@ -192,7 +192,8 @@ Architecture for Memory BIST", section 2.1).
 A slot is in mission mode, test mode or transparent mode. In mission mode the
 functional ports drive the macro through a combinational path (repair
 steering and byte-enable to bit-mask expansion), so mission accesses keep the
-macro's own latency. A slot enters test mode when its owner acknowledges a
+macro's own latency. An ECC slot registers its decoded read data, which adds
+one cycle to its functional reads (section 5.5). A slot enters test mode when its owner acknowledges a
 destructive quiesce. Its functional ports are then not ready, and only the
 test pipeline and the backdoor drive the macro. In transparent mode both
 functional ports stay live and the in-field engine borrows one port for one
@@ -282,8 +283,8 @@ m to m+L-1     functional writes of the word reach the array and their
 m+L            v arrives on the ARM's port and the kept bits are laid over
                it
 m+L to restore the record stands for the word: reads of either port get the
-               saved value of their cycle at the read latency, writes are
-               merged into it and kept off the array
+               saved value of their cycle at the functional read latency,
+               writes are merged into it and kept off the array
 restore        the engine's RESTORE writes the saved value with a
                same-cycle write of the other port merged in; the record
                clears after that edge
@@ -304,10 +305,10 @@ next word reaches the pins two cycles later at the earliest, on either port,
 so the one record per collar hands over with a free cycle between the words.
 The served-read data registers load only with their flags, to save power.
 
-The read-valid stages of both functional ports and the flags of reads served
-from the record are cleared by por_n only. The ports stay ready until the
-macro block begins, and a read taken in that last cycle returns its valid and
-data inside the core reset.
+The read-valid stages of both functional ports, the read flag registers of an
+ECC slot and the flags of reads served from the record are cleared by por_n
+only. The ports stay ready until the macro block begins, and a read taken in
+that last cycle returns its valid and data inside the core reset.
 
 5.5 ECC codec
 -------------
@@ -317,8 +318,20 @@ repair steering. The steering, the spare-word registers and the record of the
 word in flight therefore hold raw codewords, and a spare column can stand in
 for a check-bit column. Each functional port has its own encoder in front of
 its steering and its own decoder behind the record's serve multiplexer, so a
-read of the word in flight is decoded from the saved codeword and the mission
-path stays combinational. A slot without ECC generates none of this logic.
+read of the word in flight is decoded from the saved codeword. A slot without
+ECC generates none of this logic.
+
+The decoder works in the cycle the macro data returns, and its data and flags
+are registered behind it, so a functional read of an ECC slot returns
+``F_m = L_m+1`` cycles after its take. The register stage is there because
+the macro data arrives 9.4 ns into the cycle (``syn/sm_top.sdc``), too late
+for the gather, the decoder and the wire across the die to reach the port in
+the same cycle. The data register loads only when a read returns. The valid
+and flag registers are on por_n like the read-valid stages in front of them,
+and each flag register holds the flag of the returning read, so it is 0
+outside the read-valid cycle. Every input the decoder takes in the return
+cycle (column repair, spare register, record) is held on por_n, so a read
+whose return falls into a core reset still decodes its own word.
 
 The encoder forms each check bit as the XOR of the data bits of its row of the
 check matrix. The decoder forms the syndrome and compares it with every data
@@ -327,8 +340,7 @@ compare deep behind the syndrome. Both take the matrix from
 ``rtl/include/sm_ecc.vh``, whose functions ``sm_ecc_row`` and
 ``sm_ecc_column`` read the generated column table.
 
-The read flags are the slowest path of an ECC collar, so they are not taken
-from the column compares. Every column of a Hsiao code has odd weight, so
+The read flags are not taken from the column compares. Every column of a Hsiao code has odd weight, so
 the parity of the codeword equals the parity of the syndrome and comes from
 one more XOR tree beside the syndrome trees. A nonzero even syndrome is
 uncorrectable. An odd syndrome is looked up without its top bit, which its
@@ -348,8 +360,10 @@ Functional write         With every data lane set the codeword is written
                          leaves the macro enable, the spare registers and the
                          record untouched, and raises ``ecc_partial`` for
                          its cycle.
-Functional read          Decoded data in bits 0 to k-1, with the flags in
-                         the read-valid cycle only.
+Functional read          Decoded in the return cycle and registered, so the
+                         data in bits 0 to k-1 and the flags come with the
+                         read valid at ``L_m+1``. The flags are 0 in every
+                         other cycle.
 Raw March, in-field      The codec is bypassed and the whole codeword is
 engine, raw backdoor     written and read.
 Encoder-path March write The background's data bits are selected in front of
@@ -371,8 +385,9 @@ Decoded backdoor read    The word is read on the port that ``dir_port``
 ======================== =====================================================
 
 The decoder adds an XOR tree and an 8-bit compare to the path from
-``mem_rdata`` to ``func_rdata``. The encoder adds an XOR tree and one
-multiplexer to the path from ``func_wdata`` to ``mem_wdata``.
+``mem_rdata`` to the read register and to the test pipeline's read capture.
+The encoder adds an XOR tree and one multiplexer to the path from
+``func_wdata`` to ``mem_wdata``.
 
 5.6 ROM collar
 --------------

@@ -688,13 +688,13 @@ module sm_collar_chk (
       a_ecc_return_a :
       assert property (@(posedge clk) disable iff (!por_n)
         func_rvalid |-> {func_uncorr, func_corr, func_rdata} == decode($past(code_a)))
-      else $error("collar %0d port A read returned %b %b %h, decode of %h expected", SLOT,
+      else $error("collar %0d port A read returned %b %b %h, expected the decode of %h", SLOT,
                   func_uncorr, func_corr, func_rdata, $past(code_a));
 
       a_ecc_return_b :
       assert property (@(posedge clk) disable iff (!por_n)
         func_b_rvalid |-> {func_b_uncorr, func_b_corr, func_b_rdata} == decode($past(code_b)))
-      else $error("collar %0d port B read returned %b %b %h, decode of %h expected", SLOT,
+      else $error("collar %0d port B read returned %b %b %h, expected the decode of %h", SLOT,
                   func_b_uncorr, func_b_corr, func_b_rdata, $past(code_b));
     end
   endgenerate
