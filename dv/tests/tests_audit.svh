@@ -157,6 +157,48 @@ function automatic void rst_check_first(string what, ref rst_sample_t rise[$], i
   end
 endfunction
 
+// Reads taken in the last ready cycle before a core reset, by functional
+// read latency
+int rst_last_reads[4];
+
+// A read taken in the last ready cycle returns its valid exactly F_m edges
+// later, inside the reset, and no valid follows it. Valids before it belong
+// to reads of earlier cycles.
+function automatic void rst_check_last(string what, ref rst_sample_t fall[$]);
+  bit [15:0] two_port = rst_two_port_slots();
+  for (int s = 0; s < S; s++) begin
+    int lat = slot_func_lat(s);
+    for (int port = 0; port <= two_port[s]; port++) begin
+      int    last;
+      string name;
+      name = port ? "B" : "A";
+      last = -1;
+      for (int k = 1; k < fall.size(); k++)
+        if (port ? fall[k].ready_b[s] : fall[k].ready[s]) last = k;
+      if (last < 0) continue;
+      if (port ? !(fall[last].req_b[s] && !fall[last].we_b[s])
+               : !(fall[last].req[s] && !fall[last].we[s]))
+        continue;
+      if (last + lat >= fall.size()) begin
+        tb_error($sformatf("%s: recording ended before the slot %0d port %s read returned", what,
+                           s, name));
+        continue;
+      end
+      rst_last_reads[lat]++;
+      for (int k = last + 1; k < fall.size(); k++) begin
+        bit valid;
+        valid = port ? fall[k].rvalid_b[s] : fall[k].rvalid[s];
+        if (k == last + lat && !valid)
+          tb_error($sformatf("%s: slot %0d port %s read of the last ready cycle (edge %0d) got no rvalid at edge %0d",
+                             what, s, name, last, k));
+        if (k > last + lat && valid)
+          tb_error($sformatf("%s: slot %0d port %s rvalid at edge %0d, after the read of the last ready cycle returned",
+                             what, s, name, k));
+      end
+    end
+  end
+endfunction
+
 // ----------------------------------------------------------------------------
 // One reset of one kind in a session, traffic at full rate on every port
 // ----------------------------------------------------------------------------
@@ -263,6 +305,7 @@ task automatic rst_first_case(reset_kind_e kind, real assert_ns, real release_ns
     end
   end
   if (kind == RK_CORE) begin
+    rst_check_last(what, fall);
     tb_check(rel_pulses == 1, $sformatf("%s: %0d token releases in the reset", what, rel_pulses));
     tb_check(rel_edge >= 0 && rel_edge <= block_edge + 8,
              $sformatf("%s: tokens released at edge %0d of the reset, expected by %0d", what,
@@ -317,8 +360,15 @@ endtask
 
 task automatic rst_first_access(reset_kind_e kind);
   real phases[4] = '{0.5, 4.0, 7.8, 15.1};
+  rst_last_reads = '{default: 0};
   for (int i = 0; i < 4; i++)
     rst_first_case(kind, phases[i], phases[(i + 2) % 4], kind == RK_POR ? 10 + i : 12 + i, i % 2);
+  if (kind != RK_CORE) return;
+  $display("reads taken in the last ready cycle: %0d at F_m 1, %0d at F_m 2, %0d at F_m 3",
+           rst_last_reads[1], rst_last_reads[2], rst_last_reads[3]);
+  for (int lat = 1; lat <= 3; lat++)
+    tb_check(rst_last_reads[lat] > 0,
+             $sformatf("no read taken in the last ready cycle of a slot with F_m %0d", lat));
 endtask
 
 // ----------------------------------------------------------------------------
