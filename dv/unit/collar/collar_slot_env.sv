@@ -839,12 +839,12 @@ module collar_slot_env #(
 
       // both reads see the word before the writes of the same cycle
       if (a_take && !func_we) begin
-        r                     = phys_read(func_addr, 1'b1);
+        r                       = phys_read(func_addr, 1'b1);
         exp_func_rd[c+FUNC_LAT] = func_expect(gather(g, cut(), r), '1, 1'b1);
         n_spare += (spare_hit(func_addr, 1'b1) >= 0);
       end
       if (b_take && !func_b_we) begin
-        r_b                     = phys_read(func_b_addr, 1'b1);
+        r_b                       = phys_read(func_b_addr, 1'b1);
         exp_port_b_rd[c+FUNC_LAT] = func_expect(gather(g, cut(), r_b), '1, 1'b1);
         n_spare += (spare_hit(func_b_addr, 1'b1) >= 0);
       end
