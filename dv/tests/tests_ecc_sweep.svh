@@ -84,7 +84,7 @@ function automatic bit sweep_port(int s, bit port_b, logic req, logic ready, log
   if (valid === 1'b1) begin
     if (sweep_due[s][port_b].size() == 0 || sweep_due[s][port_b][0].due != longint'(cycle))
       sweep_error($sformatf("mem%0d port %s rvalid without a read taken %0d cycles before", s,
-                            port, slot_rd_lat(s)));
+                            port, slot_func_lat(s)));
     else begin
       take = sweep_due[s][port_b].pop_front();
       sweep_valid(s, port, take.addr, rdata, corr, uncorr);
@@ -96,14 +96,14 @@ function automatic bit sweep_port(int s, bit port_b, logic req, logic ready, log
     if (sweep_due[s][port_b].size() > 0 && sweep_due[s][port_b][0].due == longint'(cycle)) begin
       take = sweep_due[s][port_b].pop_front();
       sweep_error($sformatf("mem%0d port %s rvalid missing %0d cycles after the read of %0d", s,
-                            port, slot_rd_lat(s), take.addr));
+                            port, slot_func_lat(s), take.addr));
     end
   end
 
   // read taken in this cycle
   taken = req === 1'b1 && ready === 1'b1 && we === 1'b0;
   if (taken) begin
-    take.due  = longint'(cycle) + longint'(slot_rd_lat(s));
+    take.due  = longint'(cycle) + longint'(slot_func_lat(s));
     take.addr = int'(addr);
     sweep_due[s][port_b].push_back(take);
     sweep_streak[s][port_b]++;
