@@ -154,10 +154,12 @@ synth-reduced:
 # tests with the kit's cell models and no delays, and must leave reset with
 # every control output known. rom_four_slot runs the ROM of the four-slot
 # table key-on and in-field and compares its signature with the model's.
-# The last three full-size tests cover the fuse program under a core reset,
-# the stop drain and trst_n around the TAP post.
+# The full-size tests after the first four cover the fuse program under a
+# core reset, the stop drain, trst_n around the TAP post and the registered
+# read return of the ECC slots.
 GL_TESTS         ?= regs_reset_values mission_traffic march_corner_1000 ecc_backdoor_decode \
-                    repair_core_reset_program stop_drain_mats tap_trst_update
+                    repair_core_reset_program stop_drain_mats tap_trst_update \
+                    ecc_mission_sweep ecc_source_switch
 GL_REDUCED_TESTS ?= march_rom_par rom_four_slot
 GL_SEED          ?= 1
 
