@@ -190,15 +190,15 @@ Architecture for Memory BIST", section 2.1).
 ---------
 
 A slot is in mission mode, test mode or transparent mode. In mission mode the
-functional ports drive the macro through a combinational path (repair
-steering and byte-enable to bit-mask expansion), so mission accesses keep the
-macro's own latency. An ECC slot registers its decoded read data, which adds
-one cycle to its functional reads (section 5.5). A slot enters test mode when its owner acknowledges a
-destructive quiesce. Its functional ports are then not ready, and only the
-test pipeline and the backdoor drive the macro. In transparent mode both
-functional ports stay live and the in-field engine borrows one port for one
-macro cycle at a time. A slot that owes a restore after a core reset counts
-as transparent until the collar has written it.
+functional ports drive the macro through a combinational path (repair steering
+and byte-enable to bit-mask expansion), so mission accesses keep the macro's
+own latency. An ECC slot registers its decoded read data, which adds one cycle
+to its functional reads (section 5.5). A slot enters test mode when its owner
+acknowledges a destructive quiesce. Its functional ports are then not ready,
+and only the test pipeline and the backdoor drive the macro. In transparent
+mode both functional ports stay live and the in-field engine borrows one port
+for one macro cycle at a time. A slot that owes a restore after a core reset
+counts as transparent until the collar has written it.
 
 5.2 Structure
 -------------
@@ -323,7 +323,7 @@ ECC generates none of this logic.
 
 The decoder works in the cycle the macro data returns, and its data and flags
 are registered behind it, so a functional read of an ECC slot returns
-``F_m = L_m+1`` cycles after its take. The register stage is there because
+``R_m = L_m+1`` cycles after its take. The register stage is there because
 the macro data arrives 9.4 ns into the cycle (``syn/sm_top.sdc``), too late
 for the gather, the decoder and the wire across the die to reach the port in
 the same cycle. The data register loads only when a read returns. The valid
@@ -340,14 +340,14 @@ compare deep behind the syndrome. Both take the matrix from
 ``rtl/include/sm_ecc.vh``, whose functions ``sm_ecc_row`` and
 ``sm_ecc_column`` read the generated column table.
 
-The read flags are not taken from the column compares. Every column of a Hsiao code has odd weight, so
-the parity of the codeword equals the parity of the syndrome and comes from
-one more XOR tree beside the syndrome trees. A nonzero even syndrome is
-uncorrectable. An odd syndrome is looked up without its top bit, which its
-parity fixes, in a table from ``sm_ecc_odd_corr_set`` whose rows are split
-on the upper syndrome bits. The syndrome, parity and lookup are formed for
-the macro data and for the early source (spare word or record) apart, and
-the registered select between them comes last.
+The read flags are not taken from the column compares. Every column of a Hsiao
+code has odd weight, so the parity of the codeword equals the parity of the
+syndrome and comes from one more XOR tree beside the syndrome trees. A nonzero
+even syndrome is uncorrectable. An odd syndrome is looked up without its top
+bit, which its parity fixes, in a table from ``sm_ecc_odd_corr_set`` whose rows
+are split on the upper syndrome bits. The syndrome, parity and lookup are
+formed for the macro data and for the early source (spare word or record)
+apart, and the registered select between them comes last.
 
 The paths of an ECC slot are listed below.
 

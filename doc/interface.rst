@@ -771,10 +771,10 @@ column repair, data bits 0 to ``D_m-1`` are ``func_wdata`` and mask bit i is
 width are then not written. Ready depends only on state, never on the request
 in the same cycle.
 
-``func_rvalid`` (``func_b_rvalid``) is high exactly ``F_m`` cycles after the
+``func_rvalid`` (``func_b_rvalid``) is high exactly ``R_m`` cycles after the
 cycle that took the read, with ``func_rdata`` (``func_b_rdata``) holding the
 logical word bits 0 to ``D_m-1`` and zeros above. The functional read latency
-``F_m`` equals the macro latency ``L_m`` on a slot without ECC and ``L_m+1``
+``R_m`` equals the macro latency ``L_m`` on a slot without ECC and ``L_m+1``
 on an ECC slot, whose decoded data and flags are registered. An ECC slot
 encodes its writes and decodes its reads, and section 17.2 gives its data,
 byte-enable and flag rules.
@@ -782,8 +782,8 @@ byte-enable and flag rules.
 A read that has been taken always completes unless por_n intervenes. The ports
 stay ready until the macro block begins at the third clk edge after rst_n falls
 (section 2.2), and the read taken in that last ready cycle reaches the macro.
-With ``F_m`` of 2 its valid falls in the first cycle of the core reset, and
-with ``F_m`` of 3 in the second. It is given all the same, with the data of the
+With ``R_m`` of 2 its valid falls in the first cycle of the core reset, and
+with ``R_m`` of 3 in the second. It is given all the same, with the data of the
 read, and a read of the word in flight returns the saved value as in section
 15.4. While the macro block lasts no read is taken. The ports are ready again
 in the first cycle after the block is lifted, or one cycle later when the
@@ -999,7 +999,7 @@ spare register, which holds a whole physical word (``D_m+1`` bits) and is on
 por_n. A write updates the spare register under its bit mask. The macro is
 written as well, but its word is no longer read. A read returns the spare
 register. The hit and the register value are sampled in the cycle the read is
-taken and returned ``F_m`` cycles later, so a write of the same word in a later
+taken and returned ``R_m`` cycles later, so a write of the same word in a later
 cycle, from either port, does not change the data of an earlier read. A write
 in the read's own cycle from the other port does not change it either. When
 both ports of a two-port memory write the same spare word in one cycle, the
@@ -1425,7 +1425,7 @@ saved value and the bytes written while the read is outstanding), on por_n.
   those writes laid over in order.
 * From then until the RESTORE's macro cycle, inclusive, a functional read of
   the word from either port returns the saved value as of the read's cycle, at
-  the functional read latency ``F_m``. A functional write of the word from
+  the functional read latency ``R_m``. A functional write of the word from
   either port is merged into the saved value under its byte enables and does
   not reach the array.
 * In the RESTORE's cycle the restore writes the saved value merged with a
@@ -1643,7 +1643,7 @@ depends on its data lanes as follows.
 
 Ready and the collision rules of section 8 are unchanged, and apply to the
 codeword. The macro word is decoded in the cycle it returns and the decoded
-data and flags are registered, so a read's valid comes ``F_m = L_m+1`` cycles
+data and flags are registered, so a read's valid comes ``R_m = L_m+1`` cycles
 after its take (section 8.1). ``func_corr`` and ``func_uncorr``
 (``func_b_corr`` and ``func_b_uncorr`` for port B) give the decoder's flag of a
 read in its ``func_rvalid`` (``func_b_rvalid``) cycle. They are 0 in every

@@ -311,11 +311,9 @@ layouts of section 8 time it on every unit and on the block whole.
 8. Layout
 =========
 
-Every row of this section but ``rom0`` and ``top4`` was laid out on the
-final RTL with ECC slots (section 13.1), and section 13.4 gives the ECC
-collars and the whole block of that RTL with their worst paths. The rows
-``rom0`` and ``top4`` were laid out for the ROM slots (sections 15.1 and
-15.3).
+The paragraphs below the table name the RTL on which each row was last
+laid out, and sections 13.4, 15.1, 16.3, 17.1, 18.3 and 19.3 give those runs
+with their worst paths.
 
 ``make pnr`` lays out every unit of ``sm_top`` on its own and the block
 whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
@@ -373,12 +371,12 @@ steps.
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 Row        Clock Cells   Area um2  Setup slow Hold slow Setup fast Hold fast DRC Time s
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
-collar0    clk   15,952  215,801   +0.515     +0.461    +2.231     +0.160    0   72
-collar3    clk   18,170  243,418   +1.736     +0.510    +2.879     +0.128    0   122
-collar2    clk   19,279  247,662   +0.319     +0.519    +2.150     +0.174    0   79
-collar6    clk   14,072  184,445   +0.523     +0.408    +2.243     +0.127    0   61
-collar7    clk   15,709  208,622   +0.491     +0.496    +2.221     +0.150    0   71
-collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0   171
+collar0    clk   16,191  219,337   +1.461     +0.446    +3.388     +0.150    0   109
+collar3    clk   18,170  243,418   +1.736     +0.510    +2.879     +0.128    0   63
+collar2    clk   19,531  253,787   +1.541     +0.534    +3.243     +0.155    0   462
+collar6    clk   14,314  189,657   +1.886     +0.475    +3.461     +0.133    0   63
+collar7    clk   15,603  212,049   +1.778     +0.418    +3.413     +0.159    0   82
+collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0   55
 rom0       clk   2,344   35,178    +3.189     +0.420    +3.353     +0.184    0   76
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
@@ -394,8 +392,8 @@ tap        tck   813     12,906    +10.441    +0.378    +11.340    +0.203    0  
 tap_cdc    clk   855     13,873    +9.148     +0.405    +10.043    +0.182    0   29
            tck                     +40.158    +0.731    +41.947    +0.179
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   108,876 1,600,030 +0.540     +0.374    +2.232     +0.097    0   234
-           tck                     +14.152    +0.275    +14.693    +0.190
+top4       clk   108,459 1,596,180 +2.065     +0.491    +3.022     +0.106    0   185
+           tck                     +14.307    +0.532    +14.755    +0.177
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -404,37 +402,35 @@ The smallest slack of each row is its hold slack at the fast corner. The
 flow repairs hold to a margin of 0.2 ns before routing, and the routed
 parasitics take part of that margin back.
 
-The rows ``collar0``, ``collar2``, ``collar6`` and ``collar7`` were last laid
-out after the decoder change of section 16 (section 16.3). The rows
-``tengine``, ``access``, ``regfile`` and ``seq`` were last laid out on the
-RTL of section 17 (section 17.1). The rows ``top4``, ``repair``,
-``fail_cap``, ``tap`` and ``tap_cdc`` were last laid out on the RTL of the
-repairs of section 18, and the table gives those runs. Before that, the collar rows, the access manager and the whole block were
-laid out on the final RTL by four ``make pnr`` runs, at most two side by side, on a
+The six collar rows and ``top4`` were last laid out on the RTL of the
+registered ECC read return (section 19.3), and the table gives those runs. The
+rows ``tengine``, ``access``, ``regfile`` and ``seq`` were last laid out on the
+RTL of section 17 (section 17.1). The rows ``repair``, ``fail_cap``, ``tap``
+and ``tap_cdc`` were last laid out on the RTL of the repairs of section 18.
+Before that, the collar rows, the access manager and the whole block were laid
+out on the final RTL by four ``make pnr`` runs, at most two side by side, on a
 machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
 ``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
 ``PNR_CORES=2``, and ``collar13 access`` with ``PNR_CORES=3``. The access
 manager's slot-kind vectors were then moved into local constants, and
-``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to
-84, with the same synthesis, cells, area and slacks. It was laid out again
-with the ROM slots, as given below. The row ``top4`` was laid out once more after that step as well, with
-``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures. It was
-laid out again with the ROM slots (section 15.3) and after the decoder
-change of section 16, and the table gives that last run (section 16.3). The rows
-``bira0``, ``bira3``, ``repair``,
-``fail_cap``, ``apb``, ``tap``, ``tap_cdc`` and ``reset_ctrl``
-were laid out earlier on the RTL with ECC slots by two ``make pnr`` runs
-side by side with ``PNR_CORES=2``. None of their RTL files changed after
-that run, so their figures hold for the final RTL, and they gave the cells,
-area and slacks of release 1.0 again. The rows ``regfile`` and ``access``
-were laid out again on the RTL with ROM slots (commit 7de8759) by
+``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to 84,
+with the same synthesis, cells, area and slacks. It was laid out again with the
+ROM slots, as given below. The row ``top4`` was laid out once more after that
+step as well, with ``PNR_CORES=3`` at a load of 28 to 84, and gave the same
+figures. It was laid out again with the ROM slots (section 15.3), after the
+decoder change of section 16 (section 16.3) and after the repairs of section
+18. The rows ``bira0``, ``bira3``, ``repair``, ``fail_cap``, ``apb``, ``tap``,
+``tap_cdc`` and ``reset_ctrl`` were laid out earlier on the RTL with ECC slots
+by two ``make pnr`` runs side by side with ``PNR_CORES=2``. None of their RTL
+files changed after that run, so their figures hold for the final RTL, and they
+gave the cells, area and slacks of release 1.0 again. The rows ``regfile`` and
+``access`` were laid out again on the RTL with ROM slots (commit 7de8759) by
 ``make pnr PNR_UNITS="regfile access" PNR_CORES=1`` beside a CI run, and the
-table gives that run. The rows ``seq``
-and ``sched`` were laid out again after the sequencer gained its ROM sessions
-and the scheduler took the candidate list of RAM and ROM slots, each by
-``make pnr`` with ``PNR_UNITS`` naming its row and ``PNR_CORES=2`` on a
-machine shared with other jobs. The run times
-depend on the load of the machine, which fell during the last runs.
+table gives that run. The rows ``seq`` and ``sched`` were laid out again after
+the sequencer gained its ROM sessions and the scheduler took the candidate list
+of RAM and ROM slots, each by ``make pnr`` with ``PNR_UNITS`` naming its row
+and ``PNR_CORES=2`` on a machine shared with other jobs. The run times depend
+on the load of the machine, which fell during the last runs.
 
 The row ``tengine`` was laid out again after the in-field engine gained its
 ROM passes, by ``make pnr`` with ``PNR_UNITS=tengine`` and ``PNR_CORES=2`` on
@@ -1951,3 +1947,158 @@ and ``tap_trst_exit2`` are the longest, at 36, 35 and 21 s), about 135 s in
 ``make coverage`` and about 55 s in the two new proofs. No 2-core run was
 made, and from the 2-core figure of section 17.3 and these 400 s a 2-core
 run is estimated at about 5,900 s, against the target of under 6,000 s.
+
+19. Registered read return of the ECC slots
+===========================================
+
+19.1 Change and tests
+---------------------
+
+The full-size block missed the clock by the synthesis tool's estimate of
+layout wires on the read paths of the ECC slots, which ran combinationally
+from the macro data (``mem_rdata``, 9.4 ns after the edge) through the
+column gather, the SECDED decoder and the source select to ``func_rdata``,
+``func_corr`` and ``func_uncorr``, due 2.5 ns before the next edge. An ECC
+slot now registers the decoded data and flags in the cycle the macro data
+returns, so its functional read latency ``R_m`` is the macro latency plus
+one (interface sections 8.1, 13.2, 15.4 and 17.2). The decoder, the
+decoded backdoor read, the test pipeline and the in-field engine are
+unchanged, and a slot without ECC keeps ``R_m = L_m``. The valid and flag
+flops are on por_n like the valid stages in front of them, so a read taken
+in the last ready cycle before a core reset returns in the first or second
+cycle of the reset (``rtl/sm_collar_ecc.v``, ``rtl/sm_collar.v``).
+
+The testbench takes ``R_m`` from one function of the slot table
+(``slot_func_lat`` in ``dv/tb/sm_tb_pkg.sv``), which the owner models, the
+collar bench and the tests that time functional reads use, while the macro
+models keep ``L_m``. ``reset_core_phases`` now also checks that the read of
+the last ready cycle before a core reset returns exactly ``R_m`` edges
+later, at ``R_m`` of 1, 2 and 3. The collar checker states the new latency,
+and ``a_ecc_return_a`` and ``a_ecc_return_b`` check every returned read
+against a decode of the codeword of the cycle before. The decoder proofs
+gained ``p5_dec_upper`` (zeros above the data bits), which fails on a copy
+of the decoder that passes its codeword through above the data width.
+
+Two top-level tests were added for the ECC read path, and both pass on the
+RTL before and after the change with their latency taken from the
+specification. ``ecc_mission_sweep`` places, under five column repairs, every
+single error, double errors covering every bit in and across check rows,
+and every syndrome value into the macros, and reads them back to back on
+every port, checking all 72 data bits, the flags and the latency of each
+read. ``ecc_source_switch`` switches the decoded source every cycle between
+the macro word, a spare word and the word in flight, with a different error
+class in each, on both ports at once. ``dv/README.rst`` section 7.4.1
+describes both.
+
+19.2 Synthesis
+--------------
+
+``make gl-sim JOBS=2`` ran ``make synth`` and ``make synth-reduced`` on the
+changed RTL, and both passed. The following table lists their figures beside
+those of section 18.2, with slacks in nanoseconds.
+
+=============================== ============ ============ ============ ============
+Figure                          Full size    Full size    Four slots   Four slots
+                                before       after        before       after
+=============================== ============ ============ ============ ============
+Cells                           260,892      258,016      82,111       82,421
+Registers                       37,354       38,517       13,621       13,688
+Cell area, um2                  3,904,173    3,927,719    1,300,536    1,299,747
+clk setup, plain                +0.227       +0.238       +0.387       +0.867
+clk setup, estimate             -0.160       +1.040       +0.030       +0.730
+tck setup, plain                +14.788      +14.788      +14.791      +14.791
+tck setup, estimate             met          met          met          met
+=============================== ============ ============ ============ ============
+
+The ten worst plain clk endpoints of the full-size build are now registers
+of slot 0 that take its decoded read data, the read capture of the test
+pipeline and the new data register, from +0.238 ns. No ECC read path is
+among the latest paths of the estimate. Its latest full-size path runs from
+a fail queue's level to the failure capture, and its latest four-slot path
+from ``paddr`` to the fail FIFO's read data.
+
+Before the read return was registered, three restructurings of the
+combinational decoder were synthesized at full size with ``make synth`` and
+not kept, as the following table shows. The unit builds of the ECC collars
+met the estimate with every one of them, but the full-size estimate times
+the whole block with longer wires, and on these port-to-port paths no
+variant gained more than the spread between runs of nearly equal RTL,
+about 0.1 ns.
+
+=========================================================== ============ ===============
+Decoder                                                     clk, plain   clk, estimate
+=========================================================== ============ ===============
+As released, syndrome selected before the correction        +0.227       -0.160
+Each source decoded apart, the selected flips applied last  +0.227       -0.190
+The same, column compares from decoded syndrome halves      +0.053       -0.120
+The same, read data above the data bits forced to zero      +0.223       -0.200
+=========================================================== ============ ===============
+
+The second and third builds still passed check bits to the read data above
+the data bits, which the collar bench caught and the fourth mended.
+
+19.3 Layout
+-----------
+
+``make pnr PNR_UNITS="collar0 collar2 collar6 collar7 collar3 collar13
+top4" PNR_CORES=4`` laid out every collar row and the whole block, because
+``sm_collar`` changed at every slot. Every row passed every check, the
+equivalence of its routed netlist included, in 1,019 s of wall time, and
+section 8's table gives their figures. The ECC collars gained 1.0 to 1.4 ns
+of setup slack at the slow corner, and ``top4`` met clk setup by +2.065 ns
+against +0.540 ns before. The rows ``collar3`` and ``collar13`` gave the
+same figures as before. The worst setup paths of the ECC collars now run
+from the macro data into the test pipeline's read capture or, as in every
+collar, to the macro write data.
+
+19.4 Gate-level run
+-------------------
+
+The gate-level runs of ``make gl-sim`` passed on the netlists of section
+19.2, seven on the full-size netlist and two on the four-slot netlist, with
+no unknown control output after reset, in 365 s of wall time together with
+both syntheses. The new tests ``ecc_mission_sweep`` and ``ecc_source_switch``
+were then run on the same full-size netlist and passed with no unknown
+control output, in 24 s and 13 s, and they joined the full-size tests of
+``make gl-sim``.
+
+19.5 Mutation
+-------------
+
+Four rows, M112 to M115, were drawn by ``dv/mutants/draw.py`` with seed
+20261224 from the lines changed since commit efc2f71 in
+``rtl/sm_collar_ecc.v`` and ``rtl/sm_collar.v`` (option ``--since``). These
+lines hold only four candidates, all in control logic, so every one was
+drawn. The other changed lines are reset values, wiring and assignments
+whose only constants are bit indices. The script named ``collar_seed1`` for
+every row, and it checks decoded reads on both ports at both read latencies.
+
+====== ======================== ================== ================ ==========
+Row    Line                     Operator           Test             Result
+====== ======================== ================== ================ ==========
+M112   ``sm_collar_ecc.v:352``  swap_logic         ``collar_seed1`` killed
+M113   ``sm_collar_ecc.v:353``  swap_logic         ``collar_seed1`` killed
+M114   ``sm_collar_ecc.v:358``  invert_condition   ``collar_seed1`` killed
+M115   ``sm_collar_ecc.v:361``  invert_condition   ``collar_seed1`` killed
+====== ======================== ================== ================ ==========
+
+M114 and M115 leave the data register unloaded, and ``collar_seed1`` first
+sees an unknown read word. Both were also run against
+``collar_random_start``, whose registers start from drawn values, and failed
+there on a wrong read word, so the kill does not rest on the unknown value.
+The older rows on these files, M060 and M065, took the line numbers to which
+their text moved and were killed again, and so were the other 16 rows whose
+test is ``collar_seed1``. The planted bugs T1 to T4 of
+``dv/mutants/planted.tsv`` took their new line numbers, because their text
+occurs more than once in the ECC collar, and ``make mutants-planted`` caught
+all six planted bugs. M112 to M115 joined ``dv/mutants/ci.list``, which now
+holds 98 rows. The table holds 107 rows: 98 killed, 7 proved equivalent and
+2 waived.
+
+19.6 Coverage and CI run
+------------------------
+
+``make coverage JOBS=6`` on the changed RTL passed 376 runs in 1,229 s of
+wall time and gave line and branch coverage of 100.0 % over 48 RTL files,
+2,830 of 2,830 lines and 1,249 of 1,249 branches with six points excluded,
+and 264 of 264 cover points.

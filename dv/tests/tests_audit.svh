@@ -161,7 +161,7 @@ endfunction
 // read latency
 int rst_last_reads[4];
 
-// A read taken in the last ready cycle returns its valid exactly F_m edges
+// A read taken in the last ready cycle returns its valid exactly R_m edges
 // later, inside the reset, and no valid follows it. Valids before it belong
 // to reads of earlier cycles.
 function automatic void rst_check_last(string what, ref rst_sample_t fall[$]);
@@ -364,11 +364,11 @@ task automatic rst_first_access(reset_kind_e kind);
   for (int i = 0; i < 4; i++)
     rst_first_case(kind, phases[i], phases[(i + 2) % 4], kind == RK_POR ? 10 + i : 12 + i, i % 2);
   if (kind != RK_CORE) return;
-  $display("reads taken in the last ready cycle: %0d at F_m 1, %0d at F_m 2, %0d at F_m 3",
+  $display("reads taken in the last ready cycle: %0d at R_m 1, %0d at R_m 2, %0d at R_m 3",
            rst_last_reads[1], rst_last_reads[2], rst_last_reads[3]);
   for (int lat = 1; lat <= 3; lat++)
     tb_check(rst_last_reads[lat] > 0,
-             $sformatf("no read taken in the last ready cycle of a slot with F_m %0d", lat));
+             $sformatf("no read taken in the last ready cycle of a slot with R_m %0d", lat));
 endtask
 
 // ----------------------------------------------------------------------------
