@@ -2102,3 +2102,15 @@ holds 98 rows. The table holds 107 rows: 98 killed, 7 proved equivalent and
 wall time and gave line and branch coverage of 100.0 % over 48 RTL files,
 2,830 of 2,830 lines and 1,249 of 1,249 branches with six points excluded,
 and 264 of 264 cover points.
+
+``bash .ci/run`` then passed on a clean clone of commit 54d2f9d with an
+empty HOME, on 8 cores with no other work on the machine, in 1,855 s: ``make
+lint elab formal mutants-equiv`` 155 s and ``make test mutants-ci coverage``
+1,697 s. It gave ``make test`` 414 passed and 0 failed, 376 passing coverage
+runs with line and branch coverage of 100.0 % and 264 of 264 cover points,
+98 of 98 CI mutants killed and seven rows proved equivalent, and 31 of 31
+proofs as expected. The later commits change documents only. The two new
+tests add about 30 s of CPU time to ``make test`` and about 35 s to ``make
+coverage``, and the four new mutant rows about 40 s. No 2-core run was made,
+and with these figures a 2-core run is estimated at about 5,950 s, against
+the target of under 6,000 s.
