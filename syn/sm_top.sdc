@@ -72,7 +72,8 @@ set_output_delay -min $ctl_out_min -clock clk $ctl_outputs
 # Functional ports and macro pins
 # ----------------------------------------------------------------------------
 # A mission access passes through the collar without a register, from the
-# owner's flops to the macro pins, and read data passes back the same way.
+# owner's flops to the macro pins, and read data passes back the same way,
+# except on an ECC slot, which registers its decoded read data.
 # The ROM ports take the budgets of the RAM ports.
 #
 # Request path: the owner gets 40 % of the period for its clock-to-output,
