@@ -717,7 +717,9 @@ are released in cycle ``max(g + HOLD_LIMIT + 4, r + 2)``, where ``r`` is the
 macro cycle of the last RESTORE (``max(g + HOLD_LIMIT + 4, r + 5)`` in a ROM
 pass, with ``r`` the macro cycle of its last read). ``pwr_req`` rises again
 in the next cycle, and after the new grant the next ARM reaches the macro no
-earlier than the third cycle after it.
+earlier than the third cycle after it. A ROM pass that has taken its last
+read keeps its tokens instead and releases them at its end (section 18.8),
+with no new request.
 
 The request of a transparent session waits, like a March member, until the
 owner's acknowledgement of an earlier request has fallen, and a timeout of
@@ -2055,8 +2057,9 @@ Each ROM read counts as a word in flight (section 15.2.2) from the cycle of
 its take until its data has entered ``S``. A pass ends once its last read has
 been taken, no read is in flight and the signature has been compared. Its
 quiesce request then falls with the ``pwr_rel`` pulse in the eighth cycle
-after the macro cycle of its last read. So no test read reaches a ROM macro
-after its quiesce request has fallen.
+after the macro cycle of its last read, also when HOLD_LIMIT is reached after
+that read has been taken. So no test read reaches a ROM macro after its
+quiesce request has fallen.
 
 A mismatch sets ROM_TE_FAIL[r] and TE_STATUS.FAIL, raises the TE_FAIL
 interrupt and ``infield_alarm``, and, if it is the run's first mismatch, sets
