@@ -497,6 +497,11 @@ module sm_tengine (
   wire te_rom_over  = te_rom_compared | (te_abort_q & ~te_rom_all_taken);
   wire te_sess_over = (te_state_q == ST_RUN) & te_idle & (te_rom_sess_q ? te_rom_over : te_ram_over);
 
+  // A ROM pass that has taken every read shows no word idle until it ends,
+  // so a hold after its last take keeps the tokens to the session end
+  // instead of asking for them again.
+  wire te_rom_closing = (te_state_q == ST_RUN) & te_rom_sess_q & te_rom_all_taken;
+
   // ==========================================================================
   // Run state machine
   // ==========================================================================
@@ -633,7 +638,7 @@ module sm_tengine (
   assign sess_slot = te_rom_sess_q ? (ROM_BASE + {{(SM_CAND_W - SM_ROM_W) {1'b0}}, te_rom_q})
                                    : {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, te_slot_q};
   assign sess_done = (te_state_q == ST_END);
-  assign word_idle = te_idle;
+  assign word_idle = te_idle & ~te_rom_closing;
 
   // the rise of DONE is the end of a run
   reg te_done_pulse_q;

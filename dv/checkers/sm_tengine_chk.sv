@@ -241,10 +241,42 @@ module sm_tengine_chk (
     else te_rom_pipe_q <= {te_rom_pipe_q[SM_DIR_LAT-2:0], te_rom_take};
   end
 
+  // reads of the current pass, counted from its signature start
+  int te_rom_reads_q;
+  logic te_rom_cmp_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_rom_reads_q    <= 0;
+      te_rom_cmp_seen_q <= 1'b0;
+    end else if (rom_sig_init != '0) begin
+      te_rom_reads_q    <= 0;
+      te_rom_cmp_seen_q <= 1'b0;
+    end else begin
+      if (te_rom_take) te_rom_reads_q <= te_rom_reads_q + 1;
+      if (sig_done != '0) te_rom_cmp_seen_q <= 1'b1;
+    end
+  end
+
+  function automatic int stream_length(input logic [SM_CAND_W-1:0] cand);
+    if (int'(cand) < SLOTS || int'(cand) >= CANDS) return 0;
+    return 2 * sm_cfg_rom_words(int'(cand) - SLOTS);
+  endfunction
+
+  // A ROM pass whose every read was taken keeps its word-idle level low
+  // until its done pulse, also after its reads have returned.
+  logic te_rom_closing;
+
+  assign te_rom_closing = sess_req && !sess_done && (rom_sig_init == '0) && (int'(sess_slot) >= SLOTS)
+                        && (te_rom_reads_q == stream_length(sess_slot));
+
   a_word_idle_level :
   assert property (@(posedge clk) disable iff (!rst_n)
     word_idle == !(te_open_q || te_restore_s1_q || (te_ram_take && dir_op == SM_DOP_ARM)
-                   || te_rom_take || (te_rom_pipe_q != '0)));
+                   || te_rom_take || (te_rom_pipe_q != '0) || te_rom_closing));
+
+  a_rom_closing_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) te_rom_closing |-> !word_idle);
 
   a_open_in_session :
   assert property (@(posedge clk) disable iff (!rst_n) te_open_q |-> (sess_req && !sess_done && busy));
@@ -266,6 +298,40 @@ module sm_tengine_chk (
   a_session_end_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     sess_done |-> (word_idle && !te_open_q));
+
+  // The scheduler ends a hold's drain on the first word-idle cycle after the
+  // hold's first cycle, and asks for tokens again in the next cycle unless
+  // the done pulse comes in it. A done pulse later in the same hold would
+  // leave a request whose grant goes back unused. Runs with an ABORT are
+  // left out, because a request outstanding at an ABORT may go back unused.
+  logic te_hold_q;
+  logic te_drain_over_q;
+  logic te_drain_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      te_hold_q       <= 1'b0;
+      te_drain_over_q <= 1'b0;
+      te_drain_late_q <= 1'b0;
+    end else begin
+      te_hold_q       <= sess_hold;
+      te_drain_over_q <= sess_hold && (te_drain_over_q || (te_hold_q && word_idle));
+      te_drain_late_q <= sess_hold && te_drain_over_q;
+    end
+  end
+
+  a_no_done_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sess_done && !aborting) |-> !te_drain_late_q);
+
+  // a pass ending inside a hold, with and without its drain ended
+  c_rom_end_in_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sess_done && sess_hold && (int'(sess_slot) >= SLOTS));
+
+  c_rom_end_after_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    sess_done && te_drain_over_q && (int'(sess_slot) >= SLOTS));
 
   // ==========================================================================
   // Compares and record registers
@@ -405,28 +471,6 @@ module sm_tengine_chk (
 
   a_rom_read_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) te_rom_take |-> te_granted_q);
-
-  // reads of the current pass, counted from its signature start
-  int te_rom_reads_q;
-  logic te_rom_cmp_seen_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      te_rom_reads_q    <= 0;
-      te_rom_cmp_seen_q <= 1'b0;
-    end else if (rom_sig_init != '0) begin
-      te_rom_reads_q    <= 0;
-      te_rom_cmp_seen_q <= 1'b0;
-    end else begin
-      if (te_rom_take) te_rom_reads_q <= te_rom_reads_q + 1;
-      if (sig_done != '0) te_rom_cmp_seen_q <= 1'b1;
-    end
-  end
-
-  function automatic int stream_length(input logic [SM_CAND_W-1:0] cand);
-    if (int'(cand) < SLOTS || int'(cand) >= CANDS) return 0;
-    return 2 * sm_cfg_rom_words(int'(cand) - SLOTS);
-  endfunction
 
   a_rom_stream_length :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -202,6 +202,7 @@ module tb;
   int          grant_delay_max;
   logic [C-1:0] qtimeout_mask;
   int          hold_permille;
+  bit          hold_now;         // raise the hold at the next edge in a live session
   int          sch_state;
   int          sch_count;
   int          sch_slot;
@@ -259,7 +260,8 @@ module tb;
           end
 
           SCH_LIVE: begin
-            if (hold_permille > 0 && $urandom_range(0, 999) < hold_permille) begin
+            if (hold_now || (hold_permille > 0 && $urandom_range(0, 999) < hold_permille)) begin
+              hold_now   = 1'b0;
               sess_hold <= 1'b1;
               hold_start = cycle;
               sch_state  = SCH_HOLD;
@@ -598,6 +600,7 @@ module tb;
     grant_delay_max = 8;
     qtimeout_mask   = '0;
     hold_permille   = 0;
+    hold_now        = 1'b0;
     holds           = 0;
     hold_worst      = 0;
     rec_pct         = 100;

@@ -492,6 +492,7 @@
       "rom_share":     test_rom_share();
       "rom_fail":      test_rom_fail();
       "rom_hold":      test_rom_hold();
+      "rom_hold_end":  test_rom_hold_end();
       "rom_abort":     test_rom_abort();
       "rom_qtimeout":  test_rom_qtimeout();
       "rom_start":     test_rom_start_rules();

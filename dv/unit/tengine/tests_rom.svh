@@ -203,6 +203,140 @@
     foreach (u_rom.faults[k]) u_rom.faults[k].delete();
   endtask
 
+  // A hold that meets the last read of a pass. The reads go at the peak of
+  // one every 2 cycles, and the hold rises in every cycle from five cycles
+  // before the nominal last take to two cycles after the pass has ended. A
+  // pass that has taken every read keeps its tokens to its end, so its
+  // word-idle level stays low after the last take and the scheduler never
+  // releases. Its done pulse comes 8 cycles after the last take, the cycle
+  // before its quiesce request falls with the release.
+  task automatic rom_hold_end_run(input int r, input logic [R-1:0] roms, input int offset,
+                                  input bit abort, input string what);
+    int  stream;
+    int  takes;
+    int  fourth_last;
+    int  last_take;
+    int  asked;
+    int  done_at;
+    int  holds_before;
+    int  idle_seen;
+    bit  raised;
+    bit  finished;
+    longint n;
+
+    stream       = stream_words(r);
+    takes        = 0;
+    fourth_last  = -1;
+    last_take    = -1;
+    asked        = -1;
+    done_at      = -1;
+    idle_seen    = 0;
+    raised       = 1'b0;
+    finished     = 1'b0;
+    holds_before = holds;
+    rom_prepare(1, 2, 100);
+    rom_start('0, roms);
+
+    n = 0;
+    while (!finished && n < 40 * stream + 2000) begin
+      @(negedge clk);
+      n++;
+
+      // takes of the pass under test
+      if (dir_req[S+r] && dir_ready[S+r]) begin
+        takes++;
+        if (sess_hold) fail($sformatf("%s: read taken in a hold", what));
+        if (takes == stream - 3) fourth_last = int'(n);
+        if (takes == stream) last_take = int'(n);
+      end
+
+      // the hold is high from cycle fourth_last + offset
+      if (asked >= 0 && n == asked + 1) begin
+        raised   = !hold_now;
+        hold_now = 1'b0;
+        if (abort && raised) begin
+          fork
+            write_ok(SM_REG_TE_CTRL, 32'h2);
+          join_none
+        end
+      end
+      if (fourth_last >= 0 && asked < 0 && n == fourth_last + offset - 1) begin
+        hold_now = 1'b1;
+        asked    = int'(n);
+      end
+
+      if (int'(sess_slot) == S + r && sess_req && last_take >= 0 && n > last_take) begin
+        if (sess_done) begin
+          done_at  = int'(n);
+          finished = 1'b1;
+        end else if (word_idle) begin
+          idle_seen++;
+          if (idle_seen == 1)
+            fail($sformatf("%s: word idle %0d cycles after the last take", what, n - last_take));
+        end
+      end
+    end
+
+    // a hold asked for in the done cycle is never raised
+    if (asked >= 0 && n <= asked) begin
+      @(negedge clk);
+      raised = !hold_now;
+    end
+    hold_now = 1'b0;
+
+    if (!finished) fail($sformatf("%s: no done pulse after the last take", what));
+    if (last_take >= 0 && done_at != last_take + 8)
+      fail($sformatf("%s: done pulse %0d cycles after the last take, expected 8", what,
+                     done_at - last_take));
+
+    // A hold that rises by the nominal last take stops it, releases and
+    // takes it after the new grant. A later hold keeps the tokens.
+    if (raised != (offset <= 14))
+      fail($sformatf("%s: hold raised %0b, expected %0b", what, raised, offset <= 14));
+    if (offset <= 6) begin
+      if (holds - holds_before != 1)
+        fail($sformatf("%s: %0d releases, expected 1", what, holds - holds_before));
+      if (last_take >= 0 && last_take <= fourth_last + 6)
+        fail($sformatf("%s: last read taken %0d cycles after the fourth last in a hold", what,
+                       last_take - fourth_last));
+    end else begin
+      if (holds != holds_before)
+        fail($sformatf("%s: %0d releases after the last read", what, holds - holds_before));
+      if (last_take != fourth_last + 6)
+        fail($sformatf("%s: last read %0d cycles after the fourth last, expected 6", what,
+                       last_take - fourth_last));
+    end
+
+    wait_idle(40 * stream + 2000, what);
+    check_rom_run('0, roms, '0, abort, what);
+    if (u_rom.compares[r] != 1) fail($sformatf("%s: ROM %0d compared %0d times", what, r,
+                                               u_rom.compares[r]));
+    if (abort && (u_rom.fails[r] != 1))
+      fail($sformatf("%s: the fault of ROM %0d not reported after ABORT", what, r));
+  endtask
+
+  task automatic test_rom_hold_end();
+    int           r;
+    int           other;
+    logic [R-1:0] roms;
+
+    // the smallest ROM, then another one in a second session
+    r = 0;
+    for (int k = 1; k < R; k++) if (sm_cfg_rom_words(k) < sm_cfg_rom_words(r)) r = k;
+    other = (r < R - 1) ? r + 1 : r - 1;
+    roms  = R'(1) << r;
+    if (other >= 0) roms[other] = 1'b1;
+    if (R < 2) fail("rom_hold_end needs two ROMs");
+
+    for (int offset = 1; offset <= 16; offset++)
+      rom_hold_end_run(r, roms, offset, 1'b0, $sformatf("hold at %0d", offset - 6));
+
+    // ABORT in a hold after the last read: the stream is compared and fails
+    u_rom.add_fault(r, 1, 0);
+    rom_hold_end_run(r, roms, 9, 1'b1, "ABORT in a hold after the last read");
+    foreach (u_rom.faults[k]) u_rom.faults[k].delete();
+  endtask
+
   task automatic test_rom_abort();
     int r;
     int reads_at_abort;
