@@ -672,7 +672,9 @@ Signal                       From      Meaning
 ``sch_te_qtimed``            scheduler one-cycle pulse, the owner timed out and
                                        the request is dropped
 ``sch_te_hold``              scheduler level, pause after the word in flight
-``te_word_idle``             engine    level, no taken word short of its RESTORE
+``te_word_idle``             engine    level, no taken word short of its RESTORE,
+                                       no ROM read short of ``S`` and no fully
+                                       read ROM pass short of its end
 ``te_sess_done``             engine    one-cycle pulse, the session ends
 ``sch_slot_transparent`` [S] scheduler the memory is in transparent mode
 ``te_busy``                  engine    TE_STATUS.BUSY
@@ -1096,7 +1098,11 @@ address and direction are held across a hold, so the pass goes on at the
 next word after the new grant. Its takes enter the same share window as the
 word pipeline's, through the share module inside ``sm_te_word``. A four-stage
 delay line of the takes marks the reads not yet in the collar's ``S``, and the
-word-idle level is low while it holds a read or a read is being taken.
+word-idle level is low while it holds a read or a read is being taken. Once
+the pass has taken every read, the level stays low until the session ends,
+so a hold that comes after the last take never ends its drain. The pass then
+keeps its tokens and releases them with its quiesce request at its end, with
+no new request.
 
 The compare is raised in the first cycle in which every read has been taken
 and the delay line is empty, one cycle after the last read's ``dir_rvalid``.
