@@ -32,6 +32,7 @@ module sm_sched (
     issue_ok,
     hold,
     seq_idle,
+    seq_work,
     slot_sel,
     slot_test,
     quiesce_req,
@@ -105,6 +106,7 @@ module sm_sched (
   output wire                    issue_ok;
   input  wire                    hold;
   input  wire                    seq_idle;
+  input  wire                    seq_work;
 
   // collar selects
   output wire [C-1:0]            slot_sel;
@@ -294,8 +296,12 @@ module sm_sched (
                                               !sch_offer_ack;
   wire                           sch_quiesce_release  = sch_rel_end ||
                                               (cmd_abort && (sch_state_q != ST_RUN) && !sch_offer_ack);
+  // Once a hold has released the tokens, a session asks again only while
+  // its sequencer has work left, so a release after its last operation ends
+  // it without a request whose grant would come back unused.
   wire                           sch_tok_want   = sch_in_session && !sch_tok_paused_q && !sch_rel_end &&
-                                              !sch_rel_pause && !sch_drop_abort;
+                                              !sch_rel_pause && !sch_drop_abort &&
+                                              ((sch_state_q != ST_RUN) || sch_tok_granted || seq_work);
   wire                           sch_limit_reached = (hold_limit != 24'd0) &&
                                               (({1'b0, sch_hold_count_q} + 25'd1) >= {1'b0, hold_limit});
 

@@ -29,6 +29,7 @@ module sm_seq (
     issue_ok,
     hold,
     idle,
+    work,
     bus_valid,
     bus_op,
     bus_addr,
@@ -95,6 +96,7 @@ module sm_seq (
   input wire issue_ok;
   input wire hold;
   output wire idle;
+  output wire work;
 
   // broadcast bus
   output reg bus_valid;
@@ -518,6 +520,13 @@ module sm_seq (
   end
 
   assign idle = (seq_quiet_q == QUIET_FULL);
+
+  // Work is left while an element runs or one may still follow. An element
+  // of no cycles (a pause of length 0 or an empty sweep) is not work, so a
+  // session whose stream ends in such elements has none left once its last
+  // operation has run, and the scheduler asks for no tokens for it.
+  assign work = (seq_run_state_q == RUN_SESS) &&
+                (seq_elem_active_q || (!seq_issue_done && !(seq_prep_valid_q && seq_prep_skip)));
 
   // a ROM session also waits for its signature verdict
   wire seq_drain_end = (seq_run_state_q == RUN_DRAIN) && idle && !seq_rom_cmp_busy;

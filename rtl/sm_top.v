@@ -597,6 +597,7 @@ module sm_top (
   wire                                 seq_sess_ack;
   wire                                 seq_sess_done;
   wire                                 seq_idle;
+  wire                                 seq_work;
   wire                                 sch_sess_valid;
   wire [C-1:0]                         sch_sess_mask;
   wire                                 sch_sess_rom;
@@ -650,6 +651,7 @@ module sm_top (
       .issue_ok     (sch_issue_ok),
       .hold         (fc_hold),
       .seq_idle     (seq_idle),
+      .seq_work     (seq_work),
       .slot_sel     (sch_slot_sel),
       .slot_test    (sch_slot_test),
       .quiesce_req  (sch_quiesce_req),
@@ -722,6 +724,7 @@ module sm_top (
       .issue_ok     (sch_issue_ok),
       .hold         (fc_hold),
       .idle         (seq_idle),
+      .work         (seq_work),
       .bus_valid    (seq_bus_valid_s0),
       .bus_op       (seq_bus_op_s0),
       .bus_addr     (seq_bus_addr_s0),

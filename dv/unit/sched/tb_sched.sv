@@ -49,6 +49,7 @@ module tb;
   logic                      sess_done;
   logic                      hold;
   logic                      seq_idle;
+  wire                       seq_work;
   logic [C-1:0]              quiesce_ack;
   logic                      pwr_grant;
   logic                      te_busy = 1'b0;
@@ -116,6 +117,7 @@ module tb;
       .issue_ok     (issue_ok),
       .hold         (hold),
       .seq_idle     (seq_idle),
+      .seq_work     (seq_work),
       .slot_sel     (slot_sel),
       .slot_test    (slot_test),
       .quiesce_req  (quiesce_req),
@@ -544,6 +546,12 @@ module tb;
   bit                        check_packing;
   int                        run_requests;
   int                        run_served;
+
+  // Work left while the model has operations to issue. A continuous
+  // assignment adds no process, so the random streams of the others stay as
+  // they were. ops_left falls in the edge of the last issue, which the keeper
+  // may see early, but the session holds its tokens then.
+  assign seq_work = (sq_state == SQ_RUN) && (ops_left > 0) && !sq_aborted;
 
   // Predict the next non-empty session. Members whose owner never
   // acknowledges are dropped, and a session left empty is skipped.

@@ -45,6 +45,7 @@ module tb;
   logic                   issue_ok = 1'b0;
   logic                   hold = 1'b0;
   logic                   idle;
+  logic                   work;
   logic                   bus_valid;
   logic [1:0]             bus_op;
   logic [SM_ADDR_W-1:0]   bus_addr;
@@ -105,6 +106,7 @@ module tb;
       .issue_ok   (issue_ok),
       .hold       (hold),
       .idle       (idle),
+      .work       (work),
       .bus_valid  (bus_valid),
       .bus_op     (bus_op),
       .bus_addr   (bus_addr),
@@ -178,6 +180,14 @@ module tb;
       $display("ERROR [%s] cycle %0d: %s", test_name, cycle, msg);
     end
   endtask
+
+  // every operation is issued while the sequencer reports work left
+  logic work_last = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && bus_valid && !work_last) fail("operation issued without work left");
+    work_last <= work;
+  end
 
   // ==========================================================================
   // Program helpers
