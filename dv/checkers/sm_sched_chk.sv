@@ -16,6 +16,10 @@ module sm_sched_chk (
     sess_fold,
     sess_two_port,
     sess_ack,
+    sess_done,
+    sess_run,
+    aborting,
+    seq_work,
     loop_done,
     issue_ok,
     slot_sel,
@@ -57,6 +61,10 @@ module sm_sched_chk (
   input logic [SM_FOLD_W-1:0]      sess_fold;
   input logic                      sess_two_port;
   input logic                      sess_ack;
+  input logic                      sess_done;
+  input logic                      sess_run;
+  input logic                      aborting;
+  input logic                      seq_work;
   input logic                      loop_done;
   input logic                      issue_ok;
   input logic [C-1:0]              slot_sel;
@@ -160,6 +168,17 @@ module sm_sched_chk (
   a_rel_alone: assert property (@(posedge clk) disable iff (!por_n)
       pwr_rel |-> !pwr_req && (pwr_rel_count != '0));
 
+  // A March session that has no work left asks for no tokens, so it never
+  // ends with a request outstanding unless an ABORT has met it. A core
+  // reset clears the scheduler, which disables both properties.
+  a_run_request_work: assert property (@(posedge clk) disable iff (!rst_n)
+      sess_run && !tok_granted && !pwr_req ##1 pwr_req |-> $past(seq_work))
+    else $error("token request raised in a session whose sequencer has no work left");
+
+  a_end_no_request: assert property (@(posedge clk) disable iff (!rst_n)
+      sess_run && sess_done && !aborting && !cmd_abort |-> !pwr_req)
+    else $error("March session ended with a token request outstanding");
+
   // ==========================================================================
   // Sequencer handshake
   // ==========================================================================
@@ -262,6 +281,10 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .sess_fold     (sess_fold),
     .sess_two_port (sess_two_port),
     .sess_ack      (sess_ack),
+    .sess_done     (sess_done),
+    .sess_run      (sch_state_q == ST_RUN),
+    .aborting      (sch_aborting_q),
+    .seq_work      (seq_work),
     .loop_done     (loop_done),
     .issue_ok      (issue_ok),
     .slot_sel      (slot_sel),
