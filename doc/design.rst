@@ -487,7 +487,11 @@ The token keeper inside the scheduler runs on the power-on reset. A core reset
 alone therefore cannot lose track of tokens: the keeper returns what it holds
 and, if a request is outstanding, takes the grant and returns it at once. A
 programmable hold limit makes a long session pause, drain, release and request
-again, which bounds how long another instance waits for the pool.
+again, which bounds how long another instance waits for the pool. After such a
+release, or one on a hold, the scheduler requests again only while the
+sequencer reports work left (an element with operations or pause cycles still
+to run, or one that may still follow). A session whose last operation has run
+therefore ends without a request, even when elements of no cycles follow it.
 
 8. Reset sequencing
 ===================

@@ -691,11 +691,15 @@ them, if the session holds any, with a ``pwr_rel`` pulse in the cycle in which
 STOPPED is set. They are requested again when the hold clears, and issue
 resumes after the grant. When a hold has
 released the tokens after the session's last operation, the session ends
-without a new request, and its quiesce requests fall at its end.
+without a new request, and its quiesce requests fall at its end. The cycles
+of a pause element count as operations, and a pause element with PAUSE 0 has
+none, so after a release the new request also waits while such elements are
+passed.
 
 When HOLD_LIMIT is not zero and a session has held its grant for HOLD_LIMIT
 cycles, issue pauses, the operations in flight drain, and the tokens are
-released and requested again at once, behind any other waiting request. The
+released and requested again at once, behind any other waiting request. As
+after a hold, a session whose last operation has run asks for none. The
 release comes at most 16 cycles after the limit is reached. With ``K``
 instances on one pool and a power manager that grants ``G`` cycles after a
 request can be served, a HOLD_LIMIT of at most ``(T-G)/(K-1) - 16 - G`` keeps
