@@ -112,10 +112,16 @@ module sm_sched_slot (
                                                      (sch_te_state_q == T_REGRANT);
   wire                            sch_te_release   = (sch_te_state_q == T_DRAIN) && te_word_idle;
 
-  // The release of a hold-limit pause lowers the want for exactly one cycle,
+  // No take happens between a hold's release and the new grant, so a low
+  // word-idle level there means an accepted ABORT, and the session will end
+  // without the tokens. A grant already kept is held to that end.
+  wire                            sch_te_closing   = (sch_te_state_q == T_REGRANT) && !tok_granted &&
+                                                     !te_word_idle;
+
+  // The release of a hold-limit pause lowers the want for one cycle,
   // which the keeper answers with a release and then a new request.
   assign te_tok_active = (sch_te_state_q != T_IDLE);
-  assign te_tok_want   = sch_te_tok_phase && !te_sess_done && !sch_te_release;
+  assign te_tok_want   = sch_te_tok_phase && !te_sess_done && !sch_te_release && !sch_te_closing;
   assign te_grant      = ((sch_te_state_q == T_LIVE) || (sch_te_state_q == T_HOLD) ||
                           (sch_te_state_q == T_DRAIN)) && tok_granted;
 

@@ -497,10 +497,13 @@ module sm_tengine (
   wire te_rom_over  = te_rom_compared | (te_abort_q & ~te_rom_all_taken);
   wire te_sess_over = (te_state_q == ST_RUN) & te_idle & (te_rom_sess_q ? te_rom_over : te_ram_over);
 
-  // A ROM pass that has taken every read shows no word idle until it ends,
-  // so a hold after its last take keeps the tokens to the session end
-  // instead of asking for them again.
-  wire te_rom_closing = (te_state_q == ST_RUN) & te_rom_sess_q & te_rom_all_taken;
+  // A session with nothing left to issue shows no word idle until it ends:
+  // a ROM pass that has taken every read, or any session once an ABORT is
+  // accepted. A hold meeting it then keeps the tokens to the session end
+  // instead of asking for them again. The accept pulse itself is included,
+  // so a drain never ends in the ABORT's accept cycle.
+  wire te_closing = (te_state_q == ST_RUN)
+                  & ((te_rom_sess_q & te_rom_all_taken) | te_abort | te_abort_q);
 
   // ==========================================================================
   // Run state machine
@@ -638,7 +641,7 @@ module sm_tengine (
   assign sess_slot = te_rom_sess_q ? (ROM_BASE + {{(SM_CAND_W - SM_ROM_W) {1'b0}}, te_rom_q})
                                    : {{(SM_CAND_W - SM_SLOT_W) {1'b0}}, te_slot_q};
   assign sess_done = (te_state_q == ST_END);
-  assign word_idle = te_idle & ~te_rom_closing;
+  assign word_idle = te_idle & ~te_closing;
 
   // the rise of DONE is the end of a run
   reg te_done_pulse_q;

@@ -6,6 +6,7 @@ module sm_tengine_chk (
     rst_n,
     run_start,
     aborting,
+    abort_accept,
     share_n,
     share_w,
     sess_req,
@@ -50,6 +51,7 @@ module sm_tengine_chk (
   input logic                      rst_n;
   input logic                      run_start;
   input logic                      aborting;
+  input logic                      abort_accept;
   input logic [SM_TE_N_W-1:0]      share_n;
   input logic [SM_TE_WIN_W-1:0]    share_w;
   input logic                      sess_req;
@@ -270,10 +272,28 @@ module sm_tengine_chk (
   assign te_rom_closing = sess_req && !sess_done && (rom_sig_init == '0) && (int'(sess_slot) >= SLOTS)
                         && (te_rom_reads_q == stream_length(sess_slot));
 
+  // session granted, from the cycle after the grant is first seen
+  logic te_granted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) te_granted_q <= 1'b0;
+    else if (!sess_req || sess_done) te_granted_q <= 1'b0;
+    else if (sess_grant) te_granted_q <= 1'b1;
+  end
+
+  // A granted session keeps its word-idle level low from the cycle an ABORT
+  // is accepted to its done pulse, so a hold's drain never ends after it.
+  logic te_abort_closing;
+
+  assign te_abort_closing = sess_req && !sess_done && te_granted_q && (abort_accept || aborting);
+
   a_word_idle_level :
   assert property (@(posedge clk) disable iff (!rst_n)
     word_idle == !(te_open_q || te_restore_s1_q || (te_ram_take && dir_op == SM_DOP_ARM)
-                   || te_rom_take || (te_rom_pipe_q != '0) || te_rom_closing));
+                   || te_rom_take || (te_rom_pipe_q != '0) || te_rom_closing || te_abort_closing));
+
+  a_abort_closing_not_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) te_abort_closing |-> !word_idle);
 
   a_rom_closing_not_idle :
   assert property (@(posedge clk) disable iff (!rst_n) te_rom_closing |-> !word_idle);
@@ -289,11 +309,11 @@ module sm_tengine_chk (
 
   a_idle_falls_granted :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $fell(word_idle) |-> (sess_grant && !sess_hold));
+    $fell(word_idle) |-> ((sess_grant && !sess_hold) || abort_accept || aborting));
 
   a_hold_keeps_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sess_hold && word_idle) |=> (word_idle || !sess_hold));
+    (sess_hold && word_idle) |=> (word_idle || !sess_hold || abort_accept || aborting));
 
   a_session_end_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -302,27 +322,31 @@ module sm_tengine_chk (
   // The scheduler ends a hold's drain on the first word-idle cycle after the
   // hold's first cycle, and asks for tokens again in the next cycle unless
   // the done pulse comes in it. A done pulse later in the same hold would
-  // leave a request whose grant goes back unused. Runs with an ABORT are
-  // left out, because a request outstanding at an ABORT may go back unused.
+  // leave a request whose grant goes back unused. Only an ABORT accepted
+  // after the drain has ended may end the session later, because it comes
+  // after the release and stops the new request or finds it outstanding.
   logic te_hold_q;
   logic te_drain_over_q;
   logic te_drain_late_q;
+  logic te_drain_abort_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      te_hold_q       <= 1'b0;
-      te_drain_over_q <= 1'b0;
-      te_drain_late_q <= 1'b0;
+      te_hold_q        <= 1'b0;
+      te_drain_over_q  <= 1'b0;
+      te_drain_late_q  <= 1'b0;
+      te_drain_abort_q <= 1'b0;
     end else begin
-      te_hold_q       <= sess_hold;
-      te_drain_over_q <= sess_hold && (te_drain_over_q || (te_hold_q && word_idle));
-      te_drain_late_q <= sess_hold && te_drain_over_q;
+      te_hold_q        <= sess_hold;
+      te_drain_over_q  <= sess_hold && (te_drain_over_q || (te_hold_q && word_idle));
+      te_drain_late_q  <= sess_hold && te_drain_over_q;
+      te_drain_abort_q <= sess_hold && (te_drain_abort_q || (te_drain_over_q && abort_accept));
     end
   end
 
   a_no_done_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (sess_done && !aborting) |-> !te_drain_late_q);
+    sess_done |-> (!te_drain_late_q || te_drain_abort_q));
 
   // a pass ending inside a hold, with and without its drain ended
   c_rom_end_in_hold :
@@ -332,6 +356,15 @@ module sm_tengine_chk (
   c_rom_end_after_drain :
   cover property (@(posedge clk) disable iff (!rst_n)
     sess_done && te_drain_over_q && (int'(sess_slot) >= SLOTS));
+
+  // ABORT accepted in a hold before and after its drain has ended
+  c_abort_in_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    abort_accept && te_granted_q && te_hold_q && sess_hold && !te_drain_over_q);
+
+  c_abort_after_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    abort_accept && te_granted_q && te_drain_over_q && !te_drain_late_q);
 
   // ==========================================================================
   // Compares and record registers
@@ -461,14 +494,6 @@ module sm_tengine_chk (
 
   // The first read of a session waits for the cycle after the grant is
   // first seen.
-  logic te_granted_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) te_granted_q <= 1'b0;
-    else if (!sess_req || sess_done) te_granted_q <= 1'b0;
-    else if (sess_grant) te_granted_q <= 1'b1;
-  end
-
   a_rom_read_after_grant :
   assert property (@(posedge clk) disable iff (!rst_n) te_rom_take |-> te_granted_q);
 
@@ -502,6 +527,7 @@ bind sm_tengine sm_tengine_chk u_sm_tengine_chk (
     .rst_n     (rst_n),
     .run_start (te_start),
     .aborting  (te_abort_q),
+    .abort_accept(te_abort),
     .share_n   (te_share_n_q),
     .share_w   (te_share_w_q),
     .sess_req  (sess_req),

@@ -264,15 +264,18 @@ module fv_bound #(
   endgenerate
 
   // The word-idle level is low from the cycle an ARM is taken to the macro
-  // cycle of the word's RESTORE, and high otherwise. It falls only when the
-  // session is granted and not held, and a session ends only while it is
-  // high.
+  // cycle of the word's RESTORE, and from the cycle an ABORT is accepted in
+  // a granted session to its end, and high otherwise. It falls only when the
+  // session is granted and not held or on that ABORT, and a session ends
+  // only while it is high.
+  wire fv_abort_closing = (u_engine.te_state_q == 3'd3) && (u_engine.te_abort || u_engine.te_abort_q);
+
   generate
     if (CHECK == 1) begin : g_idle
       always @* begin
         if (fv_started_q) begin
-          p3_idle_level : assert (word_idle == !(fv_arm_take || fv_open_q || fv_restore_q));
-          p3_idle_fall : assert (!(fv_word_idle_q && !word_idle) || (sess_grant && !sess_hold));
+          p3_idle_level : assert (word_idle == !(fv_arm_take || fv_open_q || fv_restore_q || fv_abort_closing));
+          p3_idle_fall : assert (!(fv_word_idle_q && !word_idle) || (sess_grant && !sess_hold) || fv_abort_closing);
           p3_idle_done : assert (!sess_done || word_idle);
         end
       end

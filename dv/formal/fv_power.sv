@@ -32,13 +32,18 @@ module fv_power #(
     input wire        te_sess_req,
     input wire [1:0]  free_te_slot,
     input wire        te_sess_done,
-    input wire        te_word_idle
+    input wire        te_word_busy,
+    input wire        te_abort_closing
 );
 
 `include "sm_defs.vh"
 
   localparam S = SM_SLOTS;
   localparam C = SM_CANDS;
+
+  // The engine's word-idle level is low while a word is in flight and, after
+  // an ABORT, until the session ends. The two causes are free apart.
+  wire te_word_idle = !te_word_busy && !te_abort_closing;
 
   // ==========================================================================
   // Memories in use
@@ -204,10 +209,14 @@ module fv_power #(
   reg [SM_CAND_W-1:0]     fv_te_slot_q;
   reg                     fv_te_busy_q;
   reg                     fv_te_end_q;
+  reg                     fv_word_busy_q;
   reg                     fv_word_idle_q;
+  reg                     fv_te_grant_q;
 
   always @(posedge clk) begin
+    fv_word_busy_q <= te_word_busy;
     fv_word_idle_q <= te_word_idle;
+    fv_te_grant_q  <= te_grant;
     fv_te_end_q  <= te_sess_done || u_sched.te_qtimed;
     fv_te_busy_q <= te_busy;
     fv_budget_q  <= budget;
@@ -257,10 +266,10 @@ module fv_power #(
     // T6 the units on the core reset are idle while it is applied
     if (!fv_core_rst_n) assume (!te_busy && !cmd_start && !loop_begin && te_word_idle);
 
-    // T7 the word idle level falls only when an ARM is taken, which needs a
-    // granted session that is not held, and stays high while the engine is
-    // not busy
-    if (fv_started_q && fv_word_idle_q && !te_word_idle) assume (te_grant && !te_hold);
+    // T7 a word comes into flight only when an ARM is taken, which needs a
+    // granted session that is not held, and the word-idle level stays high
+    // while the engine is not busy
+    if (fv_started_q && !fv_word_busy_q && te_word_busy) assume (te_grant && !te_hold);
     if (!te_busy) assume (te_word_idle);
 
     // T8 the engine ends a session only while its word is idle
@@ -277,8 +286,9 @@ module fv_power #(
                                                    (pwr_rel ? {2'd0, pwr_rel_count} : 10'd0)));
       p3_march_within_held : assert (!issue_ok || (fv_held && (fv_march_weight <= fv_held_count)));
       p3_te_within_held : assert (!te_grant || (fv_held && ({4'd0, fv_te_weight} <= fv_held_count)));
-      p3_word_granted : assert (te_word_idle || te_grant);
-      p3_word_quiesced : assert (te_word_idle || (quiesce_req[te_sess_slot] && quiesce_mode[te_sess_slot]));
+      p3_word_granted : assert (!te_word_busy || te_grant);
+      p3_word_quiesced : assert (!te_word_busy || (quiesce_req[te_sess_slot] && quiesce_mode[te_sess_slot]));
+      p3_grant_kept : assert (fv_word_idle_q || !fv_te_grant_q || te_grant || !fv_core_rst_n);
     end
   end
 
@@ -379,7 +389,7 @@ module fv_power #(
       l_te_active_req : assert (!fv_te_active || te_sess_req);
       l_te_slot : assert (!fv_te_active || (u_sched.u_slot.sch_te_slot_q == te_sess_slot));
       l_te_quiesce : assert (!(u_sched.u_slot.sch_te_state_q >= 3'd2) || u_sched.u_slot.sch_te_req_q);
-      l_word_live : assert (te_word_idle || (u_sched.u_slot.sch_te_state_q >= 3'd4 &&
+      l_word_live : assert (!te_word_busy || (u_sched.u_slot.sch_te_state_q >= 3'd4 &&
                                              u_sched.u_slot.sch_te_state_q <= 3'd6));
       l_te_alone : assert (!(fv_te_active && (fv_march_busy || fv_sch_state == 4'd1)));
       l_cur_fits : assert (!fv_march_busy || (fv_cur_weight <= fv_budget9));

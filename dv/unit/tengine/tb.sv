@@ -203,6 +203,8 @@ module tb;
   logic [C-1:0] qtimeout_mask;
   int          hold_permille;
   bit          hold_now;         // raise the hold at the next edge in a live session
+  int          release_min;      // cycles without the grant after a hold's release, less 1
+  int          release_max;
   int          sch_state;
   int          sch_count;
   int          sch_slot;
@@ -275,7 +277,7 @@ module tb;
               if (cycle - hold_start > 4 * u_collar.share_w + 16)
                 fail($sformatf("word idle %0d cycles after the hold", cycle - hold_start));
               sess_grant <= 1'b0;
-              sch_count   = $urandom_range(0, 30);
+              sch_count   = $urandom_range(release_min, release_max);
               holds++;
               sch_state   = SCH_RELEASED;
             end
@@ -601,6 +603,8 @@ module tb;
     qtimeout_mask   = '0;
     hold_permille   = 0;
     hold_now        = 1'b0;
+    release_min     = 0;
+    release_max     = 30;
     holds           = 0;
     hold_worst      = 0;
     rec_pct         = 100;

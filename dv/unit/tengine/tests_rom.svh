@@ -337,6 +337,202 @@
     foreach (u_rom.faults[k]) u_rom.faults[k].delete();
   endtask
 
+  // ==========================================================================
+  // ABORT around the end of a hold's drain
+  // ==========================================================================
+  // One session at the peak, of RAM slot mem or of ROM mem, held after its
+  // take number hold_take. Cycles are counted in negative edges from the
+  // START write, and signals are sampled just after each edge. The ABORT
+  // write is accepted in cycle abort_at when that is not negative. The
+  // model's scheduler ends the drain in the first hold cycle with no word in
+  // flight, and grants again 5 cycles after it.
+  longint ha_takes [$];
+
+  task automatic hold_abort_run(input bit rom, input int mem, input int hold_take, input int abort_at,
+                                input string what, output int hold_first, output int release_at,
+                                output int done_at, output int idle_after_abort);
+    int  index;
+    int  takes;
+    int  n;
+    bit  finished;
+    bit  granted;
+
+    index            = rom ? S + mem : mem;
+    takes            = 0;
+    hold_first       = -1;
+    release_at       = -1;
+    done_at          = -1;
+    idle_after_abort = -1;
+    finished         = 1'b0;
+    granted          = 1'b0;
+    ha_takes.delete();
+    grant_delay_min = 2;
+    grant_delay_max = 2;
+    release_min     = 3;
+    release_max     = 3;
+    if (rom) begin
+      rom_prepare(1, 1, 100);
+      rom_start('0, R'(1) << mem);
+    end else begin
+      prepare(0, 4, 11, 100);
+      start(S'(1) << mem, 0);
+    end
+
+    n = 0;
+    while (!finished && n < 20000) begin
+      @(negedge clk);
+      if (n == abort_at) begin
+        reg_valid = 1'b1;
+        reg_write = 1'b1;
+        reg_addr  = SM_REG_TE_CTRL;
+        reg_wdata = 32'h2;
+        reg_strb  = 4'hF;
+        if (rom) u_rom.stopped = 1'b1;
+      end else if (abort_at >= 0 && n == abort_at + 1) begin
+        reg_valid = 1'b0;
+        reg_write = 1'b0;
+        if (!reg_rvalid || reg_err) fail($sformatf("%s: ABORT write not completed", what));
+      end
+      #1;
+
+      if (dir_req[index] && dir_ready[index]) begin
+        takes++;
+        ha_takes.push_back(n);
+        if (abort_at >= 0 && n > abort_at && (rom || dir_op == SM_DOP_ARM))
+          fail($sformatf("%s: %s taken %0d cycles after the ABORT", what, rom ? "read" : "ARM",
+                         n - abort_at));
+      end
+      if (sess_hold && hold_first < 0) hold_first = n;
+      if (sess_grant) granted = 1'b1;
+      if (granted && !sess_grant && release_at < 0) release_at = n - 1;
+
+      // the session under test runs until its done pulse
+      if (sess_req && int'(sess_slot) == index) begin
+        if (sess_done) begin
+          done_at  = n;
+          finished = (abort_at >= 0);
+        end else if (abort_at >= 0 && n >= abort_at && word_idle && idle_after_abort < 0) begin
+          idle_after_abort = n;
+        end
+      end else if (done_at >= 0) begin
+        finished = 1'b1;
+      end
+
+      if (takes == hold_take && hold_first < 0) hold_now = 1'b1;
+      n++;
+    end
+    hold_now = 1'b0;
+    if (!finished) fail($sformatf("%s: no done pulse", what));
+  endtask
+
+  // The last cycle with a word in flight before the hold's release: a RAM
+  // word up to the macro cycle of its RESTORE (the cycle after its take), a
+  // ROM read up to 3 cycles after its macro cycle, because the release of a
+  // ROM pass comes 3 cycles later than that of a RAM session.
+  function automatic int flight_end(input bit rom, input int limit);
+    int last;
+    last = -100;
+    foreach (ha_takes[k]) if (ha_takes[k] < limit) last = int'(ha_takes[k]);
+    return last + (rom ? 4 : 1);
+  endfunction
+
+  task automatic hold_abort_sweep(input bit rom, input int mem, input int hold_take);
+    string kind;
+    int    hold_first;
+    int    release_at;
+    int    done_at;
+    int    idle_at;
+    int    drain_end;
+    int    flight;
+    int    ref_hold;
+    int    holds_before;
+    longint ref_takes [$];
+
+    kind = rom ? $sformatf("ROM %0d", mem) : $sformatf("slot %0d", mem);
+
+    // Without an ABORT the drain ends in the first cycle of the hold with no
+    // word in flight, and the session goes on after the new grant.
+    holds_before = holds;
+    hold_abort_run(rom, mem, hold_take, -1, {kind, " without ABORT"}, hold_first, release_at,
+                   done_at, idle_at);
+    ref_takes = ha_takes;
+    ref_hold  = hold_first;
+    wait_idle(200000, {kind, " without ABORT"});
+    if (rom) check_rom_run('0, R'(1) << mem, '0, 1'b0, {kind, " without ABORT"});
+    else check_run(S'(1) << mem, '0, 1'b1, 1'b0, {kind, " without ABORT"});
+    flight    = flight_end(rom, release_at + 1);
+    drain_end = (hold_first > flight) ? hold_first : flight + 1;
+    if (hold_first < 0 || flight <= hold_first)
+      fail($sformatf("%s: hold at %0d meets no word in flight", kind, hold_first));
+    if (release_at != drain_end)
+      fail($sformatf("%s: drain ended in cycle %0d, expected %0d", kind, release_at, drain_end));
+    if (holds - holds_before < 1) fail($sformatf("%s: no release without ABORT", kind));
+    $display("%s: hold from cycle %0d, last cycle in flight %0d, drain end %0d", kind, hold_first,
+             flight, drain_end);
+
+    // ABORT accepted from 2 cycles before the drain end to 4 cycles after
+    // it. From the accept cycle the session has nothing left to issue, so its
+    // word-idle level stays low to its done pulse, which comes 2 cycles after
+    // the accept or 2 cycles after the last cycle in flight, one cycle before
+    // the quiesce request falls. The drain ends only where it ended before
+    // the ABORT.
+    for (int k = -2; k <= 4; k++) begin
+      string what;
+      int    expect_done;
+      int    abort_at;
+      abort_at     = drain_end + k;
+      what         = $sformatf("%s, ABORT %0d cycles from the drain end", kind, k);
+      holds_before = holds;
+      hold_abort_run(rom, mem, hold_take, abort_at, what, hold_first, release_at, done_at, idle_at);
+      if (hold_first != ref_hold)
+        fail($sformatf("%s: hold from cycle %0d, %0d before", what, hold_first, ref_hold));
+      foreach (ha_takes[i])
+        if (ha_takes[i] <= abort_at && (i >= ref_takes.size() || ha_takes[i] != ref_takes[i]))
+          fail($sformatf("%s: take %0d in cycle %0d differs from the run without ABORT", what, i,
+                         ha_takes[i]));
+      if (idle_at >= 0)
+        fail($sformatf("%s: word idle in cycle %0d, %0d cycles after the ABORT", what, idle_at,
+                       idle_at - abort_at));
+      expect_done = (abort_at + 2 > flight + 2) ? abort_at + 2 : flight + 2;
+      if (done_at != expect_done)
+        fail($sformatf("%s: done pulse in cycle %0d, expected %0d", what, done_at, expect_done));
+      if (holds - holds_before != int'(k > 0))
+        fail($sformatf("%s: %0d releases, expected %0d", what, holds - holds_before, int'(k > 0)));
+      if (k > 0 && release_at != drain_end)
+        fail($sformatf("%s: drain ended in cycle %0d, expected %0d", what, release_at, drain_end));
+      wait_idle(20000, what);
+      if (rom) begin
+        check_rom_run('0, R'(1) << mem, '0, 1'b1, what);
+        u_rom.stopped = 1'b0;
+      end else begin
+        check_run(S'(1) << mem, '0, 1'b1, 1'b1, what);
+      end
+    end
+    grant_delay_min = 1;
+    grant_delay_max = 8;
+    release_min     = 0;
+    release_max     = 30;
+  endtask
+
+  task automatic test_hold_abort();
+    int slot;
+    int r;
+
+    // the smallest single-port slot and the smallest ROM
+    slot = -1;
+    for (int s = 0; s < S; s++)
+      if (sm_cfg_two_port(s) == 0 && (slot < 0 || sm_cfg_words(s) < sm_cfg_words(slot))) slot = s;
+    r = 0;
+    for (int k = 1; k < R; k++) if (sm_cfg_rom_words(k) < sm_cfg_rom_words(r)) r = k;
+    if (slot < 0) fail("hold_abort needs a single-port slot");
+
+    // held just after an ARM, so the word runs through its RESTORE in the hold
+    if (slot >= 0) hold_abort_sweep(1'b0, slot, 21);
+
+    // held after a read, with reads of the pass left
+    hold_abort_sweep(1'b1, r, 20);
+  endtask
+
   task automatic test_rom_abort();
     int r;
     int reads_at_abort;
