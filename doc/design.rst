@@ -481,7 +481,10 @@ count and width in two register steps, after the quiesce drops.
 sessions that the in-field engine requests and the test-mode slot of the
 backdoor. Transparent sessions take their tokens from the same keeper as the
 March sessions, which never run at the same time, and follow the hold limit
-by holding the engine after its word in flight.
+by holding the engine after its word in flight. Between a hold's release and
+the new grant no word can be taken, so a low word-idle level there means an
+accepted ABORT. The scheduler then stops asking for tokens, and a request
+already outstanding is granted and handed back by the keeper.
 
 The token keeper inside the scheduler runs on the power-on reset. A core reset
 alone therefore cannot lose track of tokens: the keeper returns what it holds
@@ -677,8 +680,11 @@ Signal                       From      Meaning
                                        the request is dropped
 ``sch_te_hold``              scheduler level, pause after the word in flight
 ``te_word_idle``             engine    level, no taken word short of its RESTORE,
-                                       no ROM read short of ``S`` and no fully
-                                       read ROM pass short of its end
+                                       no ROM read short of ``S``, and no
+                                       session short of its end once it has
+                                       nothing left to issue (a fully read ROM
+                                       pass, or any session after an accepted
+                                       ABORT)
 ``te_sess_done``             engine    one-cycle pulse, the session ends
 ``sch_slot_transparent`` [S] scheduler the memory is in transparent mode
 ``te_busy``                  engine    TE_STATUS.BUSY
@@ -1092,6 +1098,14 @@ of the RESTORE's macro cycle, with the ARM take itself also pulling the
 output low. The session ends when the level is high and no further word
 is due. The run then waits in its finish state until no compare is pending
 and no record waits before it sets DONE and clears BUSY.
+
+From the cycle in which an ABORT is accepted, the output to the scheduler
+stays low until the session ends, in RAM sessions and ROM passes alike, so
+the drain of a hold never ends in or after that cycle. The session then ends
+inside the hold and releases its tokens together with its quiesce request.
+The accept pulse is taken straight from the register write decode, which
+gives a combinational path from the decode to the token keeper's request
+flop. The engine's own session end uses the level without this term.
 
 The ROMs of ROM_TE_SLOTS are picked after the last RAM slot of the list, and
 ``sess_slot`` then carries the candidate index ``S + r``. ``sm_te_rom`` runs

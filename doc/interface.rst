@@ -1327,7 +1327,11 @@ cycle after the macro cycle of its last RESTORE. A TE ABORT whose write complete
 lets the ARM that reaches the macro in cycle ``c`` run through its RESTORE,
 and no ARM reaches the macro after cycle ``c``. The quiesce request then
 falls with the ``pwr_rel`` pulse in cycle ``max(c + 2, r + 3)``, where ``r`` is
-the macro cycle of the last RESTORE.
+the macro cycle of the last RESTORE. If a hold (section 7.3) has released the
+tokens before cycle ``c`` and they are not held again when the write acts,
+the quiesce request falls in cycle ``c + 2`` with no ``pwr_rel`` pulse of its
+own. No token request rises from cycle ``c`` on, and a request still
+outstanding is granted and released in the next cycle (section 5.2).
 
 15.2.3 Fails and records
 ^^^^^^^^^^^^^^^^^^^^^^^^
