@@ -32,12 +32,23 @@ package sm_tb_pwr_pkg;
     int           held[PWR_PORTS];
     pwr_request_t queue[$];
     longint       grant_edge[PWR_PORTS];
+    longint       grant_seen[PWR_PORTS];     // edge its request was first seen
+    bit           grant_open[PWR_PORTS];     // granted and not yet released
+
+    // edges in which an ABORT or a core reset may act, merged and recent only
+    longint       excuse_first[PWR_PORTS][$];
+    longint       excuse_last[PWR_PORTS][$];
 
     // statistics
     int unsigned  grants[PWR_PORTS];
     int unsigned  releases[PWR_PORTS];
     int unsigned  requests[PWR_PORTS];
     int unsigned  protocol_errors;
+    int unsigned  handbacks[PWR_PORTS];
+    int unsigned  handbacks_excused[PWR_PORTS];
+    int unsigned  handback_errors;
+    int unsigned  run_handbacks[PWR_PORTS];          // whole run, never cleared
+    int unsigned  run_handbacks_excused[PWR_PORTS];
     int           max_in_use;
     int           max_held[PWR_PORTS];
     longint       max_wait[PWR_PORTS];
@@ -50,6 +61,8 @@ package sm_tb_pwr_pkg;
       foreach (budget[p]) begin
         budget[p]     = 255;
         grant_edge[p] = -10;
+        grant_seen[p] = -10;
+        grant_open[p] = 1'b0;
       end
     endfunction
 
@@ -79,8 +92,11 @@ package sm_tb_pwr_pkg;
         max_held[p]  = 0;
         max_wait[p]  = 0;
         last_wait[p] = 0;
+        handbacks[p]         = 0;
+        handbacks_excused[p] = 0;
       end
       protocol_errors = 0;
+      handback_errors = 0;
       max_in_use      = 0;
     endfunction
 
@@ -98,6 +114,49 @@ package sm_tb_pwr_pkg;
       for (int i = queue.size() - 1; i >= 0; i--) if (queue[i].port == port) queue.delete(i);
       free_tokens += held[port];
       held[port]   = 0;
+      grant_open[port] = 1'b0;
+    endfunction
+
+    function void excuse(int port, longint first, longint last);
+      if (excuse_last[port].size() > 0 && first <= excuse_last[port][$] + 1) begin
+        if (first < excuse_first[port][$]) excuse_first[port][$] = first;
+        if (last > excuse_last[port][$]) excuse_last[port][$] = last;
+      end else begin
+        excuse_first[port].push_back(first);
+        excuse_last[port].push_back(last);
+      end
+      while (excuse_first[port].size() > 64) begin
+        void'(excuse_first[port].pop_front());
+        void'(excuse_last[port].pop_front());
+      end
+    endfunction
+
+    // The request is outstanding from the edge it is first seen to the edge
+    // at which the block takes its grant
+    function bit excused(int port, longint seen, longint granted);
+      for (int i = 0; i < excuse_first[port].size(); i++)
+        if (excuse_first[port][i] <= granted + 1 && excuse_last[port][i] >= seen) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // A grant released in its own cycle or the next one was handed back
+    // unused, which only an ABORT or a core reset during the request allows
+    function void release_check(int port, longint edge_index);
+      if (!grant_open[port]) return;
+      grant_open[port] = 1'b0;
+      if (edge_index > grant_edge[port] + 2) return;
+      handbacks[port]++;
+      run_handbacks[port]++;
+      if (excused(port, grant_seen[port], grant_edge[port])) begin
+        handbacks_excused[port]++;
+        run_handbacks_excused[port]++;
+      end else begin
+        handback_errors++;
+        protocol_error($sformatf({"pwr port %0d hands back its grant unused (request seen at ",
+                                  "edge %0d, granted %0d, released %0d) with no ABORT or core ",
+                                  "reset while the request was outstanding"}, port,
+                                 grant_seen[port], grant_edge[port] + 1, edge_index));
+      end
     endfunction
 
   endclass
@@ -119,8 +178,19 @@ module sm_tb_pwr
     input  logic [PWR_PORTS*8-1:0]      pwr_req_count,
     output logic [PWR_PORTS-1:0]        pwr_grant,
     input  logic [PWR_PORTS-1:0]        pwr_rel,
-    input  logic [PWR_PORTS*8-1:0]      pwr_rel_count
+    input  logic [PWR_PORTS*8-1:0]      pwr_rel_count,
+    input  logic [PWR_PORTS-1:0]        rst_n,
+    input  logic [PWR_PORTS-1:0]        abort_done,
+    input  logic [PWR_PORTS-1:0]        abort_posted
 );
+  // Window of the hand-back excuses, in edges. abort_done is a pulse
+  // registered at the edge that completes an ABORT write, which acted at the
+  // edge before. abort_posted marks a TAP scan that posts an ABORT, seen one
+  // tck cycle before Update-DR, and the write acts before DONE, at most 8 tck
+  // cycles and 17 clk cycles after Update-DR.
+  localparam int RESET_TAIL = 5;
+  localparam int TAP_LAND   = 60;
+
   sm_pwr  h;
   longint edge_index;
   logic [PWR_PORTS-1:0] grant_q;
@@ -155,6 +225,11 @@ module sm_tb_pwr
       if (armed && ($isunknown(pwr_req[p]) || $isunknown(pwr_rel[p])))
         h.protocol_error($sformatf("pwr port %0d request or release unknown", p));
 
+      // excuses for a grant handed back
+      if (rst_n[p] !== 1'b1) h.excuse(p, edge_index, edge_index + RESET_TAIL);
+      if (abort_done[p] === 1'b1) h.excuse(p, edge_index - 2, edge_index - 1);
+      if (abort_posted[p] === 1'b1) h.excuse(p, edge_index - 1, edge_index + TAP_LAND);
+
       // release of everything held
       if (pwr_rel[p] === 1'b1) begin
         int amount;
@@ -168,6 +243,7 @@ module sm_tb_pwr
         else if (int'(rel_count) != h.held[p])
           h.protocol_error($sformatf("pwr port %0d releases %0d of its %0d tokens", p,
                                      rel_count, h.held[p]));
+        h.release_check(p, edge_index);
         amount         = int'(rel_count) > h.held[p] ? h.held[p] : int'(rel_count);
         h.held[p]     -= amount;
         h.free_tokens += amount;
@@ -219,6 +295,8 @@ module sm_tb_pwr
         void'(h.queue.pop_front());
         grant_q[r.port]     <= 1'b1;
         h.grant_edge[r.port] = edge_index;
+        h.grant_seen[r.port] = r.seen;
+        h.grant_open[r.port] = 1'b1;
         h.held[r.port]      += r.count;
         h.free_tokens       -= r.count;
         h.grants[r.port]++;
@@ -233,5 +311,11 @@ module sm_tb_pwr
     if (in_use > h.max_in_use) h.max_in_use = in_use;
     if (h.free_tokens < 0) h.protocol_error("pwr pool overdrawn");
   end
+
+  final
+    for (int p = 0; p < PWR_PORTS; p++)
+      if (h.run_handbacks[p] != 0)
+        $display("pwr port %0d: %0d grants handed back, %0d with an ABORT or core reset", p,
+                 h.run_handbacks[p], h.run_handbacks_excused[p]);
 
 endmodule

@@ -529,6 +529,7 @@ module tb;
   int          ecc_scan_capture_length;
   bit [3:0]    ecc_scan_capture_bits;
   bit          ecc_scan_lost_flag;
+  bit          pwr_tap_abort_flag;
 
   // ACCESS scan about to enter Update-DR: its capture, then its post
   always @(posedge tck or negedge trst_n or negedge por_n) begin
@@ -539,6 +540,8 @@ module tb;
       ecc_scan_capture_flag   = 1'b1;
       ecc_scan_capture_length = scan.length;
       ecc_scan_capture_bits   = scan.captured[3:0];
+      if (scan.post && scan.write && abort_write(scan.addr, scan.wdata, 1'b1))
+        pwr_tap_abort_flag = 1'b1;
       if (scan.post) begin
         ecc_scan_post_flag  = 1'b1;
         ecc_scan_post_write = scan.write;
@@ -631,6 +634,32 @@ module tb;
     pwr_rel_count_b = '0;
   end
 
+  // ABORT writes that complete on APB and ABORT posts of the TAP, for the
+  // power manager's check of grants handed back
+  logic        pwr_abort_done;
+  logic        pwr_abort_posted;
+
+  function automatic bit abort_write(bit [11:0] addr, bit [31:0] data, bit lane0);
+    if (!lane0) return 1'b0;
+    if ({addr[11:2], 2'b00} == SM_REG_CTRL) return data[SM_CMD_ABORT];
+    if ({addr[11:2], 2'b00} == SM_REG_TE_CTRL) return data[SM_TE_CTRL_ABORT];
+    return 1'b0;
+  endfunction
+
+  initial begin
+    pwr_abort_done   = 1'b0;
+    pwr_abort_posted = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    pwr_abort_done <= apb_bus.psel === 1'b1 && apb_bus.penable === 1'b1 &&
+                      apb_bus.pready === 1'b1 && apb_bus.pwrite === 1'b1 &&
+                      apb_bus.pslverr === 1'b0 &&
+                      abort_write(apb_bus.paddr, apb_bus.pwdata, apb_bus.pstrb[0] === 1'b1);
+    pwr_abort_posted   <= pwr_tap_abort_flag;
+    pwr_tap_abort_flag  = 1'b0;
+  end
+
   sm_tb_pwr u_pwr (
       .clk          (clk),
       .por_n        (pwr_por_n),
@@ -638,7 +667,10 @@ module tb;
       .pwr_req_count({pwr_req_count_b, pwr_req_count}),
       .pwr_grant    (pwr_grants),
       .pwr_rel      ({pwr_rel_b, pwr_rel}),
-      .pwr_rel_count({pwr_rel_count_b, pwr_rel_count})
+      .pwr_rel_count({pwr_rel_count_b, pwr_rel_count}),
+      .rst_n        ({1'b1, rst_n}),
+      .abort_done   ({1'b0, pwr_abort_done}),
+      .abort_posted ({1'b0, pwr_abort_posted})
   );
 
   // ==========================================================================

@@ -117,6 +117,28 @@ module tb;
       .quiesce_req  (quiesce_req_b)
   );
 
+  // ABORT writes that complete, for the power manager's check of grants
+  // handed back
+  logic [NODES-1:0] abort_done;
+
+  function automatic bit abort_write(virtual sm_apb_if bus);
+    bit [11:0] addr;
+    if (!(bus.psel === 1'b1 && bus.penable === 1'b1 && bus.pready === 1'b1 &&
+          bus.pwrite === 1'b1 && bus.pslverr === 1'b0 && bus.pstrb[0] === 1'b1))
+      return 1'b0;
+    addr = {bus.paddr[11:2], 2'b00};
+    if (addr == SM_REG_CTRL) return bus.pwdata[SM_CMD_ABORT];
+    if (addr == SM_REG_TE_CTRL) return bus.pwdata[SM_TE_CTRL_ABORT];
+    return 1'b0;
+  endfunction
+
+  initial abort_done = '0;
+
+  always @(posedge clk) begin
+    abort_done[A] <= abort_write(apb_bus_a);
+    abort_done[B] <= abort_write(apb_bus_b);
+  end
+
   sm_tb_pwr u_pwr (
       .clk          (clk),
       .por_n        ({NODES{por_n}}),
@@ -124,7 +146,10 @@ module tb;
       .pwr_req_count(pwr_req_count),
       .pwr_grant    (pwr_grant),
       .pwr_rel      (pwr_rel),
-      .pwr_rel_count(pwr_rel_count)
+      .pwr_rel_count(pwr_rel_count),
+      .rst_n        (rst_n),
+      .abort_done   (abort_done),
+      .abort_posted ('0)
   );
 
   sm_apb_master apb[NODES];
