@@ -28,6 +28,7 @@
 `include "tests_ecc_sweep.svh"
 `include "tests_rom.svh"
 `include "tests_rom_te.svh"
+`include "tests_rom_te_hold.svh"
 `include "tests_rom_regs.svh"
 `include "tests_rom_rand.svh"
 `include "tests_tables.svh"
@@ -59,6 +60,7 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_ecc_sweep_test(name, found);
   if (!found) run_rom_test(name, found);
   if (!found) run_rom_te_test(name, found);
+  if (!found) run_rom_te_hold_test(name, found);
   if (!found) run_rom_regs_test(name, found);
   if (!found) run_rom_rand_test(name, found);
   if (!found) run_tables_test(name, found);

@@ -1797,6 +1797,181 @@ module tb;
              max_wait[A], max_wait[B], AGING_BOUND, HOLD_LIMIT);
   endtask
 
+  // ==========================================================================
+  // In-field ROM passes of A held near their last read, B on the same pool
+  // ==========================================================================
+  // Token and ROM pins of A, in edges of the pool monitor
+  bit     hold_on;
+  bit     hold_req_q;
+  bit     hold_qreq_q[SM_ROM_MAX];
+  longint hold_req_rise[$];
+  longint hold_grant[$];
+  longint hold_rel[$];
+  longint hold_reads[SM_ROM_MAX][$];
+  longint hold_qrise[SM_ROM_MAX];
+  longint hold_qfall[SM_ROM_MAX];
+  longint hold_ack_first[SM_ROM_MAX];
+
+  always @(posedge clk)
+    if (hold_on && por_n === 1'b1 && rst_n[A] === 1'b1) begin
+      if (pwr_req[A] === 1'b1 && !hold_req_q) hold_req_rise.push_back(edge_count);
+      hold_req_q = pwr_req[A] === 1'b1;
+      if (pwr_grant[A] === 1'b1) hold_grant.push_back(edge_count);
+      if (pwr_rel[A] === 1'b1) hold_rel.push_back(edge_count);
+      for (int r = 0; r < SM_ROMS; r++) begin
+        automatic bit req = node_a.rom_quiesce_req[r] === 1'b1;
+        if (req && !hold_qreq_q[r]) hold_qrise[r] = edge_count;
+        if (!req && hold_qreq_q[r]) hold_qfall[r] = edge_count;
+        hold_qreq_q[r] = req;
+        if (node_a.rom_quiesce_ack[r] === 1'b1 && hold_ack_first[r] < 0)
+          hold_ack_first[r] = edge_count;
+        if (node_a.rom_mem_en[r] === 1'b1 &&
+            !(node_a.rom_req[r] === 1'b1 && node_a.rom_ready[r] === 1'b1))
+          hold_reads[r].push_back(edge_count);
+      end
+    end
+
+  function automatic int hold_count(const ref longint list[$], input longint first,
+                                    input longint last);
+    int n = 0;
+    foreach (list[i]) if (list[i] >= first && list[i] <= last) n++;
+    return n;
+  endfunction
+
+  function automatic longint hold_next(const ref longint list[$], input longint after);
+    foreach (list[i]) if (list[i] > after) return list[i];
+    return -1;
+  endfunction
+
+  // Position of the hold limit of the last window against the last take, at
+  // a share of 1 in 1 (section 18.8), to pick limits only
+  function automatic int hold_final_position(int limit, int words);
+    int reads = 2 * words;
+    int first = limit / 2;
+    int per   = (limit + 1) / 2;
+    if (reads <= first) return limit - (2 * reads + 1);
+    return limit - 2 * (((reads - first - 1) % per) + 1);
+  endfunction
+
+  // One in-field run of ROMs 1 and 2 on A at the limit, with B's March run
+  // of weight 3 under the same limit on a pool of 4
+  task automatic dual_rom_te_hold_run(int limit);
+    run_cfg_t  cfg[NODES];
+    bit [31:0] status;
+    bit [31:0] data;
+    string     what = $sformatf("A in-field ROM passes at HOLD_LIMIT %0d, B weight 3", limit);
+    int        count;
+
+    setup_pool(4, 1, 5);
+    cfg[A]            = cfg_default();
+    cfg[A].hold_limit = limit;
+    cfg[B]            = cfg_default();
+    cfg[B].weight[12] = 3;
+    cfg[B].addr_hi    = 1023;
+    cfg[B].hold_limit = limit;
+    configure_both(cfg[A], cfg[B]);
+    reg_write(B, SM_REG_LOOPS, 32'd8);
+    for (int r = 0; r < SM_ROMS; r++) begin
+      reg_write(A, slot_reg(SM_REG_ROM_CFG, r), {23'd0, r == 1 || r == 2, 8'h01});
+      reg_write(A, slot_reg(SM_REG_ROM_EXP, r), pool_good_sig(A, r));
+      node_a.rom_owners[r].expect_mode = 1'b1;
+      node_a.rom_owners[r].ack_delay   = $urandom_range(4, 1);
+    end
+    reg_write(A, SM_REG_TE_SHARE, {6'd0, 10'd1, 11'd0, 5'd1});
+    reg_write(A, SM_REG_TE_SLOTS, 32'h0);
+    reg_write(A, SM_REG_ROM_TE_SLOTS, 32'h6);
+
+    hold_req_q = 1'b0;
+    hold_req_rise.delete();
+    hold_grant.delete();
+    hold_rel.delete();
+    for (int r = 0; r < SM_ROM_MAX; r++) begin
+      hold_qreq_q[r] = 1'b0;
+      hold_reads[r].delete();
+      hold_qrise[r]     = -1;
+      hold_qfall[r]     = -1;
+      hold_ack_first[r] = -1;
+    end
+    hold_on = 1'b1;
+
+    start_run(B);
+    wait (pwr_grant[B] === 1'b1);
+    reg_write(A, SM_REG_TE_CTRL, 32'h1 << SM_TE_CTRL_START);
+    count = 0;
+    do begin
+      wait_clk(16);
+      reg_read(A, SM_REG_TE_STATUS, status);
+      count++;
+    end while (!(status[SM_TST_DONE] && !status[SM_TST_BUSY]) && count < 2000);
+    wait_clk(8);
+    hold_on = 1'b0;
+    reg_write(B, SM_REG_CTRL, 32'h1 << SM_CMD_ABORT);
+    wait_done(B, 20000);
+
+    // verdict of A
+    tb_check(status[SM_TST_DONE] && !status[SM_TST_FAIL] && !status[SM_TST_ABORTED],
+             $sformatf("%s: TE_STATUS %08h", what, status));
+    reg_check(A, SM_REG_ROM_TE_FAIL, 32'h0, {what, ": ROM_TE_FAIL"});
+    for (int r = 1; r <= 2; r++)
+      reg_check(A, slot_reg(SM_REG_ROM_TE_SIG, r), pool_good_sig(A, r),
+                $sformatf("%s: ROM_TE_SIG%0d", what, r));
+
+    // A's passes from its pins
+    for (int r = 1; r <= 2; r++) begin
+      longint rise = hold_qrise[r];
+      longint fall = hold_qfall[r];
+      longint last;
+      int     windows;
+      if (rise < 0 || fall < 0 || hold_reads[r].size() != 2 * sm_ref_rom_pkg::rom_words(r)) begin
+        tb_error($sformatf("%s: rom%0d pass from %0d to %0d with %0d reads", what, r, rise, fall,
+                           hold_reads[r].size()));
+        continue;
+      end
+      last    = hold_reads[r][$];
+      windows = hold_count(hold_grant, rise, fall);
+      tb_check(hold_count(hold_req_rise, rise, fall) == windows &&
+               hold_count(hold_rel, rise, fall) == windows,
+               $sformatf("%s: rom%0d pass has %0d requests, %0d grants, %0d releases", what, r,
+                         hold_count(hold_req_rise, rise, fall), windows,
+                         hold_count(hold_rel, rise, fall)));
+      tb_check(hold_next(hold_req_rise, rise - 1) == hold_ack_first[r] + 2,
+               $sformatf("%s: rom%0d quiesce_ack first high in %0d, request in %0d", what, r,
+                         hold_ack_first[r], hold_next(hold_req_rise, rise - 1)));
+      tb_check(fall == last + 8 && hold_count(hold_rel, fall, fall) == 1,
+               $sformatf("%s: rom%0d request fell in %0d (pwr_rel %0d), last read at the macro in %0d",
+                         what, r, fall, hold_count(hold_rel, fall, fall), last));
+      $display("%s: rom%0d %0d grants, last read at the macro in %0d, request fell in %0d, request %0d cycles after the acknowledgement",
+               what, r, windows, last, fall,
+               hold_next(hold_req_rise, rise - 1) - hold_ack_first[r]);
+    end
+    tb_check(hold_req_rise.size() == hold_grant.size() && hold_grant.size() == hold_rel.size() &&
+             hold_count(hold_grant, hold_qrise[1], hold_qfall[1]) +
+             hold_count(hold_grant, hold_qrise[2], hold_qfall[2]) == hold_grant.size(),
+             $sformatf("%s: A made %0d requests, %0d grants, %0d releases, not all inside its passes",
+                       what, hold_req_rise.size(), hold_grant.size(), hold_rel.size()));
+    tb_check(pwr.handbacks[A] == 0 && pwr.handbacks[B] <= 1 && pwr.handback_errors == 0,
+             $sformatf("%s: grants handed back, A %0d, B %0d (one allowed at its ABORT)", what,
+                       pwr.handbacks[A], pwr.handbacks[B]));
+    check_pool_end();
+    $display("%s: longest waits A %0d B %0d, grants A %0d B %0d, most in use %0d", what,
+             max_wait[A], max_wait[B], grants[A], grants[B], max_in_use);
+    for (int r = 0; r < SM_ROMS; r++) node_a.rom_owners[r].expect_mode = 1'b0;
+  endtask
+
+  // HOLD_LIMIT 66, then two limits that meet the last read of ROM 1
+  task automatic test_dual_rom_te_hold();
+    int limits[$];
+    int fits[$];
+    limits.push_back(66);
+    for (int limit = 20; limit <= 90; limit++)
+      if (hold_final_position(limit, sm_ref_rom_pkg::rom_words(1)) inside {[-1:2]})
+        fits.push_back(limit);
+    fits.shuffle();
+    limits.push_back(fits[0]);
+    limits.push_back(fits[1]);
+    foreach (limits[k]) dual_rom_te_hold_run(limits[k]);
+  endtask
+
   task automatic run_named_test(string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1808,6 +1983,7 @@ module tb;
       "dual_rand_pool":    test_dual_rand_pool();
       "dual_ecc_faults":   test_dual_ecc_faults();
       "dual_rom_pool":     test_dual_rom_pool();
+      "dual_rom_te_hold":  test_dual_rom_te_hold();
       default:             found = 1'b0;
     endcase
   endtask
