@@ -112,10 +112,12 @@ module sm_sched_slot (
                                                      (sch_te_state_q == T_REGRANT);
   wire                            sch_te_release   = (sch_te_state_q == T_DRAIN) && te_word_idle;
 
-  // No take happens between a hold's release and the new grant, so a low
-  // word-idle level there means an accepted ABORT, and the session will end
-  // without the tokens. A grant already kept is held to that end.
-  wire                            sch_te_closing   = (sch_te_state_q == T_REGRANT) && !tok_granted &&
+  // No take happens before the first grant or between a hold's release and
+  // the new grant, so a low word-idle level there means an accepted ABORT,
+  // and the session will end without the tokens. A grant already kept is
+  // held to that end.
+  wire                            sch_te_closing   = ((sch_te_state_q == T_TOKEN) ||
+                                                      (sch_te_state_q == T_REGRANT)) && !tok_granted &&
                                                      !te_word_idle;
 
   // The release of a hold-limit pause lowers the want for one cycle,

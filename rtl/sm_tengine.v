@@ -499,11 +499,12 @@ module sm_tengine (
 
   // A session with nothing left to issue shows no word idle until it ends:
   // a ROM pass that has taken every read, or any session once an ABORT is
-  // accepted. A hold meeting it then keeps the tokens to the session end
-  // instead of asking for them again. The accept pulse itself is included,
-  // so a drain never ends in the ABORT's accept cycle.
-  wire te_closing = (te_state_q == ST_RUN)
-                  & ((te_rom_sess_q & te_rom_all_taken) | te_abort | te_abort_q);
+  // accepted, also while it still waits for its grant. A hold meeting it
+  // then keeps the tokens to the session end instead of asking for them
+  // again, and a session not yet granted asks for none. The accept pulse
+  // itself is included, so no request follows the ABORT's accept cycle.
+  wire te_closing = ((te_state_q == ST_RUN) & te_rom_sess_q & te_rom_all_taken)
+                  | (((te_state_q == ST_REQ) | (te_state_q == ST_RUN)) & (te_abort | te_abort_q));
 
   // ==========================================================================
   // Run state machine

@@ -35,6 +35,8 @@ module sm_sched_chk (
     tokens_held,
     tok_held_count,
     tok_granted,
+    te_active,
+    te_word_idle,
     te_grant,
     te_qtimed,
     te_hold,
@@ -80,6 +82,8 @@ module sm_sched_chk (
   input logic                      tokens_held;
   input logic [SM_TOK_W-1:0]       tok_held_count;
   input logic                      tok_granted;
+  input logic                      te_active;
+  input logic                      te_word_idle;
   input logic                      te_grant;
   input logic                      te_qtimed;
   input logic                      te_hold;
@@ -241,6 +245,13 @@ module sm_sched_chk (
   a_te_grant_alone: assert property (@(posedge clk) disable iff (!rst_n)
       te_grant |-> !issue_ok && (slot_sel == '0));
 
+  // An in-field session takes no word without a grant, so a low word-idle
+  // level while it holds none means an accepted ABORT. No token request
+  // rises after such a cycle.
+  a_te_closing_no_request: assert property (@(posedge clk) disable iff (!rst_n)
+      te_active && !te_word_idle && !tok_granted && !pwr_req |=> !pwr_req)
+    else $error("token request raised after an in-field ABORT");
+
   a_te_qtimed_pulse: assert property (@(posedge clk) disable iff (!rst_n)
       te_qtimed |=> !te_qtimed);
 
@@ -300,6 +311,8 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .tokens_held   (tokens_held),
     .tok_held_count(sch_tok_held_count),
     .tok_granted   (sch_tok_granted),
+    .te_active     (sch_te_tok_active),
+    .te_word_idle  (te_word_idle),
     .te_grant      (te_grant),
     .te_qtimed     (te_qtimed),
     .te_hold       (te_hold),

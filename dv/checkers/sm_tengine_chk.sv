@@ -281,11 +281,13 @@ module sm_tengine_chk (
     else if (sess_grant) te_granted_q <= 1'b1;
   end
 
-  // A granted session keeps its word-idle level low from the cycle an ABORT
-  // is accepted to its done pulse, so a hold's drain never ends after it.
+  // A session, granted or still waiting for its grant, keeps its word-idle
+  // level low from the cycle an ABORT is accepted to its done pulse. A
+  // hold's drain then never ends after the ABORT, and a session not yet
+  // granted asks for no tokens after it.
   logic te_abort_closing;
 
-  assign te_abort_closing = sess_req && !sess_done && te_granted_q && (abort_accept || aborting);
+  assign te_abort_closing = sess_req && !sess_done && (abort_accept || aborting);
 
   a_word_idle_level :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -365,6 +367,11 @@ module sm_tengine_chk (
   c_abort_after_drain :
   cover property (@(posedge clk) disable iff (!rst_n)
     abort_accept && te_granted_q && te_drain_over_q && !te_drain_late_q);
+
+  // ABORT accepted while the session waits for its first grant
+  c_abort_before_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    abort_accept && sess_req && !sess_done && !te_granted_q && !sess_grant);
 
   // ==========================================================================
   // Compares and record registers

@@ -265,10 +265,11 @@ module fv_bound #(
 
   // The word-idle level is low from the cycle an ARM is taken to the macro
   // cycle of the word's RESTORE, and from the cycle an ABORT is accepted in
-  // a granted session to its end, and high otherwise. It falls only when the
-  // session is granted and not held or on that ABORT, and a session ends
-  // only while it is high.
-  wire fv_abort_closing = (u_engine.te_state_q == 3'd3) && (u_engine.te_abort || u_engine.te_abort_q);
+  // a requested or granted session to its end, and high otherwise. It falls
+  // only when the session is granted and not held or on that ABORT, and a
+  // session ends only while it is high.
+  wire fv_abort_closing = ((u_engine.te_state_q == 3'd2) || (u_engine.te_state_q == 3'd3)) &&
+                          (u_engine.te_abort || u_engine.te_abort_q);
 
   generate
     if (CHECK == 1) begin : g_idle

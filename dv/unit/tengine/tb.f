@@ -6,6 +6,8 @@ rtl/sm_te_share.v
 rtl/sm_te_word.v
 rtl/sm_te_rom.v
 rtl/sm_tengine.v
+rtl/sm_sched_slot.v
+rtl/sm_token.v
 dv/checkers/sm_tengine_chk.sv
 dv/tb/sm_tb_clock.sv
 dv/tb/sm_ref_rom_pkg.sv

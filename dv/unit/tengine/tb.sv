@@ -71,6 +71,17 @@ module tb;
   wire                   alarm;
   logic [C-1:0]          transparent;
 
+  // scheduler answers, from the model or from the scheduler's own slot
+  bit                    slot_on = 1'b0;
+  wire                   slot_grant;
+  wire                   slot_qtimed;
+  wire                   slot_hold;
+  wire  [C-1:0]          slot_transparent;
+  wire                   dut_grant       = slot_on ? slot_grant : sess_grant;
+  wire                   dut_qtimed      = slot_on ? slot_qtimed : sess_qtimed;
+  wire                   dut_hold        = slot_on ? slot_hold : sess_hold;
+  wire  [C-1:0]          dut_transparent = slot_on ? slot_transparent : transparent;
+
   sm_tb_clock #(
       .PERIOD    (PERIOD),
       .MAX_CYCLES(4_000_000)
@@ -105,9 +116,9 @@ module tb;
       .rom_weight    (rom_weight),
       .sess_req      (sess_req),
       .sess_slot     (sess_slot),
-      .sess_grant    (sess_grant),
-      .sess_qtimed   (sess_qtimed),
-      .sess_hold     (sess_hold),
+      .sess_grant    (dut_grant),
+      .sess_qtimed   (dut_qtimed),
+      .sess_hold     (dut_hold),
       .word_idle     (word_idle),
       .sess_done     (sess_done),
       .dir_req       (dir_req),
@@ -146,7 +157,7 @@ module tb;
       .dir_ready  (dir_ready[S-1:0]),
       .dir_rvalid (dir_rvalid[S-1:0]),
       .dir_rdata  (dir_rdata[S*72-1:0]),
-      .transparent(transparent[S-1:0])
+      .transparent(dut_transparent[S-1:0])
   );
 
   te_rom_model #(.ROMS(R)) u_rom (
@@ -158,15 +169,15 @@ module tb;
       .dir_ready  (dir_ready[C-1:S]),
       .dir_rvalid (dir_rvalid[C-1:S]),
       .dir_rdata  (dir_rdata[C*72-1:S*72]),
-      .transparent(transparent[C-1:S]),
+      .transparent(dut_transparent[C-1:S]),
       .sig_init   (rom_sig_init),
       .sig_cmp    (rom_sig_cmp),
       .sig_done   (sig_done),
       .sig_fail   (sig_fail),
       .any_take   ((dir_req & dir_ready) != '0),
       .run_start  (te_start),
-      .grant      (sess_grant),
-      .hold       (sess_hold)
+      .grant      (dut_grant),
+      .hold       (dut_hold)
   );
 
   // ==========================================================================
@@ -215,6 +226,13 @@ module tb;
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      sess_grant  <= 1'b0;
+      sess_qtimed <= 1'b0;
+      sess_hold   <= 1'b0;
+      transparent <= '0;
+      sch_state    = SCH_IDLE;
+    end else if (slot_on) begin
+      if (sess_done) sess_dones++;
       sess_grant  <= 1'b0;
       sess_qtimed <= 1'b0;
       sess_hold   <= 1'b0;
@@ -308,6 +326,110 @@ module tb;
 
           default: sch_state = SCH_IDLE;
         endcase
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scheduler slot, token keeper, owners and power manager
+  // ==========================================================================
+  // With slot_on the engine is answered by the scheduler's in-field slot and
+  // token keeper instead of the model above. The owners acknowledge a
+  // quiesce request ack_delay cycles after it rises and drop the
+  // acknowledgement in the cycle after it falls. The power manager grants a
+  // request pm_delay cycles after it rises.
+  int           ack_delay = 3;
+  int           pm_delay  = 6;
+  logic [C-1:0] slot_ack;
+  logic         pm_grant;
+  int           req_age [C];
+  int           pm_age;
+  wire  [C-1:0] slot_quiesce_req;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire  [C-1:0] slot_quiesce_mode;
+  wire  [C-1:0] slot_test;
+  wire  [C-1:0] slot_tm_qtimed;
+  wire          slot_waiting;
+  wire          slot_held;
+  wire  [7:0]   slot_held_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire          slot_tok_active;
+  wire          slot_tok_want;
+  wire  [7:0]   slot_tok_count;
+  wire          slot_granted;
+  wire          pwr_req;
+  wire  [7:0]   pwr_req_count;
+  wire          pwr_rel;
+  wire  [7:0]   pwr_rel_count;
+
+  sm_sched_slot u_slot (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hold_limit      (24'd0),
+      .qtimeout        (16'd200),
+      .slot_weight     ({rom_weight, slot_weight}),
+      .testmode_en     (1'b0),
+      .testmode_slot   (5'd0),
+      .march_idle      (1'b1),
+      .quiesce_ack     (slot_ack),
+      .te_busy         (busy && slot_on),
+      .te_sess_req     (sess_req && slot_on),
+      .te_sess_slot    (sess_slot),
+      .te_sess_done    (sess_done),
+      .te_word_idle    (word_idle),
+      .tok_granted     (slot_granted),
+      .te_tok_active   (slot_tok_active),
+      .te_tok_want     (slot_tok_want),
+      .te_tok_count    (slot_tok_count),
+      .te_grant        (slot_grant),
+      .te_qtimed       (slot_qtimed),
+      .te_hold         (slot_hold),
+      .quiesce_req     (slot_quiesce_req),
+      .quiesce_mode    (slot_quiesce_mode),
+      .slot_test       (slot_test),
+      .slot_transparent(slot_transparent),
+      .tm_qtimed       (slot_tm_qtimed)
+  );
+
+  sm_token u_token (
+      .clk          (clk),
+      .por_n        (rst_n),
+      .want         (slot_tok_want),
+      .want_count   (slot_tok_count),
+      .granted      (slot_granted),
+      .waiting      (slot_waiting),
+      .held         (slot_held),
+      .held_count   (slot_held_count),
+      .pwr_req      (pwr_req),
+      .pwr_req_count(pwr_req_count),
+      .pwr_grant    (pm_grant),
+      .pwr_rel      (pwr_rel),
+      .pwr_rel_count(pwr_rel_count)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_ack <= '0;
+      pm_grant <= 1'b0;
+      pm_age    = 0;
+      foreach (req_age[m]) req_age[m] = 0;
+    end else begin
+      for (int m = 0; m < C; m++) begin
+        if (slot_quiesce_req[m]) begin
+          req_age[m]++;
+          if (req_age[m] >= ack_delay) slot_ack[m] <= 1'b1;
+        end else begin
+          req_age[m] = 0;
+          slot_ack[m] <= 1'b0;
+        end
+      end
+      pm_grant <= 1'b0;
+      if (pwr_req && !pm_grant) begin
+        pm_age++;
+        if (pm_age >= pm_delay) begin
+          pm_grant <= 1'b1;
+          pm_age    = 0;
+        end
       end
     end
   end

@@ -495,6 +495,7 @@
       "rom_hold_end":  test_rom_hold_end();
       "rom_abort":     test_rom_abort();
       "hold_abort":    test_hold_abort();
+      "abort_request": test_abort_request();
       "rom_qtimeout":  test_rom_qtimeout();
       "rom_start":     test_rom_start_rules();
       "rom_status":    test_rom_status();

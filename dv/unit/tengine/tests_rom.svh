@@ -533,6 +533,195 @@
     hold_abort_sweep(1'b1, r, 20);
   endtask
 
+  // ==========================================================================
+  // ABORT around the first token request
+  // ==========================================================================
+  // One session of RAM slot mem or of ROM mem, answered by the scheduler's
+  // own slot and token keeper. Cycles are counted in negative edges from the
+  // START write, and signals are sampled just after each edge. The ABORT
+  // write is accepted in cycle abort_at when that is not negative, and it
+  // completes in the next cycle.
+  typedef struct {
+    int ack;            // quiesce_ack first high
+    int req;            // pwr_req first high
+    int reqs;
+    int grant;
+    int rel;            // first pwr_rel pulse
+    int rel_count;
+    int rels;
+    int quiesce_fall;   // first cycle the quiesce request is low again
+    int takes;
+    int done;
+  } ra_seen_t;
+
+  task automatic req_abort_run(input bit rom, input int mem, input int abort_at, input string what,
+                               output ra_seen_t seen);
+    int index;
+    int n;
+    bit raised;
+    bit quiesced;
+    bit finished;
+
+    index             = rom ? S + mem : mem;
+    seen.ack          = -1;
+    seen.req          = -1;
+    seen.reqs         = 0;
+    seen.grant        = -1;
+    seen.rel          = -1;
+    seen.rel_count    = -1;
+    seen.rels         = 0;
+    seen.quiesce_fall = -1;
+    seen.takes        = 0;
+    seen.done         = -1;
+    raised            = 1'b0;
+    quiesced          = 1'b0;
+    finished          = 1'b0;
+    if (rom) begin
+      rom_prepare(1, 1, 100);
+      rom_start('0, R'(1) << mem);
+    end else begin
+      prepare(0, 4, 11, 100);
+      start(S'(1) << mem, 0);
+    end
+
+    n = 0;
+    while (!finished && n < 400000) begin
+      @(negedge clk);
+      if (n == abort_at) begin
+        reg_valid = 1'b1;
+        reg_write = 1'b1;
+        reg_addr  = SM_REG_TE_CTRL;
+        reg_wdata = 32'h2;
+        reg_strb  = 4'hF;
+        if (rom) u_rom.stopped = 1'b1;
+      end else if (abort_at >= 0 && n == abort_at + 1) begin
+        reg_valid = 1'b0;
+        reg_write = 1'b0;
+        if (!reg_rvalid || reg_err) fail($sformatf("%s: ABORT write not completed", what));
+      end
+      #1;
+
+      if (slot_ack[index] && seen.ack < 0) seen.ack = n;
+      if (pwr_req && !raised) begin
+        seen.reqs++;
+        if (seen.req < 0) seen.req = n;
+      end
+      raised = pwr_req;
+      if (pm_grant && seen.grant < 0) seen.grant = n;
+      if (pwr_rel) begin
+        seen.rels++;
+        if (seen.rel < 0) begin
+          seen.rel       = n;
+          seen.rel_count = int'(pwr_rel_count);
+        end
+      end
+      if ((dir_req & dir_ready) != '0) seen.takes++;
+      if (slot_quiesce_req[index]) quiesced = 1'b1;
+      else if (quiesced && seen.quiesce_fall < 0) seen.quiesce_fall = n;
+      if (sess_req && sess_done) seen.done = n;
+      finished = (seen.done >= 0) && (n >= seen.done + 3) && !pwr_req && !slot_granted && !pwr_rel;
+      n++;
+    end
+    if (!finished) fail($sformatf("%s: session not over", what));
+  endtask
+
+  task automatic req_abort_sweep(input bit rom, input int mem);
+    string    kind;
+    int       weight;
+    ra_seen_t ref_seen;
+    ra_seen_t seen;
+
+    kind    = rom ? $sformatf("ROM %0d", mem) : $sformatf("slot %0d", mem);
+    weight  = rom ? int'(rom_weight[mem*4+:4]) : int'(slot_weight[mem*4+:4]);
+    slot_on = 1'b1;
+
+    // Without an ABORT the request rises two cycles after the acknowledgement,
+    // and the tokens are released with the quiesce request at the end.
+    for (int pass = 0; pass < 2; pass++) begin
+      string what;
+      what = $sformatf("%s %s ABORT", kind, pass == 0 ? "without" : "after the runs with");
+      req_abort_run(rom, mem, -1, what, seen);
+      wait_idle(400000, what);
+      if (rom) check_rom_run('0, R'(1) << mem, '0, 1'b0, what);
+      else check_run(S'(1) << mem, '0, 1'b1, 1'b0, what);
+      if (seen.ack < 0 || seen.req != seen.ack + 2)
+        fail($sformatf("%s: request in cycle %0d, acknowledgement in %0d", what, seen.req, seen.ack));
+      if (seen.reqs != 1 || seen.grant != seen.req + pm_delay)
+        fail($sformatf("%s: %0d requests, grant in cycle %0d", what, seen.reqs, seen.grant));
+      if (seen.rels != 1 || seen.rel != seen.quiesce_fall || seen.rel_count != weight)
+        fail($sformatf("%s: %0d releases, first in cycle %0d of %0d tokens, quiesce falls in %0d",
+                       what, seen.rels, seen.rel, seen.rel_count, seen.quiesce_fall));
+      if (pass == 0) ref_seen = seen;
+      else if (seen.ack != ref_seen.ack) fail($sformatf("%s: acknowledgement moved", what));
+      $display("%s: acknowledgement in cycle %0d, request %0d, grant %0d", what, seen.ack, seen.req,
+               seen.grant);
+
+      // An ABORT accepted from 3 cycles before the acknowledgement to the
+      // cycle after the grant. The quiesce request falls two cycles after the
+      // write completes. A token request is raised only if it rose before
+      // the write completes. Its grant is released in the next cycle if it
+      // comes no earlier than the accept cycle, and otherwise with the
+      // quiesce request. Without a request nothing is released.
+      if (pass == 0) begin
+        for (int k = -3; k <= ref_seen.grant - ref_seen.ack + 1; k++) begin
+          int abort_at;
+          int done_write;
+          bit expect_req;
+          abort_at   = ref_seen.ack + k;
+          done_write = abort_at + 1;
+          expect_req = (ref_seen.req < done_write);
+          what       = $sformatf("%s, ABORT %0d cycles from the acknowledgement", kind, k);
+          req_abort_run(rom, mem, abort_at, what, seen);
+          if (seen.quiesce_fall != done_write + 2)
+            fail($sformatf("%s: quiesce request falls in cycle %0d, expected %0d", what,
+                           seen.quiesce_fall, done_write + 2));
+          if (seen.takes != 0) fail($sformatf("%s: %0d takes", what, seen.takes));
+          if (k >= 0 && seen.ack != ref_seen.ack)
+            fail($sformatf("%s: acknowledgement in cycle %0d, %0d before", what, seen.ack,
+                           ref_seen.ack));
+          if (expect_req) begin
+            int expect_rel;
+            expect_rel = (ref_seen.grant < abort_at) ? done_write + 2 : ref_seen.grant + 1;
+            if (seen.reqs != 1 || seen.req != ref_seen.req)
+              fail($sformatf("%s: %0d requests, first in cycle %0d, expected one in %0d", what,
+                             seen.reqs, seen.req, ref_seen.req));
+            if (seen.grant != ref_seen.grant || seen.rels != 1 || seen.rel != expect_rel ||
+                seen.rel_count != weight)
+              fail($sformatf("%s: grant in cycle %0d, %0d releases, first in %0d of %0d tokens, expected in %0d",
+                             what, seen.grant, seen.rels, seen.rel, seen.rel_count, expect_rel));
+          end else if (seen.reqs != 0 || seen.rels != 0) begin
+            fail($sformatf("%s: %0d requests (first in cycle %0d, write completes in %0d), %0d releases",
+                           what, seen.reqs, seen.req, done_write, seen.rels));
+          end
+          wait_idle(20000, what);
+          if (rom) begin
+            check_rom_run('0, R'(1) << mem, '0, 1'b1, what);
+            u_rom.stopped = 1'b0;
+          end else begin
+            check_run(S'(1) << mem, '0, 1'b1, 1'b1, what);
+          end
+          if (pwr_req || slot_granted) fail($sformatf("%s: tokens requested or held at the end", what));
+        end
+      end
+    end
+    slot_on = 1'b0;
+  endtask
+
+  task automatic test_abort_request();
+    int slot;
+    int r;
+
+    // the smallest single-port slot and the smallest ROM
+    slot = -1;
+    for (int s = 0; s < S; s++)
+      if (sm_cfg_two_port(s) == 0 && (slot < 0 || sm_cfg_words(s) < sm_cfg_words(slot))) slot = s;
+    r = 0;
+    for (int k = 1; k < R; k++) if (sm_cfg_rom_words(k) < sm_cfg_rom_words(r)) r = k;
+    if (slot < 0) fail("abort_request needs a single-port slot");
+    else req_abort_sweep(1'b0, slot);
+    req_abort_sweep(1'b1, r);
+  endtask
+
   task automatic test_rom_abort();
     int r;
     int reads_at_abort;
