@@ -298,10 +298,13 @@ module sm_sched (
                                               (cmd_abort && (sch_state_q != ST_RUN) && !sch_offer_ack);
   // Once a hold has released the tokens, a session asks again only while
   // its sequencer has work left, so a release after its last operation ends
-  // it without a request whose grant would come back unused.
+  // it without a request whose grant would come back unused. The sequencer
+  // still shows work in the cycle an ABORT is taken, so the ABORT is masked
+  // here too.
   wire                           sch_tok_want   = sch_in_session && !sch_tok_paused_q && !sch_rel_end &&
                                               !sch_rel_pause && !sch_drop_abort &&
-                                              ((sch_state_q != ST_RUN) || sch_tok_granted || seq_work);
+                                              ((sch_state_q != ST_RUN) || sch_tok_granted ||
+                                               (seq_work && !cmd_abort));
   wire                           sch_limit_reached = (hold_limit != 24'd0) &&
                                               (({1'b0, sch_hold_count_q} + 25'd1) >= {1'b0, hold_limit});
 

@@ -18,6 +18,7 @@ module sm_sched_chk (
     sess_ack,
     sess_done,
     sess_run,
+    sess_tokens,
     aborting,
     seq_work,
     loop_done,
@@ -65,6 +66,7 @@ module sm_sched_chk (
   input logic                      sess_ack;
   input logic                      sess_done;
   input logic                      sess_run;
+  input logic                      sess_tokens;
   input logic                      aborting;
   input logic                      seq_work;
   input logic                      loop_done;
@@ -178,6 +180,12 @@ module sm_sched_chk (
   a_run_request_work: assert property (@(posedge clk) disable iff (!rst_n)
       sess_run && !tok_granted && !pwr_req ##1 pwr_req |-> $past(seq_work))
     else $error("token request raised in a session whose sequencer has no work left");
+
+  // From the cycle an ABORT is taken, a March session raises no token
+  // request. One already outstanding stays until its grant.
+  a_abort_no_request: assert property (@(posedge clk) disable iff (!rst_n)
+      sess_tokens && (cmd_abort || aborting) && !pwr_req |=> !pwr_req)
+    else $error("token request raised after an ABORT of a March session");
 
   a_end_no_request: assert property (@(posedge clk) disable iff (!rst_n)
       sess_run && sess_done && !aborting && !cmd_abort |-> !pwr_req)
@@ -294,6 +302,7 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .sess_ack      (sess_ack),
     .sess_done     (sess_done),
     .sess_run      (sch_state_q == ST_RUN),
+    .sess_tokens   (sch_in_session),
     .aborting      (sch_aborting_q),
     .seq_work      (seq_work),
     .loop_done     (loop_done),

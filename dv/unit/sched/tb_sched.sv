@@ -730,6 +730,7 @@ module tb;
   int                        hold_rate;
   int                        hold_len_max;
   int                        hold_timer;
+  int                        hold_kick;    // one hold of this length at the next edge
   int                        pause_releases;
   int                        hold_issue;
   int                        stuck_cycles;
@@ -741,6 +742,7 @@ module tb;
   bit                        rel_in_hold;
   bit                        end_check;
   bit                        end_held;
+  bit                        end_orphan;
   bit                        hold_gap;
   int                        grant_cycles;
   int                        limit_pauses;
@@ -753,18 +755,25 @@ module tb;
       if (hold_timer > 0) begin
         hold_timer--;
         if (hold_timer == 0) hold <= 1'b0;
+      end else if (hold_kick > 0) begin
+        hold      <= 1'b1;
+        hold_timer = hold_kick;
+        hold_kick  = 0;
       end else if (hold_on && sq_state == SQ_RUN && $urandom_range(0, 99) < hold_rate) begin
         hold       <= 1'b1;
         hold_timer = $urandom_range(1, hold_len_max);
       end
 
-      // session end: release and quiesce drop in the same cycle
+      // Session end: release and quiesce drop in the same cycle. A grant in
+      // the done cycle answers a request outstanding at an ABORT, and is
+      // handed back in that cycle too.
       if (sess_done) begin
         if ((quiesce_req & run_mask) !== run_mask) fail("quiesce dropped before the session end");
-        end_held = tokens_held;
+        end_held   = tokens_held;
+        end_orphan = pwr_grant;
       end else if (end_check) begin
         if ((quiesce_req & run_mask) != '0) fail("quiesce still raised after the session end");
-        if (pwr_rel !== end_held) fail("release not in the cycle the quiesce requests fall");
+        if (pwr_rel !== (end_held || end_orphan)) fail("release not in the cycle the quiesce requests fall");
         if (slot_sel != '0) fail("slot_sel still set after the session end");
       end
       end_check = sess_done;
@@ -879,6 +888,7 @@ module tb;
     cmd_start     <= 1'b0;
     cmd_abort     <= 1'b0;
     hold_on       = 0;
+    hold_kick     = 0;
     hold_rate     = 5;
     hold_len_max  = 30;
     ph_on         = 0;
@@ -1733,6 +1743,132 @@ module tb;
     end_case();
   endtask
 
+  // ==========================================================================
+  // ABORT around the request after a release
+  // ==========================================================================
+  // One session of slot 4 with fixed delays, so that each run repeats the
+  // cycles of the first up to its ABORT. The tokens are released by a
+  // HOLD_LIMIT pause or by a hold of 12 cycles raised 10 cycles after issue
+  // begins. Cycles are counted in clock edges from START, and signals are
+  // sampled just after each edge. The ABORT is taken in cycle abort_at, as
+  // cmd_abort is in the cycle its write completes, and the sequencer stub
+  // shows work in that cycle as the sequencer does.
+  typedef struct {
+    int rel;            // first release before the session end
+    int rereq;          // first request after that release
+    int late;           // requests rising after the ABORT's cycle
+    int grant;          // first grant after rereq
+    int hand_backs;     // releases in the cycle after a grant
+    int hand_back;      // cycle of the first of them
+    int quiesce_fall;
+  } ar_seen_t;
+
+  task automatic abort_rerequest_run(input bit use_hold, input int abort_at, output ar_seen_t seen);
+    int n;
+    int issue_at;
+    bit req_q;
+    bit grant_q;
+    bit raised;
+
+    defaults();
+    slot_enable   <= C'(16'h0010);
+    ack_delay[4]  = 2;
+    drop_delay[4] = 0;
+    pm_latency    = 3;
+    ack_wait_min  = 1;
+    ack_wait_max  = 1;
+    ops_min       = 200;
+    ops_max       = 200;
+    hold_limit    <= use_hold ? 24'd0 : 24'd20;
+    seen.rel          = -1;
+    seen.rereq        = -1;
+    seen.late         = 0;
+    seen.grant        = -1;
+    seen.hand_backs   = 0;
+    seen.hand_back    = -1;
+    seen.quiesce_fall = -1;
+    issue_at = -1;
+    req_q    = 1'b0;
+    grant_q  = 1'b0;
+    raised   = 1'b0;
+    start_run(1);
+
+    n = 0;
+    while (!sq_finished && n < 5000) begin
+      @(posedge clk);
+      #1;
+      n++;
+      if (pwr_req && !req_q) begin
+        if (abort_at >= 0 && n > abort_at) seen.late++;
+        if (seen.rel >= 0 && seen.rereq < 0) seen.rereq = n;
+      end
+      if (pwr_grant && seen.rereq >= 0 && seen.grant < 0) seen.grant = n;
+      if (pwr_rel && grant_q) begin
+        seen.hand_backs++;
+        if (seen.hand_back < 0) seen.hand_back = n;
+      end
+      if (pwr_rel && seen.rel < 0 && quiesce_req[4]) seen.rel = n;
+      if (quiesce_req[4]) raised = 1'b1;
+      else if (raised && seen.quiesce_fall < 0) seen.quiesce_fall = n;
+      if (issue_ok && issue_at < 0) issue_at = n;
+      req_q   = pwr_req;
+      grant_q = pwr_grant;
+
+      if (use_hold && issue_at >= 0 && n == issue_at + 10) hold_kick = 12;
+      if (n == abort_at) begin
+        cmd_abort = 1'b1;
+      end else if (abort_at >= 0 && n == abort_at + 1) begin
+        cmd_abort  = 1'b0;
+        sq_aborted = 1;
+      end
+    end
+    if (!sq_finished) fail($sformatf("run with ABORT in cycle %0d did not finish", abort_at));
+    check_settled(200);
+  endtask
+
+  task automatic case_abort_rerequest();
+    begin_case("abort around the request after a release");
+    for (int use_hold = 0; use_hold < 2; use_hold++) begin
+      string    kind;
+      ar_seen_t ref_seen;
+      ar_seen_t seen;
+
+      kind = use_hold ? "hold" : "HOLD_LIMIT";
+      abort_rerequest_run(use_hold, -1, ref_seen);
+      $display("     %s: release in cycle %0d, request %0d, grant %0d", kind, ref_seen.rel, ref_seen.rereq,
+               ref_seen.grant);
+      if (ref_seen.rel < 0 || ref_seen.rereq < 0 || ref_seen.grant < 0)
+        fail($sformatf("%s: no release and new request", kind));
+      if (!use_hold && ref_seen.rereq != ref_seen.rel + 1)
+        fail($sformatf("%s: request in cycle %0d after the release in %0d", kind, ref_seen.rereq, ref_seen.rel));
+      if (ref_seen.hand_backs != 0) fail($sformatf("%s: grant handed back without ABORT", kind));
+
+      // ABORT from 3 cycles before the new request to the cycle of its
+      // grant. No request rises after the ABORT's cycle, and a request
+      // outstanding in that cycle is granted and released in the next cycle.
+      for (int k = -3; k <= ref_seen.grant - ref_seen.rereq; k++) begin
+        int  abort_at;
+        bit  outstanding;
+        abort_at    = ref_seen.rereq + k;
+        outstanding = (k >= 0);
+        abort_rerequest_run(use_hold, abort_at, seen);
+        if (seen.late != 0)
+          fail($sformatf("%s, ABORT %0d cycles from the request: %0d requests after the ABORT", kind, k,
+                         seen.late));
+        if (outstanding && (seen.hand_backs != 1 || seen.grant != ref_seen.grant ||
+                            seen.hand_back != ref_seen.grant + 1))
+          fail($sformatf("%s, ABORT %0d cycles from the request: grant in cycle %0d, %0d releases after a grant, first in %0d",
+                         kind, k, seen.grant, seen.hand_backs, seen.hand_back));
+        if (!outstanding && seen.hand_backs != 0)
+          fail($sformatf("%s, ABORT %0d cycles from the request: %0d grants handed back", kind, k,
+                         seen.hand_backs));
+        if (seen.quiesce_fall < 0)
+          fail($sformatf("%s, ABORT %0d cycles from the request: quiesce request never fell", kind, k));
+      end
+    end
+    end_case();
+  endtask
+
   // a checked run whose START clears QTIMED
   task automatic start_clears_qtimed();
     check_packing = 1;
@@ -1941,6 +2077,7 @@ module tb;
     if (run_case("reset_held")) case_reset_held();
     if (run_case("reset_request")) case_reset_request();
     if (run_case("abort")) case_abort();
+    if (run_case("abort_rerequest")) case_abort_rerequest();
     if (run_case("testmode")) case_testmode();
     if (run_case("rom")) case_rom();
 
