@@ -481,10 +481,11 @@ count and width in two register steps, after the quiesce drops.
 sessions that the in-field engine requests and the test-mode slot of the
 backdoor. Transparent sessions take their tokens from the same keeper as the
 March sessions, which never run at the same time, and follow the hold limit
-by holding the engine after its word in flight. Between a hold's release and
-the new grant no word can be taken, so a low word-idle level there means an
-accepted ABORT. The scheduler then stops asking for tokens, and a request
-already outstanding is granted and handed back by the keeper.
+by holding the engine after its word in flight. Before the first grant and
+between a hold's release and the new grant no word can be taken, so a low
+word-idle level there means an accepted ABORT. The scheduler then stops
+asking for tokens, and a request already outstanding is granted and handed
+back by the keeper.
 
 The token keeper inside the scheduler runs on the power-on reset. A core reset
 alone therefore cannot lose track of tokens: the keeper returns what it holds
@@ -495,6 +496,9 @@ release, or one on a hold, the scheduler requests again only while the
 sequencer reports work left (an element with operations or pause cycles still
 to run, or one that may still follow). A session whose last operation has run
 therefore ends without a request, even when elements of no cycles follow it.
+The sequencer still reports work in the cycle in which an ABORT is taken, and
+leaves its issue state only at the end of that cycle, so the scheduler masks
+the work-left level with the ABORT to raise no request after it.
 
 8. Reset sequencing
 ===================
@@ -1100,9 +1104,11 @@ is due. The run then waits in its finish state until no compare is pending
 and no record waits before it sets DONE and clears BUSY.
 
 From the cycle in which an ABORT is accepted, the output to the scheduler
-stays low until the session ends, in RAM sessions and ROM passes alike, so
-the drain of a hold never ends in or after that cycle. The session then ends
-inside the hold and releases its tokens together with its quiesce request.
+stays low until the session ends, in RAM sessions and ROM passes alike, and
+also while the session still waits for its first grant. The drain of a hold
+therefore never ends in or after that cycle, and the session ends inside the
+hold and releases its tokens together with its quiesce request. A session
+not yet granted raises no token request from that cycle on.
 The accept pulse is taken straight from the register write decode, which
 gives a combinational path from the decode to the token keeper's request
 flop. The engine's own session end uses the level without this term.

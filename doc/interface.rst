@@ -391,7 +391,9 @@ memories are set in SLOT_DONE, when the ABORT write completes no earlier than
 two cycles before the session's quiesce requests fall, and not when it
 completes earlier. ABORT leaves an outstanding token request high until it is
 granted, and that grant is released in the next cycle, as after a core
-reset. ABORT leaves STOPPED as it is, and RESUME or the next START clears
+reset. No token request rises after the cycle in which the ABORT write
+completes, also where a hold or HOLD_LIMIT has released the tokens. ABORT
+leaves STOPPED as it is, and RESUME or the next START clears
 it. ABORT while idle has no effect and no error.
 
 RESUME while STOPPED clears STOPPED and the count of fails since the last
@@ -731,9 +733,10 @@ that wait also drops the memory and sets its TE_QTIMED bit. The quiesce
 request rises no earlier than the third cycle after the TE START write
 completes, and ``pwr_req`` two cycles after ``quiesce_ack`` is first high. A
 transparent session starts only while no March run is busy. A TE ABORT before
-the grant drops the quiesce request two cycles after its write completes,
-the token request stays high until it is granted, and that grant is
-released in the next cycle.
+the grant drops the quiesce request two cycles after its write completes. A
+token request that rose before the write completes stays high until it is
+granted, and that grant is released in the next cycle. No token request
+rises from the cycle in which the write completes.
 
 A token request that has waited more than WAIT_LIMIT cycles without a grant
 sets WAIT_OVER and raises its interrupt, and keeps waiting. This holds for the
