@@ -18,6 +18,7 @@ module sm_sched_chk (
     sess_ack,
     sess_done,
     sess_run,
+    sess_tokens,
     aborting,
     seq_work,
     loop_done,
@@ -35,6 +36,8 @@ module sm_sched_chk (
     tokens_held,
     tok_held_count,
     tok_granted,
+    te_active,
+    te_word_idle,
     te_grant,
     te_qtimed,
     te_hold,
@@ -63,6 +66,7 @@ module sm_sched_chk (
   input logic                      sess_ack;
   input logic                      sess_done;
   input logic                      sess_run;
+  input logic                      sess_tokens;
   input logic                      aborting;
   input logic                      seq_work;
   input logic                      loop_done;
@@ -80,6 +84,8 @@ module sm_sched_chk (
   input logic                      tokens_held;
   input logic [SM_TOK_W-1:0]       tok_held_count;
   input logic                      tok_granted;
+  input logic                      te_active;
+  input logic                      te_word_idle;
   input logic                      te_grant;
   input logic                      te_qtimed;
   input logic                      te_hold;
@@ -175,6 +181,12 @@ module sm_sched_chk (
       sess_run && !tok_granted && !pwr_req ##1 pwr_req |-> $past(seq_work))
     else $error("token request raised in a session whose sequencer has no work left");
 
+  // From the cycle an ABORT is taken, a March session raises no token
+  // request. One already outstanding stays until its grant.
+  a_abort_no_request: assert property (@(posedge clk) disable iff (!rst_n)
+      sess_tokens && (cmd_abort || aborting) && !pwr_req |=> !pwr_req)
+    else $error("token request raised after an ABORT of a March session");
+
   a_end_no_request: assert property (@(posedge clk) disable iff (!rst_n)
       sess_run && sess_done && !aborting && !cmd_abort |-> !pwr_req)
     else $error("March session ended with a token request outstanding");
@@ -241,6 +253,13 @@ module sm_sched_chk (
   a_te_grant_alone: assert property (@(posedge clk) disable iff (!rst_n)
       te_grant |-> !issue_ok && (slot_sel == '0));
 
+  // An in-field session takes no word without a grant, so a low word-idle
+  // level while it holds none means an accepted ABORT. No token request
+  // rises after such a cycle.
+  a_te_closing_no_request: assert property (@(posedge clk) disable iff (!rst_n)
+      te_active && !te_word_idle && !tok_granted && !pwr_req |=> !pwr_req)
+    else $error("token request raised after an in-field ABORT");
+
   a_te_qtimed_pulse: assert property (@(posedge clk) disable iff (!rst_n)
       te_qtimed |=> !te_qtimed);
 
@@ -283,6 +302,7 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .sess_ack      (sess_ack),
     .sess_done     (sess_done),
     .sess_run      (sch_state_q == ST_RUN),
+    .sess_tokens   (sch_in_session),
     .aborting      (sch_aborting_q),
     .seq_work      (seq_work),
     .loop_done     (loop_done),
@@ -300,6 +320,8 @@ bind sm_sched sm_sched_chk u_sched_chk (
     .tokens_held   (tokens_held),
     .tok_held_count(sch_tok_held_count),
     .tok_granted   (sch_tok_granted),
+    .te_active     (sch_te_tok_active),
+    .te_word_idle  (te_word_idle),
     .te_grant      (te_grant),
     .te_qtimed     (te_qtimed),
     .te_hold       (te_hold),
