@@ -497,12 +497,10 @@ module sm_tengine (
   wire te_rom_over  = te_rom_compared | (te_abort_q & ~te_rom_all_taken);
   wire te_sess_over = (te_state_q == ST_RUN) & te_idle & (te_rom_sess_q ? te_rom_over : te_ram_over);
 
-  // A session with nothing left to issue shows no word idle until it ends:
-  // a ROM pass that has taken every read, or any session once an ABORT is
-  // accepted, also while it still waits for its grant. A hold meeting it
-  // then keeps the tokens to the session end instead of asking for them
-  // again, and a session not yet granted asks for none. The accept pulse
-  // itself is included, so no request follows the ABORT's accept cycle.
+  // A session with nothing left to issue shows no word idle until it ends,
+  // so a hold keeps its tokens to that end and no token request follows an
+  // ABORT. The accept pulse counts, because a request wanted in its cycle
+  // would rise after the ABORT.
   wire te_closing = ((te_state_q == ST_RUN) & te_rom_sess_q & te_rom_all_taken)
                   | (((te_state_q == ST_REQ) | (te_state_q == ST_RUN)) & (te_abort | te_abort_q));
 
