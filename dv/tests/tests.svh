@@ -32,6 +32,7 @@
 `include "tests_rom_rand.svh"
 `include "tests_tables.svh"
 `include "tests_stop.svh"
+`include "tests_hold_end.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -63,4 +64,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_rom_rand_test(name, found);
   if (!found) run_tables_test(name, found);
   if (!found) run_stop_test(name, found);
+  if (!found) run_hold_end_test(name, found);
 endtask
