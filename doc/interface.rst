@@ -1326,8 +1326,10 @@ macro cycle of its RESTORE (the cycle after the RESTORE is taken). The
 session end, the release of tokens on a hold (section 7.3) and the end of a
 session on ABORT all wait until no word is in flight. At the end of a
 session its quiesce request falls with the ``pwr_rel`` pulse in the third
-cycle after the macro cycle of its last RESTORE. A TE ABORT whose write completes in cycle ``c``
-lets the ARM that reaches the macro in cycle ``c`` run through its RESTORE,
+cycle after the macro cycle of its last RESTORE. When HOLD_LIMIT is reached
+between the session's last ARM and its last RESTORE, the hold releases the
+tokens one cycle earlier (section 7.3), and the quiesce request falls alone.
+A TE ABORT whose write completes in cycle ``c`` lets the ARM that reaches the macro in cycle ``c`` run through its RESTORE,
 and no ARM reaches the macro after cycle ``c``. The quiesce request then
 falls with the ``pwr_rel`` pulse in cycle ``max(c + 2, r + 3)``, where ``r`` is
 the macro cycle of the last RESTORE. If a hold (section 7.3) has released the
