@@ -312,8 +312,8 @@ layouts of section 8 time it on every unit and on the block whole.
 =========
 
 The paragraphs below the table name the RTL on which each row was last
-laid out, and sections 13.4, 15.1, 16.3, 17.1, 18.3 and 19.3 give those runs
-with their worst paths.
+laid out, and sections 13.4, 15.1, 16.3, 17.1, 18.3, 19.3 and 20.2 give those
+runs with their worst paths.
 
 ``make pnr`` lays out every unit of ``sm_top`` on its own and the block
 whole at a reduced size of four slots. Each row of ``syn/pnr/units.mk`` is
@@ -380,20 +380,20 @@ collar13   clk   11,261  156,848   +2.119     +0.431    +2.996     +0.155    0  
 rom0       clk   2,344   35,178    +3.189     +0.420    +3.353     +0.184    0   76
 bira0      clk   5,781   80,989    +4.951     +0.501    +8.274     +0.153    0   138
 bira3      clk   5,021   69,911    +4.819     +0.431    +8.230     +0.134    0   367
-seq        clk   15,986  271,556   +4.667     +0.393    +8.185     +0.156    0   36
-sched      clk   6,438   84,620    +3.920     +0.427    +5.609     +0.175    0   81
+seq        clk   16,460  271,240   +3.821     +0.416    +7.818     +0.143    0   61
+sched      clk   6,421   84,551    +4.461     +0.424    +5.652     +0.140    0   93
 regfile    clk   8,032   112,709   +3.971     +0.376    +5.139     +0.170    0   30
 repair     clk   20,072  240,281   +5.626     +0.499    +8.588     +0.169    0   47
 fail_cap   clk   22,860  364,486   +1.961     +0.513    +4.307     +0.168    0   42
-tengine    clk   7,289   89,726    +3.644     +0.397    +5.012     +0.167    0   29
+tengine    clk   7,283   89,617    +3.082     +0.408    +4.783     +0.171    0   105
 access     clk   4,335   43,809    +3.787     +0.449    +5.062     +0.195    0   27
 apb        clk   271     3,819     +5.357     +0.350    +5.730     +0.204    0   293
 tap        tck   813     12,906    +10.441    +0.378    +11.340    +0.203    0   27
 tap_cdc    clk   855     13,873    +9.148     +0.405    +10.043    +0.182    0   29
            tck                     +40.158    +0.731    +41.947    +0.179
 reset_ctrl clk   34      613       +9.957     +0.653    +10.379    +0.221    0   251
-top4       clk   108,459 1,596,180 +2.065     +0.491    +3.022     +0.106    0   185
-           tck                     +14.307    +0.532    +14.755    +0.177
+top4       clk   109,850 1,599,410 +2.162     +0.495    +3.015     +0.096    0   149
+           tck                     +14.175    +0.424    +14.708    +0.210
 ========== ===== ======= ========= ========== ========= ========== ========= === ======
 
 Every net of every row was routed with no wiring fault and no DRC violation
@@ -402,48 +402,48 @@ The smallest slack of each row is its hold slack at the fast corner. The
 flow repairs hold to a margin of 0.2 ns before routing, and the routed
 parasitics take part of that margin back.
 
-The six collar rows and ``top4`` were last laid out on the RTL of the
-registered ECC read return (section 19.3), and the table gives those runs. The
-rows ``tengine``, ``access``, ``regfile`` and ``seq`` were last laid out on the
-RTL of section 17 (section 17.1). The rows ``repair``, ``fail_cap``, ``tap``
-and ``tap_cdc`` were last laid out on the RTL of the repairs of section 18.
-Before that, the collar rows, the access manager and the whole block were laid
-out on the final RTL by four ``make pnr`` runs, at most two side by side, on a
-machine shared with other jobs at a load of 6 to 44: ``top4`` alone with
-``PNR_CORES=3``, ``collar7 collar0`` and ``collar6 collar2 collar3`` with
-``PNR_CORES=2``, and ``collar13 access`` with ``PNR_CORES=3``. The access
-manager's slot-kind vectors were then moved into local constants, and
-``access`` was laid out once more with ``PNR_CORES=2`` at a load of 40 to 84,
-with the same synthesis, cells, area and slacks. It was laid out again with the
-ROM slots, as given below. The row ``top4`` was laid out once more after that
-step as well, with ``PNR_CORES=3`` at a load of 28 to 84, and gave the same
-figures. It was laid out again with the ROM slots (section 15.3), after the
-decoder change of section 16 (section 16.3) and after the repairs of section
-18. The rows ``bira0``, ``bira3``, ``repair``, ``fail_cap``, ``apb``, ``tap``,
-``tap_cdc`` and ``reset_ctrl`` were laid out earlier on the RTL with ECC slots
-by two ``make pnr`` runs side by side with ``PNR_CORES=2``. None of their RTL
-files changed after that run, so their figures hold for the final RTL, and they
-gave the cells, area and slacks of release 1.0 again. The rows ``regfile`` and
+The rows ``tengine``, ``sched``, ``seq`` and ``top4`` were last laid out on
+the RTL of section 20 (section 20.2), and the six collar rows on the RTL of
+the registered ECC read return (section 19.3). The table gives those runs. The
+rows ``access`` and ``regfile`` were last laid out on the RTL of section 17
+(section 17.1). The rows ``repair``, ``fail_cap``, ``tap`` and ``tap_cdc``
+were last laid out on the RTL of the repairs of section 18. Before that, the
+collar rows, the access manager and the whole block were laid out on the final
+RTL by four ``make pnr`` runs, at most two side by side, on a machine shared
+with other jobs at a load of 6 to 44: ``top4`` alone with ``PNR_CORES=3``,
+``collar7 collar0`` and ``collar6 collar2 collar3`` with ``PNR_CORES=2``, and
+``collar13 access`` with ``PNR_CORES=3``. The access manager's slot-kind
+vectors were then moved into local constants, and ``access`` was laid out once
+more with ``PNR_CORES=2`` at a load of 40 to 84, with the same synthesis,
+cells, area and slacks. It was laid out again with the ROM slots, as given
+below. The row ``top4`` was laid out once more after that step as well, with
+``PNR_CORES=3`` at a load of 28 to 84, and gave the same figures. It was laid
+out again with the ROM slots (section 15.3), after the decoder change of
+section 16 (section 16.3) and after the repairs of section 18. The rows
+``bira0``, ``bira3``, ``repair``, ``fail_cap``, ``apb``, ``tap``, ``tap_cdc``
+and ``reset_ctrl`` were laid out earlier on the RTL with ECC slots by two
+``make pnr`` runs side by side with ``PNR_CORES=2``. None of their RTL files
+changed after that run, so their figures hold for the final RTL, and they gave
+the cells, area and slacks of release 1.0 again. The rows ``regfile`` and
 ``access`` were laid out again on the RTL with ROM slots (commit 7de8759) by
-``make pnr PNR_UNITS="regfile access" PNR_CORES=1`` beside a CI run, and the
-table gives that run. The rows ``seq`` and ``sched`` were laid out again after
-the sequencer gained its ROM sessions and the scheduler took the candidate list
-of RAM and ROM slots, each by ``make pnr`` with ``PNR_UNITS`` naming its row
-and ``PNR_CORES=2`` on a machine shared with other jobs. The run times depend
-on the load of the machine, which fell during the last runs.
+``make pnr PNR_UNITS="regfile access" PNR_CORES=1`` beside a CI run. The rows
+``seq`` and ``sched`` were laid out again after the sequencer gained its ROM
+sessions and the scheduler took the candidate list of RAM and ROM slots, each
+by ``make pnr`` with ``PNR_UNITS`` naming its row and ``PNR_CORES=2`` on a
+machine shared with other jobs. The run times depend on the load of the
+machine, which fell during the last runs.
 
-The row ``tengine`` was laid out again after the in-field engine gained its
-ROM passes, by ``make pnr`` with ``PNR_UNITS=tengine`` and ``PNR_CORES=2`` on
-a machine shared with other jobs. It grew from 6,868 to 7,289 cells, and its
-worst setup path at both corners now runs from ``reg_addr`` to the TE START
-pulse ``te_start``, an output of the unit.
+The worst setup path of ``tengine`` at both corners runs from its input
+``budget`` to the TE START pulse ``te_start``, an output of the unit.
 
-The whole block's worst setup path at both corners runs from the read data
-of the ECC slot 0 (``mem_rdata``) through its decoder to its functional read
-data (``func_rdata``). Its worst hold path at the fast corner lies inside
-the test path of the same collar. Its cell count is that after layout, with
-the clock tree, buffers, hold delay cells and tap cells, which is why it
-exceeds the 84,363 cells of ``make synth-reduced``.
+The whole block's worst clk setup path runs at the slow corner from the
+read data of a macro (``mem_rdata``) through its collar to the write data
+of the same macro (``mem_wdata``), and at the fast corner from the port B
+read data of a two-port macro (``mem_b_rdata``) to its functional read data
+(``func_b_rdata``). Its worst hold path at the fast corner lies inside the
+word pipeline of the in-field engine. Its cell count is that after layout,
+with the clock tree, buffers, hold delay cells and tap cells, which is why
+it exceeds the 81,921 cells of ``make synth-reduced``.
 
 Some ports have nothing to time, and the check counts them apart instead of
 failing on them. The collar of a single-port slot leaves its port-B inputs
@@ -1716,8 +1716,9 @@ of slot 0 (+0.422 ns).
 laid out every row whose RTL changed in either piece of work, apart from the
 ECC collars of section 16.3, whose RTL the slot-table work did not touch.
 Every row passed every check, the equivalence of its routed netlist
-included, and section 8's table gives their figures. ``top4`` met clk setup
-by +0.590 ns and hold by +0.115 ns, and tck by +14.326 ns and +0.211 ns.
+included, and section 8's table gives the figures of ``access`` and
+``regfile`` from this run. ``top4`` met clk setup by +0.590 ns and hold by
++0.115 ns, and tck by +14.326 ns and +0.211 ns.
 
 17.2 Verilator runs
 -------------------
@@ -1868,10 +1869,10 @@ Aim       clk, plain    clk, estimate
 ``make pnr PNR_UNITS="tap tap_cdc fail_cap repair top4" PNR_CORES=4`` laid
 out every row whose RTL the repairs changed, and the whole block. Every row
 passed every check, the equivalence of its routed netlist included, in 379 s
-of wall time, and section 8's table gives their figures. ``top4`` met clk
-setup by +0.540 ns and hold by +0.097 ns, and tck by +14.152 ns and +0.190
-ns. The TAP's new falling-edge stages add half-period tck paths, and
-``tap`` met tck setup by +10.441 ns.
+of wall time, and section 8's table gives the figures of its four units from
+this run. ``top4`` met clk setup by +0.540 ns and hold by +0.097 ns, and tck
+by +14.152 ns and +0.190 ns. The TAP's new falling-edge stages add half-period
+tck paths, and ``tap`` met tck setup by +10.441 ns.
 
 18.4 Gate-level run
 -------------------
@@ -2044,12 +2045,12 @@ the data bits, which the collar bench caught and the fourth mended.
 top4" PNR_CORES=4`` laid out every collar row and the whole block, because
 ``sm_collar`` changed at every slot. Every row passed every check, the
 equivalence of its routed netlist included, in 1,019 s of wall time, and
-section 8's table gives their figures. The ECC collars gained 1.0 to 1.4 ns
-of setup slack at the slow corner, and ``top4`` met clk setup by +2.065 ns
-against +0.540 ns before. The rows ``collar3`` and ``collar13`` gave the
-same figures as before. The worst setup paths of the ECC collars now run
-from the macro data into the test pipeline's read capture or, as in every
-collar, to the macro write data.
+section 8's table gives the figures of the collar rows from this run. The ECC
+collars gained 1.0 to 1.4 ns of setup slack at the slow corner, and ``top4``
+met clk setup by +2.065 ns against +0.540 ns before. The rows ``collar3`` and
+``collar13`` gave the same figures as before. The worst setup paths of the ECC
+collars now run from the macro data into the test pipeline's read capture or,
+as in every collar, to the macro write data.
 
 19.4 Gate-level run
 -------------------
@@ -2114,3 +2115,101 @@ tests add about 30 s of CPU time to ``make test`` and about 35 s to ``make
 coverage``, and the four new mutant rows about 40 s. No 2-core run was made,
 and with these figures a 2-core run is estimated at about 5,950 s, against
 the target of under 6,000 s.
+
+20. Token requests at the end of a session
+==========================================
+
+After a hold or the hold limit has released the tokens, a session requests
+them again only while its sequencer has work left, an in-field ROM pass that
+has taken its last read keeps its tokens to its end, and no token request
+rises after an accepted ABORT (interface sections 5.2, 7.3, 15.2.2 and 18.8).
+The runs below were made on the RTL of commit 15a8c2e, which holds this change
+in ``rtl/sm_sched.v``, ``rtl/sm_sched_slot.v``, ``rtl/sm_seq.v``,
+``rtl/sm_tengine.v`` and ``rtl/sm_top.v``, on a machine shared with other
+jobs.
+
+20.1 Synthesis
+--------------
+
+``make synth JOBS=2`` and ``make synth-reduced JOBS=2`` both passed, in 247 s
+and 69 s of wall time. The following table gives their figures, with slacks
+in nanoseconds.
+
+=============================== ============ ============
+Figure                          Full size    Four slots
+=============================== ============ ============
+Cells                           257,898      81,921
+Registers                       38,517       13,688
+Cell area, um2                  3,927,146    1,299,375
+clk setup, plain                +0.215       +0.690
+clk setup, estimate             +0.480       +1.050
+tck setup, plain                +14.788      +14.791
+tck setup, estimate             met          met
+=============================== ============ ============
+
+The worst plain clk endpoint of the full-size build is the read capture of
+the test pipeline of slot 7 from its macro data (+0.215 ns), ahead of eight
+microcode registers of the register file from ``paddr`` (+0.302 to
++0.363 ns). The latest path of the full-size estimate runs from ``paddr`` to
+a microcode register of the register file, which the change does not touch.
+At four slots the worst plain endpoint is the address register of the
+in-field ROM pass from ``paddr`` (+0.690 ns), ahead of the read captures of
+slot 0, and the latest path of the estimate again ends at a microcode
+register.
+
+20.2 Layout
+-----------
+
+The rows whose netlist contains a changed module are ``tengine``, ``sched``,
+``seq`` and ``top4``. ``make pnr PNR_UNITS="tengine sched seq" PNR_CORES=2``
+laid out the three units in 259 s of wall time, and ``make pnr
+PNR_UNITS=top4 PNR_CORES=4`` laid out the four-slot block in 149 s. Every row
+passed every check, the equivalence of its routed netlist included, and
+section 8's table gives their figures. ``top4`` met clk setup by +2.162 ns
+and hold by +0.096 ns, and tck by +14.175 ns and +0.210 ns, with 992 unused
+inputs, 1,397 tied outputs and the three reset pins counted apart. The
+full-size row ``top16`` also contains the changed modules and was not run
+(README, section 5). No other row contains a changed module, so the other
+rows of section 8 were not laid out again.
+
+20.3 Gate-level run
+-------------------
+
+``make gl-sim`` ran its eleven tests on the netlists of section 20.1, which
+were not synthesized again (make's ``-o synth -o synth-reduced``), and all
+passed with no unknown control output after reset, in 240 s of wall time.
+The following table lists them.
+
+============================== ========== ==== ========== ======== ======
+Test                           Netlist    Seed clk cycles Run time Result
+============================== ========== ==== ========== ======== ======
+``regs_reset_values``          full size  1    1,261      2 s      passed
+``mission_traffic``            full size  1    3,759      4 s      passed
+``march_corner_1000``          full size  1    42,441     23 s     passed
+``ecc_backdoor_decode``        full size  1    87,013     42 s     passed
+``repair_core_reset_program``  full size  1    31,186     15 s     passed
+``stop_drain_mats``            full size  1    1,210      1 s      passed
+``tap_trst_update``            full size  1    252,125    123 s    passed
+``ecc_mission_sweep``          full size  1    27,617     15 s     passed
+``ecc_source_switch``          full size  1    17,412     10 s     passed
+``march_rom_par``              four slots 1    13,585     3 s      passed
+``rom_four_slot``              four slots 1    10,064     2 s      passed
+============================== ========== ==== ========== ======== ======
+
+The top-level tests of the change were then run once each at seed 1 on the
+same full-size netlist, with the script and file list of ``make gl-sim``,
+and passed with no unknown control output after reset, as the following
+table shows. They are in-field ROM tests and key-on ROM and RAM sessions on
+the full-size netlist, but they are not among the tests of
+``make gl-sim``.
+
+============================== ========== ==== ========== ======== ======
+Test                           Netlist    Seed clk cycles Run time Result
+============================== ========== ==== ========== ======== ======
+``rom_te_hold_sweep``          full size  1    110,727    59 s     passed
+``rom_te_hold_66``             full size  1    6,727      8 s      passed
+``rom_te_hold_abort``          full size  1    43,728     27 s     passed
+``hold_end_march_rom``         full size  1    1,424,575  697 s    passed
+``hold_end_march_ram``         full size  1    67,965     33 s     passed
+``hold_end_march_zero``        full size  1    13,778     7 s      passed
+============================== ========== ==== ========== ======== ======
