@@ -2209,7 +2209,7 @@ Test                           Netlist    Seed clk cycles Run time Result
 ``rom_te_hold_sweep``          full size  1    110,727    59 s     passed
 ``rom_te_hold_66``             full size  1    6,727      8 s      passed
 ``rom_te_hold_abort``          full size  1    43,728     27 s     passed
-``hold_end_march_rom``         full size  1    1,424,575  697 s    passed
-``hold_end_march_ram``         full size  1    67,965     33 s     passed
-``hold_end_march_zero``        full size  1    13,778     7 s      passed
+``sched_hold_end_rom``         full size  1    1,424,575  697 s    passed
+``sched_hold_end_ram``         full size  1    67,965     33 s     passed
+``sched_hold_end_zero``        full size  1    13,778     7 s      passed
 ============================== ========== ==== ========== ======== ======

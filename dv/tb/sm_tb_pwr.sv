@@ -39,6 +39,12 @@ package sm_tb_pwr_pkg;
     longint       excuse_first[PWR_PORTS][$];
     longint       excuse_last[PWR_PORTS][$];
 
+    // hand-backs still waiting for an excuse
+    int           pend_port[$];
+    longint       pend_seen[$];
+    longint       pend_grant[$];
+    longint       pend_release[$];
+
     // statistics
     int unsigned  grants[PWR_PORTS];
     int unsigned  releases[PWR_PORTS];
@@ -147,15 +153,33 @@ package sm_tb_pwr_pkg;
       if (edge_index > grant_edge[port] + 2) return;
       handbacks[port]++;
       run_handbacks[port]++;
-      if (excused(port, grant_seen[port], grant_edge[port])) begin
-        handbacks_excused[port]++;
-        run_handbacks_excused[port]++;
-      end else begin
-        handback_errors++;
-        protocol_error($sformatf({"pwr port %0d hands back its grant unused (request seen at ",
-                                  "edge %0d, granted %0d, released %0d) with no ABORT or core ",
-                                  "reset while the request was outstanding"}, port,
-                                 grant_seen[port], grant_edge[port] + 1, edge_index));
+      pend_port.push_back(port);
+      pend_seen.push_back(grant_seen[port]);
+      pend_grant.push_back(grant_edge[port]);
+      pend_release.push_back(edge_index);
+    endfunction
+
+    // An ABORT that acted at the edge taking the grant is seen here one edge
+    // after the release, so each hand-back waits that long for its excuse.
+    function void settle_handbacks(longint edge_index);
+      for (int i = pend_port.size() - 1; i >= 0; i--) begin
+        int p = pend_port[i];
+        if (excused(p, pend_seen[i], pend_grant[i])) begin
+          handbacks_excused[p]++;
+          run_handbacks_excused[p]++;
+        end else if (edge_index > pend_release[i] + 1) begin
+          handback_errors++;
+          protocol_error($sformatf({"pwr port %0d hands back its grant unused (request seen at ",
+                                    "edge %0d, granted %0d, released %0d) with no ABORT or core ",
+                                    "reset while the request was outstanding"}, p,
+                                   pend_seen[i], pend_grant[i] + 1, pend_release[i]));
+        end else begin
+          continue;
+        end
+        pend_port.delete(i);
+        pend_seen.delete(i);
+        pend_grant.delete(i);
+        pend_release.delete(i);
       end
     endfunction
 
@@ -285,6 +309,7 @@ module sm_tb_pwr
         for (int i = h.queue.size() - 1; i >= 0; i--) if (h.queue[i].port == p) h.queue.delete(i);
       end
     end
+    h.settle_handbacks(edge_index);
 
     // grant in request order, the head blocks the rest
     if (h.queue.size() > 0) begin
@@ -312,10 +337,14 @@ module sm_tb_pwr
     if (h.free_tokens < 0) h.protocol_error("pwr pool overdrawn");
   end
 
-  final
+  final begin
     for (int p = 0; p < PWR_PORTS; p++)
       if (h.run_handbacks[p] != 0)
         $display("pwr port %0d: %0d grants handed back, %0d with an ABORT or core reset", p,
                  h.run_handbacks[p], h.run_handbacks_excused[p]);
+    if (h.pend_port.size() != 0)
+      $display("FAIL pwr: %0d grants handed back in the last two cycles of the run, not judged",
+               h.pend_port.size());
+  end
 
 endmodule

@@ -176,11 +176,13 @@ task automatic he_monitor();
       full = he_open ? he_sess_full(he_cur.members) : 0;
 
       // release: a grant handed back unused is allowed only for a request
-      // that was outstanding at an ABORT or a core reset
+      // that was outstanding at an ABORT or a core reset. An ABORT acts at the
+      // edge that ends its setup phase, so one whose write completes in the
+      // cycle after the grant met the request at the grant's own edge.
       if (rel) begin
         automatic bit excused_now = he_grant_excused || he_abort_last >= he_grant;
         if (!he_held) he_error($sformatf("pwr_rel in cycle %0d without tokens held", he_now));
-        else if (he_now == he_grant + 1 && !he_grant_excused)
+        else if (he_now == he_grant + 1 && !excused_now)
           he_error($sformatf("grant of cycle %0d handed back in the next cycle, no ABORT or reset while requested (request rose in %0d)",
                              he_grant, he_req_rise));
         else if (he_grant_ops == 0 && !excused_now)
