@@ -807,6 +807,10 @@ module tb;
         run_ended = 1'b1;
       end
 
+      // ---------------- work left ----------------
+      if (work && !in_session) fail("work left outside a session");
+      if (work && abort_cycle_seen >= 0 && cycle > abort_cycle_seen) fail("work left after the ABORT");
+
       // ---------------- abort ----------------
       if (cmd_abort && busy && !run_end) begin
         abort_expected = 1'b1;
