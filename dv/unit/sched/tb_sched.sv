@@ -366,6 +366,8 @@ module tb;
   int                        te_words_done;
   int                        te_word_left;
   int                        te_abort_at;
+  bit                        te_closing;     // an ABORT accepted, the session not yet ended
+  int                        te_close_left;
   bit                        te_run;
   bit                        te_timed_out;
   bit                        te_ended;
@@ -395,6 +397,7 @@ module tb;
         if (te_grant !== 1'b0) fail("te_grant high after te_sess_done");
         te_ended      = 1'b1;
         te_run        = 1'b0;
+        te_closing    = 1'b0;
         te_done_stage = 0;
       end else if (te_qtimed) begin
         te_qtimed_pulses++;
@@ -445,18 +448,24 @@ module tb;
 
         // the engine's words
         if (te_word_left > 0) te_word_left--;
-        if (te_grant && !te_hold && te_word_left == 0 && te_words_done < te_words) begin
+        if (te_grant && !te_hold && !te_closing && te_word_left == 0 && te_words_done < te_words) begin
           te_word_left = te_word_len;
           te_words_done++;
         end
-        if ((te_abort_at >= 0 && te_age == te_abort_at) ||
-            (te_words_done == te_words && te_word_left == 0 && te_grant)) begin
+        if (te_closing) begin
+          te_close_left--;
+          if (te_close_left == 0) begin
+            te_sess_done <= 1'b1;
+            te_done_stage = 1;
+          end
+        end else if ((te_abort_at >= 0 && te_age == te_abort_at) ||
+                     (te_words_done == te_words && te_word_left == 0 && te_grant)) begin
           te_sess_done <= 1'b1;
           te_done_stage = 1;
         end
       end
     end
-    te_word_idle <= (te_word_left == 0);
+    te_word_idle <= (te_word_left == 0) && !te_closing;
     if (te_sess_done) begin
       te_sess_done <= 1'b0;
       te_sess_req  <= 1'b0;
@@ -486,6 +495,8 @@ module tb;
     te_words_done = 0;
     te_word_left  = 0;
     te_abort_at   = abort_at;
+    te_closing    = 1'b0;
+    te_close_left = 0;
     te_age        = 0;
     te_grant_age  = -1;
     te_hold_age   = -1;
@@ -1761,14 +1772,45 @@ module tb;
     int hand_backs;     // releases in the cycle after a grant
     int hand_back;      // cycle of the first of them
     int quiesce_fall;
+    bit req_q;
+    bit grant_q;
+    bit raised;
   } ar_seen_t;
+
+  function automatic void ar_clear(output ar_seen_t seen);
+    seen.rel          = -1;
+    seen.rereq        = -1;
+    seen.late         = 0;
+    seen.grant        = -1;
+    seen.hand_backs   = 0;
+    seen.hand_back    = -1;
+    seen.quiesce_fall = -1;
+    seen.req_q        = 1'b0;
+    seen.grant_q      = 1'b0;
+    seen.raised       = 1'b0;
+  endfunction
+
+  // one cycle n of slot 4, sampled just after its edge
+  function automatic void ar_sample(inout ar_seen_t seen, input int n, input int abort_at);
+    if (pwr_req && !seen.req_q) begin
+      if (abort_at >= 0 && n > abort_at) seen.late++;
+      if (seen.rel >= 0 && seen.rereq < 0) seen.rereq = n;
+    end
+    if (pwr_grant && seen.rereq >= 0 && seen.grant < 0) seen.grant = n;
+    if (pwr_rel && seen.grant_q) begin
+      seen.hand_backs++;
+      if (seen.hand_back < 0) seen.hand_back = n;
+    end
+    if (pwr_rel && seen.rel < 0 && quiesce_req[4]) seen.rel = n;
+    if (quiesce_req[4]) seen.raised = 1'b1;
+    else if (seen.raised && seen.quiesce_fall < 0) seen.quiesce_fall = n;
+    seen.req_q   = pwr_req;
+    seen.grant_q = pwr_grant;
+  endfunction
 
   task automatic abort_rerequest_run(input bit use_hold, input int abort_at, output ar_seen_t seen);
     int n;
     int issue_at;
-    bit req_q;
-    bit grant_q;
-    bit raised;
 
     defaults();
     slot_enable   <= C'(16'h0010);
@@ -1780,17 +1822,8 @@ module tb;
     ops_min       = 200;
     ops_max       = 200;
     hold_limit    <= use_hold ? 24'd0 : 24'd20;
-    seen.rel          = -1;
-    seen.rereq        = -1;
-    seen.late         = 0;
-    seen.grant        = -1;
-    seen.hand_backs   = 0;
-    seen.hand_back    = -1;
-    seen.quiesce_fall = -1;
+    ar_clear(seen);
     issue_at = -1;
-    req_q    = 1'b0;
-    grant_q  = 1'b0;
-    raised   = 1'b0;
     start_run(1);
 
     n = 0;
@@ -1798,21 +1831,8 @@ module tb;
       @(posedge clk);
       #1;
       n++;
-      if (pwr_req && !req_q) begin
-        if (abort_at >= 0 && n > abort_at) seen.late++;
-        if (seen.rel >= 0 && seen.rereq < 0) seen.rereq = n;
-      end
-      if (pwr_grant && seen.rereq >= 0 && seen.grant < 0) seen.grant = n;
-      if (pwr_rel && grant_q) begin
-        seen.hand_backs++;
-        if (seen.hand_back < 0) seen.hand_back = n;
-      end
-      if (pwr_rel && seen.rel < 0 && quiesce_req[4]) seen.rel = n;
-      if (quiesce_req[4]) raised = 1'b1;
-      else if (raised && seen.quiesce_fall < 0) seen.quiesce_fall = n;
+      ar_sample(seen, n, abort_at);
       if (issue_ok && issue_at < 0) issue_at = n;
-      req_q   = pwr_req;
-      grant_q = pwr_grant;
 
       if (use_hold && issue_at >= 0 && n == issue_at + 10) hold_kick = 12;
       if (n == abort_at) begin
@@ -1870,6 +1890,88 @@ module tb;
   endtask
 
   // a checked run whose START clears QTIMED
+  // ==========================================================================
+  // In-field ABORT around the request after a release
+  // ==========================================================================
+  // One transparent session of slot 4 with fixed delays, paused by a
+  // HOLD_LIMIT of 20, so that each run repeats the cycles of the first up to
+  // its ABORT. The engine stub gives an accepted ABORT as the engine does:
+  // word-idle low from the ABORT's cycle to the session end, which comes 6
+  // cycles later, and no word taken after it. Cycles are counted as in
+  // abort_rerequest_run.
+  task automatic te_abort_rerequest_run(input int abort_at, output ar_seen_t seen);
+    int n;
+
+    defaults();
+    check_packing = 0;
+    te_check_on   = 1'b1;
+    te_busy      <= 1'b1;
+    slot_weight[4*SM_WEIGHT_W+:SM_WEIGHT_W] <= 4'd2;
+    ack_delay[4]  = 2;
+    drop_delay[4] = 0;
+    pm_latency    = 3;
+    hold_limit   <= 24'd20;
+    tick(2);
+    ar_clear(seen);
+
+    fork
+      te_session(4, 40, 3);
+      begin
+        n = 0;
+        do begin
+          @(posedge clk);
+          #1;
+          n++;
+          ar_sample(seen, n, abort_at);
+          if (n == abort_at) begin
+            te_closing    = 1'b1;
+            te_close_left = 6;
+            te_word_idle  = 1'b0;
+          end
+        end while (!te_ended && n < 5000);
+      end
+    join
+    if (te_timed_out) fail("slot 4 timed out with an acknowledging owner");
+    check_settled(200);
+    te_check_on = 1'b0;
+    te_busy    <= 1'b0;
+    tick(2);
+  endtask
+
+  task automatic case_te_abort_rerequest();
+    ar_seen_t ref_seen;
+    ar_seen_t seen;
+
+    begin_case("in-field abort around the request after a release");
+    te_abort_rerequest_run(-1, ref_seen);
+    $display("     release in cycle %0d, request %0d, grant %0d", ref_seen.rel, ref_seen.rereq, ref_seen.grant);
+    if (ref_seen.rel < 0 || ref_seen.rereq < 0 || ref_seen.grant < 0) fail("no release and new request");
+    if (ref_seen.rereq != ref_seen.rel + 1)
+      fail($sformatf("request in cycle %0d after the release in %0d", ref_seen.rereq, ref_seen.rel));
+    if (ref_seen.hand_backs != 0) fail("grant handed back without ABORT");
+
+    // ABORT from 3 cycles before the new request to the cycle of its grant.
+    // No request rises after the ABORT's cycle, and a request outstanding in
+    // that cycle is granted and released in the next cycle.
+    for (int k = -3; k <= ref_seen.grant - ref_seen.rereq; k++) begin
+      int abort_at;
+      bit outstanding;
+      abort_at    = ref_seen.rereq + k;
+      outstanding = (k >= 0);
+      te_abort_rerequest_run(abort_at, seen);
+      if (seen.late != 0)
+        fail($sformatf("ABORT %0d cycles from the request: %0d requests after the ABORT", k, seen.late));
+      if (outstanding && (seen.hand_backs != 1 || seen.grant != ref_seen.grant ||
+                          seen.hand_back != ref_seen.grant + 1))
+        fail($sformatf("ABORT %0d cycles from the request: grant in cycle %0d, %0d releases after a grant, first in %0d",
+                       k, seen.grant, seen.hand_backs, seen.hand_back));
+      if (!outstanding && seen.hand_backs != 0)
+        fail($sformatf("ABORT %0d cycles from the request: %0d grants handed back", k, seen.hand_backs));
+      if (seen.quiesce_fall < 0) fail($sformatf("ABORT %0d cycles from the request: quiesce request never fell", k));
+    end
+    end_case();
+  endtask
+
   task automatic start_clears_qtimed();
     check_packing = 1;
     start_run(1);
@@ -2078,6 +2180,7 @@ module tb;
     if (run_case("reset_request")) case_reset_request();
     if (run_case("abort")) case_abort();
     if (run_case("abort_rerequest")) case_abort_rerequest();
+    if (run_case("te_abort_rerequest")) case_te_abort_rerequest();
     if (run_case("testmode")) case_testmode();
     if (run_case("rom")) case_rom();
 
