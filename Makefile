@@ -304,8 +304,8 @@ mutants-ci:
 mutants-equiv:
 	$(PYTHON) dv/mutants/equiv.py --build $(BUILD)/mutants-equiv
 
-# The deliberate test bugs of the ECC codec, each against the test named for
-# it. Not in CI.
+# The deliberate test bugs of the ECC codec and the ROM signature, each
+# against the test named for it. Not in CI.
 mutants-planted:
 	+$(PYTHON) dv/mutants/run.py --table dv/mutants/planted.tsv --jobs $(JOBS) \
 	  --timeout $(MUTANT_TIMEOUT) --regress "$(REGRESS)" --costs $(RUN_COSTS) \

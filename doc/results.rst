@@ -69,7 +69,7 @@ mutants-ci      runs the rows listed in ``dv/mutants/ci.list``, each of which
                 must be killed by its test
 mutants-equiv   proves the rows of ``dv/mutants/equivalent.list`` equivalent
                 to the design
-mutants-planted runs each deliberate codec bug of ``dv/mutants/planted.tsv``,
+mutants-planted runs each deliberate test bug of ``dv/mutants/planted.tsv``,
                 planted in a copy of the RTL, against its named test (not in
                 CI)
 formal          proves with SymbiYosys that no test write reaches a memory in
@@ -2114,3 +2114,66 @@ tests add about 30 s of CPU time to ``make test`` and about 35 s to ``make
 coverage``, and the four new mutant rows about 40 s. No 2-core run was made,
 and with these figures a 2-core run is estimated at about 5,950 s, against
 the target of under 6,000 s.
+
+20. Token requests at the end of a hold
+=======================================
+
+20.1 Mutation
+-------------
+
+Nine rows, M116 to M124, were drawn by ``dv/mutants/draw.py`` with seed
+20261223 from the lines changed since commit 7bdb337 in ``rtl/sm_sched.v``,
+``rtl/sm_sched_slot.v``, ``rtl/sm_seq.v`` and ``rtl/sm_tengine.v`` (option
+``--since``). These lines hold nine candidates, eight of them in control
+logic, and every one was drawn. The other changed lines are port and wire
+declarations, which the script skips, and the wiring of ``sm_top.v``, which
+it leaves out. The new rows ended as the following table shows.
+
+====== ========================== ================== ========================= ========
+Row    Line                       Operator           Test                      Result
+====== ========================== ================== ========================= ========
+M116   ``sm_sched_slot.v:120``    swap_equality      ``sched_seed1``           killed
+M117   ``sm_seq.v:528``           swap_logic         ``seq_seed1``             killed
+M118   ``sm_tengine.v:505``       swap_equality      ``abort_request``         killed
+M119   ``sm_sched.v:306``         swap_logic         ``sched_seed1``           killed
+M120   ``sm_sched_slot.v:126``    swap_logic         ``sched_seed1``           killed
+M121   ``sm_seq.v:529``           swap_logic         ``seq_seed1``             killed
+M122   ``sm_sched.v:307``         swap_logic         ``sched_seed1``           killed
+M123   ``sm_sched.v:305``         swap_logic         ``sched_seed1``           killed
+M124   ``sm_tengine.v:643``       drop_invert        ``basic``                 killed
+====== ========================== ================== ========================= ========
+
+Three rows first survived the test that the script named. M118 closes the
+engine's word-idle level after an ABORT in every state but the request
+state, and ``basic`` takes no ABORT. The row names ``abort_request`` of the
+same bench instead, in which the word-idle assertions of
+``sm_tengine_chk`` fail. ``abort``, ``hold``, ``hold_abort``,
+``rom_abort`` and ``rom_hold_end`` failed on it as well. M116 drops the
+closing term of the in-field slot states in the state after a hold's
+release, so a session aborted there asks for tokens again. It passed all
+eight scheduler tests and the top-level tests ``rom_te_hold_abort``,
+``rom_te_hold_sweep`` and ``rom_te_hold_66``. The scheduler bench now gives
+an ABORT of the engine stub as the engine does, with the word-idle level
+low from the ABORT to the session end, and a new case sweeps it across the
+request after a HOLD_LIMIT release. ``sched_seed1`` then fails on a request
+after the ABORT and on grants kept instead of handed back. M117 raises the
+sequencer's work-left level outside its issue state. The sequencer bench
+checked only that no operation comes without work left, and passed all six
+runs. It now also fails when the level is high outside a session or after
+the cycle in which an ABORT is taken, and ``seq_seed1`` fails on M117 after
+an ABORT.
+
+The nine older rows whose lines moved (M004, M007, M023, M025, M040, M083,
+M086, M087 and M095) name the lines to which their text moved, and so do
+three exclusions of ``dv/coverage/exclusions.list``.
+``make mutants`` ran the 46 rows whose file changed or
+whose test is one of the scheduler, sequencer or in-field bench, on the
+final benches. It killed 41, and found M010, M043 and M087 equivalent and
+M056 and M101 waived. ``make mutants-equiv`` proved all seven listed rows,
+and ``make mutants-planted`` caught all six planted bugs of
+``dv/mutants/planted.tsv``, none of which lies in a changed file. Row F10 of
+``dv/formal/faults.tsv`` took its moved line, and ``make formal-faults``
+found F6, F10 and F18, the rows on the changed files. M116 to M124 joined
+``dv/mutants/ci.list``, which now holds 107 rows, and
+``make mutants-ci JOBS=2`` killed all 107 in 141 s. The table holds 116
+rows: 107 killed, 7 proved equivalent and 2 waived.
