@@ -34,6 +34,7 @@
 `include "tests_tables.svh"
 `include "tests_stop.svh"
 `include "tests_hold_end_march.svh"
+`include "tests_hold_end.svh"
 
 task automatic run_named_test(input string name, output bit found);
   found = 1'b0;
@@ -67,4 +68,5 @@ task automatic run_named_test(input string name, output bit found);
   if (!found) run_tables_test(name, found);
   if (!found) run_stop_test(name, found);
   if (!found) run_hold_end_march_test(name, found);
+  if (!found) run_hold_end_test(name, found);
 endtask

@@ -294,9 +294,9 @@ endtask
 task automatic run_hold_end_march_test(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "hold_end_march_rom":  test_hold_end_march_rom();
-    "hold_end_march_ram":  test_hold_end_march_ram();
-    "hold_end_march_zero": test_hold_end_march_zero();
+    "sched_hold_end_rom":  test_hold_end_march_rom();
+    "sched_hold_end_ram":  test_hold_end_march_ram();
+    "sched_hold_end_zero": test_hold_end_march_zero();
     default:               found = 1'b0;
   endcase
 endtask
