@@ -56,7 +56,8 @@ module tb;
   logic                      te_sess_req = 1'b0;
   logic [SM_CAND_W-1:0]      te_sess_slot = '0;
   logic                      te_sess_done = 1'b0;
-  logic                      te_word_idle = 1'b1;
+  logic                      te_word_idle_q = 1'b1;
+  wire                       te_word_idle;
 
   wire                       sess_valid;
   wire  [C-1:0]              sess_mask;
@@ -382,6 +383,9 @@ module tb;
   logic [C-1:0]              te_prev_req;
   logic                      te_prev_pwr_req = 1'b0;
 
+  // an accepted ABORT lowers the level at once
+  assign te_word_idle = te_word_idle_q && !te_closing;
+
   always @(posedge clk) begin
     if (te_run && rst_n) begin
       te_age++;
@@ -465,7 +469,7 @@ module tb;
         end
       end
     end
-    te_word_idle <= (te_word_left == 0) && !te_closing;
+    te_word_idle_q <= (te_word_left == 0);
     if (te_sess_done) begin
       te_sess_done <= 1'b0;
       te_sess_req  <= 1'b0;
@@ -1926,7 +1930,6 @@ module tb;
           if (n == abort_at) begin
             te_closing    = 1'b1;
             te_close_left = 6;
-            te_word_idle  = 1'b0;
           end
         end while (!te_ended && n < 5000);
       end
