@@ -188,8 +188,8 @@ module sm_tb_pwr
   // edge before. abort_posted marks a TAP scan that posts an ABORT, seen one
   // tck cycle before Update-DR, and the write acts before DONE, at most 8 tck
   // cycles and 17 clk cycles after Update-DR.
-  localparam int RESET_TAIL = 5;
-  localparam int TAP_LAND   = 60;
+  localparam longint RESET_TAIL = 5;
+  localparam longint TAP_LAND   = 60;
 
   sm_pwr  h;
   longint edge_index;

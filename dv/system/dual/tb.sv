@@ -1962,9 +1962,11 @@ module tb;
   task automatic test_dual_rom_te_hold();
     int limits[$];
     int fits[$];
+    int words;
     limits.push_back(66);
+    words = sm_ref_rom_pkg::rom_words(1);
     for (int limit = 20; limit <= 90; limit++)
-      if (hold_final_position(limit, sm_ref_rom_pkg::rom_words(1)) inside {[-1:2]})
+      if (hold_final_position(limit, words) inside {[-1:2]})
         fits.push_back(limit);
     fits.shuffle();
     limits.push_back(fits[0]);
