@@ -2177,3 +2177,22 @@ found F6, F10 and F18, the rows on the changed files. M116 to M124 joined
 ``dv/mutants/ci.list``, which now holds 107 rows, and
 ``make mutants-ci JOBS=2`` killed all 107 in 141 s. The table holds 116
 rows: 107 killed, 7 proved equivalent and 2 waived.
+
+The scheduler bench's stub was then changed to build in Verilator (section
+20.2), and ``make mutants`` killed the 15 rows of that bench again and found
+M010 and M087 equivalent.
+
+20.2 Coverage
+-------------
+
+No whole ``make coverage`` run was made on this RTL, so the figures of
+section 19.6 were not measured again. One run (``JOBS=3``) stopped after
+456 s, because the Verilator builds of four benches failed: the top-level,
+four-slot and two-instance benches on the widths of two edge bounds of the
+power manager model and on a function call inside an ``inside`` test, and
+the scheduler bench on a blocking and a registered write to the same stub
+signal. These testbench faults are mended, and the top-level and
+two-instance benches build in the simulator, but their Verilator builds were
+not run again. The exclusions of ``rtl/sm_seq.v``, ``rtl/sm_sched.v`` and
+``rtl/sm_sched_slot.v`` name the lines to which their default arms moved,
+and no coverage run has yet read them there.
