@@ -2278,17 +2278,15 @@ The scheduler bench's stub was then changed to build in Verilator (section
 20.5), and ``make mutants`` killed the 15 rows of that bench again and found
 M010 and M087 equivalent.
 
-20.5 Coverage
--------------
+20.5 Coverage and CI run
+------------------------
 
-No whole ``make coverage`` run was made on this RTL, so the figures of
-section 19.6 were not measured again. One run (``JOBS=3``) stopped after
-456 s, because the Verilator builds of four benches failed: the top-level,
-four-slot and two-instance benches on the widths of two edge bounds of the
-power manager model and on a function call inside an ``inside`` test, and
-the scheduler bench on a blocking and a registered write to the same stub
-signal. These testbench faults are mended, and the top-level and
-two-instance benches build in the simulator, but their Verilator builds were
-not run again. The exclusions of ``rtl/sm_seq.v``, ``rtl/sm_sched.v`` and
-``rtl/sm_sched_slot.v`` name the lines to which their default arms moved,
-and no coverage run has yet read them there.
+``bash .ci/run`` passed on a clean clone of commit aaac379 with an empty
+HOME, on 8 cores with no other work on the machine, in 1,556 s: ``make lint
+elab formal mutants-equiv`` 123 s and ``make test mutants-ci coverage``
+1,430 s. It gave ``make test`` 436 passed and 0 failed, with
+``hold_end_fifo_full`` the one listed known issue, 398 passing coverage runs
+with line and branch coverage of 100.0 % over 48 RTL files (2,830 of 2,830
+lines and 1,249 of 1,249 branches, six points excluded) and 269 of 269 cover
+points, 107 of 107 CI mutants killed and seven rows proved equivalent, and
+31 of 31 proofs as expected.
