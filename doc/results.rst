@@ -2290,3 +2290,9 @@ with line and branch coverage of 100.0 % over 48 RTL files (2,830 of 2,830
 lines and 1,249 of 1,249 branches, six points excluded) and 269 of 269 cover
 points, 107 of 107 CI mutants killed and seven rows proved equivalent, and
 31 of 31 proofs as expected.
+
+The same commit passed ``bash .ci/run`` on 2 cores of the same machine, with
+no other work on the other six, in 5,576 s: ``make lint elab formal
+mutants-equiv`` 269 s and ``make test mutants-ci coverage`` 5,307 s, with the
+same results. Both runs ordered their jobs by the run-cost table that the
+commit holds, which was written again from the 8-core run afterwards.
