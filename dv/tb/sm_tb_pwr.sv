@@ -19,6 +19,13 @@ package sm_tb_pwr_pkg;
     int     latency;
   } pwr_request_t;
 
+  typedef struct {
+    int     port;
+    longint seen;       // edge its request was first seen
+    longint grant;      // edge the grant was given
+    longint released;   // edge the release was seen
+  } pwr_handback_t;
+
   class sm_pwr;
     // settings
     int     pool        = 255;
@@ -40,10 +47,7 @@ package sm_tb_pwr_pkg;
     longint       excuse_last[PWR_PORTS][$];
 
     // hand-backs still waiting for an excuse
-    int           pend_port[$];
-    longint       pend_seen[$];
-    longint       pend_grant[$];
-    longint       pend_release[$];
+    pwr_handback_t pending[$];
 
     // statistics
     int unsigned  grants[PWR_PORTS];
@@ -153,33 +157,27 @@ package sm_tb_pwr_pkg;
       if (edge_index > grant_edge[port] + 2) return;
       handbacks[port]++;
       run_handbacks[port]++;
-      pend_port.push_back(port);
-      pend_seen.push_back(grant_seen[port]);
-      pend_grant.push_back(grant_edge[port]);
-      pend_release.push_back(edge_index);
+      pending.push_back('{port, grant_seen[port], grant_edge[port], edge_index});
     endfunction
 
     // An ABORT that acted at the edge taking the grant is seen here one edge
     // after the release, so each hand-back waits that long for its excuse.
     function void settle_handbacks(longint edge_index);
-      for (int i = pend_port.size() - 1; i >= 0; i--) begin
-        int p = pend_port[i];
-        if (excused(p, pend_seen[i], pend_grant[i])) begin
-          handbacks_excused[p]++;
-          run_handbacks_excused[p]++;
-        end else if (edge_index > pend_release[i] + 1) begin
+      for (int i = pending.size() - 1; i >= 0; i--) begin
+        pwr_handback_t b = pending[i];
+        if (excused(b.port, b.seen, b.grant)) begin
+          handbacks_excused[b.port]++;
+          run_handbacks_excused[b.port]++;
+        end else if (edge_index > b.released + 1) begin
           handback_errors++;
           protocol_error($sformatf({"pwr port %0d hands back its grant unused (request seen at ",
                                     "edge %0d, granted %0d, released %0d) with no ABORT or core ",
-                                    "reset while the request was outstanding"}, p,
-                                   pend_seen[i], pend_grant[i] + 1, pend_release[i]));
+                                    "reset while the request was outstanding"}, b.port,
+                                   b.seen, b.grant + 1, b.released));
         end else begin
           continue;
         end
-        pend_port.delete(i);
-        pend_seen.delete(i);
-        pend_grant.delete(i);
-        pend_release.delete(i);
+        pending.delete(i);
       end
     endfunction
 
@@ -342,9 +340,9 @@ module sm_tb_pwr
       if (h.run_handbacks[p] != 0)
         $display("pwr port %0d: %0d grants handed back, %0d with an ABORT or core reset", p,
                  h.run_handbacks[p], h.run_handbacks_excused[p]);
-    if (h.pend_port.size() != 0)
+    if (h.pending.size() != 0)
       $display("FAIL pwr: %0d grants handed back in the last two cycles of the run, not judged",
-               h.pend_port.size());
+               h.pending.size());
   end
 
 endmodule
